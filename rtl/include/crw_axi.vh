@@ -1,0 +1,21 @@
+// ============================================================================
+// crw_axi.vh : AXI4 slave constants
+// ============================================================================
+
+localparam integer CRW_AXI_AW        = 32;
+localparam integer CRW_AXI_DW        = 64;
+localparam integer CRW_AXI_STRB_W    = 8;
+localparam integer CRW_AXI_LEN_W     = 8;
+localparam integer CRW_AXI_MAX_BEATS = 16;
+localparam integer CRW_AXI_RD_OUTST  = 4;
+
+// ---------------------------------------------------------------- burst type
+localparam [1:0]   CRW_AXI_FIXED     = 2'b00;
+localparam [1:0]   CRW_AXI_INCR      = 2'b01;
+localparam [1:0]   CRW_AXI_WRAP      = 2'b10;
+
+// ---------------------------------------------------------------- response
+localparam [1:0]   CRW_AXI_OKAY      = 2'b00;
+localparam [1:0]   CRW_AXI_EXOKAY    = 2'b01;
+localparam [1:0]   CRW_AXI_SLVERR    = 2'b10;
+localparam [1:0]   CRW_AXI_DECERR    = 2'b11;
