@@ -93,7 +93,7 @@ channels and a PMP CSR channel. All inputs are sampled at the rising edge of
    X_csr_req_addr       in    12    CSR number, section 6
    X_csr_req_wdata      in    32    Write data
    X_csr_rsp_valid      out   1     CSR response, one cycle after the request
-   X_csr_rsp_rdata      out   32    Read data (value after the write for a write)
+   X_csr_rsp_rdata      out   32    Register value before the request
    X_csr_rsp_error      out   1     CSR number not implemented, nothing changed
    ==================== ===== ===== =====================================================
 
@@ -427,7 +427,8 @@ is denied. In M mode an access is checked only against locked entries and is
 allowed when none matches. The combination R = 0, W = 1 is reserved and is
 stored as R = 0, W = 0. LR needs R, SC needs W, and an AMO needs R and W.
 
-A CSR request is answered one cycle later. A number outside the table
+A CSR request is answered one cycle later, with the value the register held
+before the request, so a write returns the old value. A number outside the table
 answers with ``X_csr_rsp_error`` and changes nothing. Reset clears every entry
 to OFF, unlocked, with address 0. The hart writes PMP registers only while it
 has no LSU operation in flight.
