@@ -1,0 +1,310 @@
+// ============================================================================
+// crw_amo.v : AMO ALUs, reservations and LR/SC guard
+// ============================================================================
+
+module crw_amo (
+    clk,
+    rst_ni,
+    rmw_active,
+    rmw_func,
+    rmw_operand,
+    ram_rdata,
+    rmw_result,
+    st_valid,
+    st_kind,
+    st_dwaddr,
+    sc_ok,
+    lr_gnt,
+    sc_gnt,
+    wr_valid,
+    wr_dwaddr,
+    wr_gnt,
+    guard_valid,
+    guard_dwaddr
+);
+
+  `include "crw_geometry.vh"
+  `include "crw_ops.vh"
+
+  input  wire                                    clk;
+  input  wire                                    rst_ni;
+
+  // ---------------------------------------------------------------- bank ALUs
+  // The ALUs run every cycle and the bank takes the result only in its RMW
+  // cycle, so rmw_active is watched by the checker alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [CRW_NUM_BANKS-1:0]                rmw_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   rmw_func;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_operand;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       ram_rdata;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_result;
+
+  // ---------------------------------------------------------------- store lanes
+  input  wire [CRW_NUM_HARTS*2-1:0]              st_valid;
+  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]     st_kind;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   st_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0]                sc_ok;
+
+  // ---------------------------------------------------------------- grants and writes
+  input  wire [CRW_NUM_HARTS-1:0]                lr_gnt;
+  input  wire [CRW_NUM_HARTS-1:0]                sc_gnt;
+  input  wire [CRW_NUM_AGENTS-1:0]               wr_valid;
+  input  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]  wr_dwaddr;
+  input  wire [CRW_NUM_AGENTS-1:0]               wr_gnt;
+
+  // ---------------------------------------------------------------- guards
+  output wire [CRW_NUM_HARTS-1:0]                guard_valid;
+  output wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   guard_dwaddr;
+
+
+  localparam integer HARTS = CRW_NUM_HARTS;
+  localparam integer DW    = CRW_DWADDR_W;
+  localparam integer CNT_W = CRW_GUARD_CNT_W;
+
+  localparam [CNT_W-1:0] GUARD_LOAD = CRW_GUARD_CYCLES[CNT_W-1:0] - 1'b1;
+
+  integer h;
+  integer g;
+  integer a;
+
+  // ==========================================================================
+  // Bank ALUs
+  // ==========================================================================
+
+  // The low 31 bits are compared once and the sign bits are folded in after,
+  // so the signed and unsigned compares share one comparator and the sign
+  // handling stays off the long carry chain behind the macro output.
+  genvar b;
+  generate
+    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin : g_alu
+      wire [CRW_XLEN-1:0]     old_value = ram_rdata[b*CRW_XLEN+:CRW_XLEN];
+      wire [CRW_XLEN-1:0]     operand = rmw_operand[b*CRW_XLEN+:CRW_XLEN];
+      wire [CRW_AMO_FN_W-1:0] func = rmw_func[b*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+
+      wire [CRW_XLEN-1:0]     sum = old_value + operand;
+      wire                    low_less = old_value[CRW_XLEN-2:0] < operand[CRW_XLEN-2:0];
+      wire                    same_sign = old_value[CRW_XLEN-1] ~^ operand[CRW_XLEN-1];
+      wire                    less_signed = (old_value[CRW_XLEN-1] & ~operand[CRW_XLEN-1])
+                                            | (same_sign & low_less);
+      wire                    less_unsigned = (~old_value[CRW_XLEN-1] & operand[CRW_XLEN-1])
+                                              | (same_sign & low_less);
+
+      reg  [CRW_XLEN-1:0]     result;
+
+      always @* begin
+        case (func)
+          CRW_AMO_ADD:  result = sum;
+          CRW_AMO_XOR:  result = old_value ^ operand;
+          CRW_AMO_AND:  result = old_value & operand;
+          CRW_AMO_OR:   result = old_value | operand;
+          CRW_AMO_MIN:  result = less_signed ? old_value : operand;
+          CRW_AMO_MAX:  result = less_signed ? operand : old_value;
+          CRW_AMO_MINU: result = less_unsigned ? old_value : operand;
+          CRW_AMO_MAXU: result = less_unsigned ? operand : old_value;
+          default:      result = operand;
+        endcase
+      end
+
+      assign rmw_result[b*CRW_XLEN+:CRW_XLEN] = result;
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Reservations
+  // ==========================================================================
+
+  reg  [HARTS-1:0]          resv_valid_q;
+  reg  [HARTS*DW-1:0]       resv_dwaddr_q;
+  reg  [HARTS-1:0]          resv_valid_d;
+  reg  [HARTS*DW-1:0]       resv_dwaddr_d;
+
+  reg  [HARTS-1:0]          lane_busy;
+  reg  [HARTS-1:0]          lane_two;
+  reg  [HARTS-1:0]          lane_sc;
+  reg  [HARTS-1:0]          resv_match;
+  reg  [CRW_NUM_AGENTS-1:0] write_done;
+
+  // ---------------------------------------------------------------- store lane decode
+  always @* begin
+    for (h = 0; h < HARTS; h = h + 1) begin
+      lane_busy[h]  = st_valid[h*2] | st_valid[h*2+1];
+      lane_two[h]   = st_valid[h*2] & st_valid[h*2+1];
+      lane_sc[h]    = st_kind[h*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_SC;
+      resv_match[h] = resv_valid_q[h]
+                      & (resv_dwaddr_q[h*DW+:DW] == st_dwaddr[h*DW+:DW]);
+    end
+  end
+
+  assign sc_ok = lane_busy & lane_sc & resv_match;
+
+  // ---------------------------------------------------------------- writes that change memory
+  // A failing SC may still be granted its bank slot, but it writes nothing
+  // and must not break the other hart's reservation.
+  always @* begin
+    for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
+      write_done[a] = wr_gnt[a];
+    end
+    for (h = 0; h < HARTS; h = h + 1) begin
+      write_done[h] = wr_gnt[h] & ~(lane_sc[h] & ~sc_ok[h]);
+    end
+  end
+
+  // ---------------------------------------------------------------- next reservation
+  // A write granted with the LR is ordered after it, so the write is compared
+  // against the new granule and clears the new reservation.
+  always @* begin
+    resv_valid_d  = resv_valid_q;
+    resv_dwaddr_d = resv_dwaddr_q;
+    for (h = 0; h < HARTS; h = h + 1) begin
+      if (lr_gnt[h]) begin
+        resv_valid_d[h]          = 1'b1;
+        resv_dwaddr_d[h*DW+:DW]  = st_dwaddr[h*DW+:DW];
+      end
+      if (sc_gnt[h]) begin
+        resv_valid_d[h] = 1'b0;
+      end
+      for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
+        if (a != h && write_done[a]
+            && wr_dwaddr[a*DW+:DW] == resv_dwaddr_d[h*DW+:DW]) begin
+          resv_valid_d[h] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_valid_q  <= {HARTS{1'b0}};
+      resv_dwaddr_q <= {HARTS*DW{1'b0}};
+    end else begin
+      resv_valid_q  <= resv_valid_d;
+      resv_dwaddr_q <= resv_dwaddr_d;
+    end
+  end
+
+  // ==========================================================================
+  // Guards
+  // ==========================================================================
+
+  reg  [HARTS-1:0]          guard_on_q;
+  reg  [HARTS*DW-1:0]       guard_dwaddr_q;
+  reg  [HARTS*CNT_W-1:0]    guard_count_q;
+  reg                       turn_q;
+
+  reg  [CRW_NUM_AGENTS-1:0] wait_q;
+  reg  [CRW_NUM_AGENTS*DW-1:0] wait_dwaddr_q;
+
+  reg  [HARTS-1:0]          guard_end;
+  reg  [HARTS-1:0]          guard_stays;
+  reg  [CRW_NUM_AGENTS-1:0] held_now;
+  reg  [CRW_NUM_AGENTS-1:0] blocking;
+  reg  [CRW_NUM_AGENTS-1:0] finished;
+  reg  [HARTS-1:0]          eligible;
+  reg  [HARTS-1:0]          arm;
+  reg                       tie;
+
+  // ---------------------------------------------------------------- guard end
+  always @* begin
+    for (h = 0; h < HARTS; h = h + 1) begin
+      guard_end[h]   = guard_on_q[h]
+                       & (sc_gnt[h] | lr_gnt[h] | wr_gnt[h]
+                          | (guard_count_q[h*CNT_W+:CNT_W] == {CNT_W{1'b0}}));
+      guard_stays[h] = guard_on_q[h] & ~guard_end[h];
+    end
+  end
+
+  // ---------------------------------------------------------------- writes held by a guard
+  // A write held by a guard keeps blocking new guards on its granule until it
+  // leaves the lane. Completion is seen only for a one-half write, so a
+  // two-half write or a DMA beat blocks until its agent presents another
+  // granule or nothing, which can only delay arming.
+  always @* begin
+    for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
+      held_now[a] = 1'b0;
+      for (g = 0; g < HARTS; g = g + 1) begin
+        if (g != a && guard_on_q[g]
+            && guard_dwaddr_q[g*DW+:DW] == wr_dwaddr[a*DW+:DW]) begin
+          held_now[a] = wr_valid[a];
+        end
+      end
+      blocking[a] = wr_valid[a]
+                    & (held_now[a]
+                       | (wait_q[a] & (wait_dwaddr_q[a*DW+:DW] == wr_dwaddr[a*DW+:DW])));
+      finished[a] = 1'b0;
+    end
+    for (h = 0; h < HARTS; h = h + 1) begin
+      finished[h] = wr_gnt[h] & ~lane_two[h];
+    end
+  end
+
+  // ---------------------------------------------------------------- arming
+  // A guard ending in this cycle no longer counts as active, so an LR granted
+  // with the guard's own SC, LR or expiry can arm at once unless a held write
+  // is still waiting on the granule.
+  always @* begin
+    for (h = 0; h < HARTS; h = h + 1) begin
+      eligible[h] = lr_gnt[h];
+      for (g = 0; g < HARTS; g = g + 1) begin
+        if (guard_stays[g] && guard_dwaddr_q[g*DW+:DW] == st_dwaddr[h*DW+:DW]) begin
+          eligible[h] = 1'b0;
+        end
+      end
+      for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
+        if (blocking[a] && wr_dwaddr[a*DW+:DW] == st_dwaddr[h*DW+:DW]) begin
+          eligible[h] = 1'b0;
+        end
+      end
+    end
+
+    tie = eligible[0] & eligible[1] & (st_dwaddr[0+:DW] == st_dwaddr[DW+:DW]);
+    arm = eligible;
+    if (tie) begin
+      arm = turn_q ? 2'b10 : 2'b01;
+    end
+  end
+
+  // ---------------------------------------------------------------- guard state
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_on_q     <= {HARTS{1'b0}};
+      guard_dwaddr_q <= {HARTS*DW{1'b0}};
+      guard_count_q  <= {HARTS*CNT_W{1'b0}};
+      turn_q         <= 1'b0;
+    end else begin
+      for (h = 0; h < HARTS; h = h + 1) begin
+        if (arm[h]) begin
+          guard_on_q[h]                 <= 1'b1;
+          guard_dwaddr_q[h*DW+:DW]      <= st_dwaddr[h*DW+:DW];
+          guard_count_q[h*CNT_W+:CNT_W] <= GUARD_LOAD;
+        end else if (guard_end[h]) begin
+          guard_on_q[h] <= 1'b0;
+        end else if (guard_on_q[h]) begin
+          guard_count_q[h*CNT_W+:CNT_W] <= guard_count_q[h*CNT_W+:CNT_W] - 1'b1;
+        end
+      end
+      if (tie) begin
+        turn_q <= ~turn_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- held-write record
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q        <= {CRW_NUM_AGENTS{1'b0}};
+      wait_dwaddr_q <= {CRW_NUM_AGENTS*DW{1'b0}};
+    end else begin
+      for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
+        wait_q[a] <= blocking[a] & ~finished[a];
+        if (blocking[a]) begin
+          wait_dwaddr_q[a*DW+:DW] <= wr_dwaddr[a*DW+:DW];
+        end
+      end
+    end
+  end
+
+  assign guard_valid  = guard_on_q;
+  assign guard_dwaddr = guard_dwaddr_q;
+
+endmodule
