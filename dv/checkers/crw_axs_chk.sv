@@ -1,0 +1,246 @@
+// ============================================================================
+// crw_axs_chk.sv : AXI slave and DMA lane assertions
+// ============================================================================
+
+module crw_axs_chk #(
+    parameter integer AXI_ID_W = 4
+) (
+    clk,
+    rst_ni,
+    s_axi_awid,
+    s_axi_awaddr,
+    s_axi_awlen,
+    s_axi_awsize,
+    s_axi_awburst,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wlast,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_bid,
+    s_axi_bresp,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_arid,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    s_axi_rvalid,
+    s_axi_rready,
+    dma_valid,
+    dma_we,
+    dma_dwaddr,
+    dma_wdata,
+    dma_wstrb,
+    dma_gnt,
+    dma_rvalid,
+    rb_count_q
+);
+
+  `include "crw_geometry.vh"
+  `include "crw_axi.vh"
+
+  localparam integer IDW        = AXI_ID_W;
+  localparam integer RBUF_DEPTH = 4;
+  localparam integer WR_OUTST   = 4;
+
+  input logic                          clk;
+  input logic                          rst_ni;
+  input logic [IDW-1:0]                s_axi_awid;
+  input logic [CRW_AXI_AW-1:0]         s_axi_awaddr;
+  input logic [CRW_AXI_LEN_W-1:0]      s_axi_awlen;
+  input logic [2:0]                    s_axi_awsize;
+  input logic [1:0]                    s_axi_awburst;
+  input logic                          s_axi_awvalid;
+  input logic                          s_axi_awready;
+  input logic [CRW_AXI_DW-1:0]         s_axi_wdata;
+  input logic [CRW_AXI_STRB_W-1:0]     s_axi_wstrb;
+  input logic                          s_axi_wlast;
+  input logic                          s_axi_wvalid;
+  input logic                          s_axi_wready;
+  input logic [IDW-1:0]                s_axi_bid;
+  input logic [1:0]                    s_axi_bresp;
+  input logic                          s_axi_bvalid;
+  input logic                          s_axi_bready;
+  input logic [IDW-1:0]                s_axi_arid;
+  input logic [CRW_AXI_AW-1:0]         s_axi_araddr;
+  input logic [CRW_AXI_LEN_W-1:0]      s_axi_arlen;
+  input logic [2:0]                    s_axi_arsize;
+  input logic [1:0]                    s_axi_arburst;
+  input logic                          s_axi_arvalid;
+  input logic                          s_axi_arready;
+  input logic [IDW-1:0]                s_axi_rid;
+  input logic [CRW_AXI_DW-1:0]         s_axi_rdata;
+  input logic [1:0]                    s_axi_rresp;
+  input logic                          s_axi_rlast;
+  input logic                          s_axi_rvalid;
+  input logic                          s_axi_rready;
+  input logic [1:0]                    dma_valid;
+  input logic                          dma_we;
+  input logic [CRW_DWADDR_W-1:0]       dma_dwaddr;
+  input logic [2*CRW_XLEN-1:0]         dma_wdata;
+  input logic [CRW_DW_BYTES-1:0]       dma_wstrb;
+  input logic [1:0]                    dma_gnt;
+  input logic [1:0]                    dma_rvalid;
+  input logic [2:0]                    rb_count_q;
+
+  // The reset disables the properties and also clears the order queues, which
+  // the linter reports as a mixed use of one net.
+  /* verilator lint_off SYNCASYNCNET */
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_ni);
+
+  wire ar_hs = s_axi_arvalid && s_axi_arready;
+  wire aw_hs = s_axi_awvalid && s_axi_awready;
+  wire w_hs  = s_axi_wvalid && s_axi_wready;
+  wire r_hs  = s_axi_rvalid && s_axi_rready;
+  wire b_hs  = s_axi_bvalid && s_axi_bready;
+
+  // ==========================================================================
+  // Channel handshakes
+  // ==========================================================================
+
+  // ---------------------------------------------------------------- master side
+  m_ar_hold : assert property (s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid
+                               && $stable({s_axi_arid, s_axi_araddr, s_axi_arlen,
+                                           s_axi_arsize, s_axi_arburst}));
+  m_aw_hold : assert property (s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid
+                               && $stable({s_axi_awid, s_axi_awaddr, s_axi_awlen,
+                                           s_axi_awsize, s_axi_awburst}));
+  m_w_hold  : assert property (s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid
+                               && $stable({s_axi_wdata, s_axi_wstrb, s_axi_wlast}));
+
+  // ---------------------------------------------------------------- slave side
+  a_r_hold  : assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid
+                               && $stable({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}));
+  a_b_hold  : assert property (s_axi_bvalid && !s_axi_bready |=> s_axi_bvalid
+                               && $stable({s_axi_bid, s_axi_bresp}));
+  a_r_exok  : assert property (s_axi_rvalid |-> s_axi_rresp != CRW_AXI_EXOKAY);
+  a_b_exok  : assert property (s_axi_bvalid |-> s_axi_bresp != CRW_AXI_EXOKAY);
+
+  // ---------------------------------------------------------------- reset
+  a_reset : assert property (@(posedge clk) disable iff (1'b0)
+      !rst_ni |-> !s_axi_arready && !s_axi_awready && !s_axi_wready
+                  && !s_axi_rvalid && !s_axi_bvalid && dma_valid == 2'b00);
+
+  // ==========================================================================
+  // DMA lane
+  // ==========================================================================
+
+  wire [1:0] lane_left = dma_valid & ~dma_gnt;
+
+  x_gnt_valid : assert property ((dma_gnt & ~dma_valid) == 2'b00);
+  x_rvalid    : assert property (##2 dma_rvalid == $past(dma_valid & dma_gnt & {2{!dma_we}}, 2));
+
+  a_lane_hold : assert property (lane_left != 2'b00 |=> dma_valid == $past(lane_left)
+                                 && $stable({dma_we, dma_dwaddr}));
+  a_lane_even : assert property (lane_left[0] |=> $stable({dma_wdata[31:0], dma_wstrb[3:0]}));
+  a_lane_odd  : assert property (lane_left[1] |=> $stable({dma_wdata[63:32], dma_wstrb[7:4]}));
+  a_strb_even : assert property (dma_valid[0] && dma_we |-> dma_wstrb[3:0] != 4'h0);
+  a_strb_odd  : assert property (dma_valid[1] && dma_we |-> dma_wstrb[7:4] != 4'h0);
+
+  // ==========================================================================
+  // Read-buffer credits
+  // ==========================================================================
+
+  // Every OKAY beat on R was one read beat on the lane, and no more than the
+  // buffer depth may be on the lane, in flight or buffered at once.
+  logic beat_open;
+  int   credits_used;
+
+  wire  lane_start = dma_valid != 2'b00 && !beat_open;
+  wire  read_start = lane_start && !dma_we;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open    <= 1'b0;
+      credits_used <= 0;
+    end else begin
+      beat_open    <= lane_left != 2'b00;
+      credits_used <= credits_used + int'(read_start)
+                      - int'(r_hs && s_axi_rresp == CRW_AXI_OKAY);
+    end
+  end
+
+  a_credit     : assert property (credits_used + int'(read_start) <= RBUF_DEPTH);
+  a_credit_neg : assert property (credits_used >= 0);
+  a_rbuf_count : assert property (rb_count_q <= 3'(RBUF_DEPTH));
+
+  // ==========================================================================
+  // Response order and counts
+  // ==========================================================================
+
+  typedef struct {
+    logic [IDW-1:0]           id;
+    logic [CRW_AXI_LEN_W-1:0] len;
+  } burst_t;
+
+  burst_t ar_q[$];
+  burst_t aw_q[$];
+  burst_t b_q[$];
+  int     r_beat;
+  int     w_beat;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_q.delete();
+      aw_q.delete();
+      b_q.delete();
+      r_beat <= 0;
+      w_beat <= 0;
+    end else begin
+      if (r_hs) begin
+        a_r_order : assert (ar_q.size() != 0 && s_axi_rid == ar_q[0].id)
+        else $error("R beat with id %0h out of acceptance order", s_axi_rid);
+        if (ar_q.size() != 0) begin
+          a_r_last : assert (s_axi_rlast == (r_beat == int'(ar_q[0].len)))
+          else $error("RLAST on beat %0d of a %0d-beat burst", r_beat, ar_q[0].len + 1);
+          if (s_axi_rlast) begin
+            void'(ar_q.pop_front());
+            r_beat <= 0;
+          end else begin
+            r_beat <= r_beat + 1;
+          end
+        end
+      end
+      if (w_hs && aw_q.size() != 0) begin
+        m_w_last : assert (s_axi_wlast == (w_beat == int'(aw_q[0].len)))
+        else $error("WLAST on beat %0d of a %0d-beat burst", w_beat, aw_q[0].len + 1);
+        if (w_beat == int'(aw_q[0].len)) begin
+          b_q.push_back(aw_q.pop_front());
+          w_beat <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+      if (b_hs) begin
+        a_b_order : assert (b_q.size() != 0 && s_axi_bid == b_q[0].id)
+        else $error("B with id %0h before its last W beat or out of order", s_axi_bid);
+        if (b_q.size() != 0) void'(b_q.pop_front());
+      end
+      if (ar_hs) ar_q.push_back('{s_axi_arid, s_axi_arlen});
+      if (aw_hs) aw_q.push_back('{s_axi_awid, s_axi_awlen});
+      a_r_outst : assert (ar_q.size() <= CRW_AXI_RD_OUTST)
+      else $error("%0d read bursts accepted", ar_q.size());
+      a_w_outst : assert (aw_q.size() + b_q.size() <= WR_OUTST)
+      else $error("%0d write bursts accepted", aw_q.size() + b_q.size());
+    end
+  end
+
+  c_rready_low : cover property (s_axi_rvalid && !s_axi_rready && rb_count_q == 3'd4);
+  c_both_halves_split : cover property (dma_valid == 2'b11 && dma_gnt == 2'b01);
+
+endmodule
+
+bind crw_axs crw_axs_chk #(.AXI_ID_W(AXI_ID_W)) u_crw_axs_chk (.*);
