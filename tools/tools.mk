@@ -8,6 +8,6 @@ GATESYN    ?= gatesyn
 RUN_TESTS  := tools/run_tests.sh
 SUMMARY    := tools/run_tests.sh summary
 
-ELAB       = $(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_F) rtl/lint/crw_macro_stub.v
+ELAB       = $(GATESYN) lint --top $(TOP) --rules chip --no-latches --ours rtl/lint/RM_IHPSG13_1P_4096x16_c3_bm_bist.v --empty-blackboxes -f $(RTL_F)
 
 -include tools/synth.mk

@@ -1,0 +1,86 @@
+# ============================================================================
+# synth.tcl : Slow-corner synthesis and timing report
+# ============================================================================
+#
+# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR
+
+lassign $argv top file_list sdc_file out_dir
+file mkdir $out_dir
+
+# ---------------------------------------------------------------- libraries
+set pdk_ref   $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+set sram      RM_IHPSG13_1P_4096x16_c3_bm_bist
+
+# Standard cells first, because the first Liberty file sets the units.
+read_liberty $pdk_ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+read_liberty $pdk_ref/sg13g2_sram/lib/${sram}_slow_1p08V_125C.lib
+
+read_lef -tech    $pdk_ref/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef -library $pdk_ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+read_lef -library $pdk_ref/sg13g2_sram/lef/${sram}.lef
+
+# ---------------------------------------------------------------- sources
+set sources {}
+set include_dirs {}
+set list_handle [open $file_list r]
+foreach line [split [read $list_handle] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+        continue
+    }
+    if {[regexp {^\+incdir\+(.*)$} $line -> dir]} {
+        lappend include_dirs [string trimright $dir +]
+    } else {
+        lappend sources $line
+    }
+}
+close $list_handle
+
+set rtl_options [list -top $top]
+foreach dir $include_dirs {
+    lappend rtl_options -include $dir
+}
+read_rtl {*}$rtl_options {*}$sources
+
+# ---------------------------------------------------------------- build
+# Registers keep their polarity so the netlist can be proved equal to the RTL.
+set_design_rules -same_polarity
+set_thread_count 2
+link_design $top
+read_sdc $sdc_file
+synthesize
+
+write_netlist $out_dir/$top.v
+
+# ---------------------------------------------------------------- reports
+# The estimate counts wires, clock tree and port buffers. report_checks takes
+# ideal clocks and fan-out wires, so both are kept.
+set rpt          $out_dir/timing.rpt
+set macro_outs   [get_pins -hierarchical *.u_macro/A_DOUT*]
+set macro_ins    [get_pins -hierarchical *.u_macro/A_*]
+set reg_clocks   [all_registers -clock_pins]
+set reg_data     [all_registers -data_pins]
+set bank_out_d   [get_pins -hierarchical *.u_bank.rdata_q*/D]
+set bank_out_clk [get_pins -hierarchical *.u_bank.rdata_q*/CLK]
+
+proc stage_report {path title args} {
+    set channel [open $path a]
+    puts $channel "\n==== $title"
+    close $channel
+    report_checks {*}$args >> $path
+}
+
+report_estimate -path_count 20                                     > $out_dir/estimate.rpt
+report_worst_slack -max                                            > $rpt
+report_tns -max                                                   >> $rpt
+stage_report $rpt "C1 macro to macro, AMO write" -through $macro_outs -to $macro_ins
+stage_report $rpt "C0 inputs to macro"           -from [all_inputs] -to $macro_ins
+stage_report $rpt "C0 registers to macro"        -from $reg_clocks -to $macro_ins
+stage_report $rpt "C1 macro to output register" -through $macro_outs -to $bank_out_d
+stage_report $rpt "C2 output register to outputs" -from $bank_out_clk -to [all_outputs]
+stage_report $rpt "registers to registers"       -from $reg_clocks -to $reg_data
+stage_report $rpt "inputs to registers"          -from [all_inputs] -to $reg_data
+stage_report $rpt "C2 registers to outputs"      -from $reg_clocks -to [all_outputs]
+stage_report $rpt "inputs to outputs"            -from [all_inputs] -to [all_outputs]
+stage_report $rpt "worst endpoints"              -path_count 40 -format end
+report_cell_usage                                                  > $out_dir/area.rpt
