@@ -1,8 +1,7 @@
 // ============================================================================
-// crw_macro_stub.v : Port-only view of the SRAM macro for lint
+// RM_IHPSG13_1P_4096x16_c3_bm_bist.v : Port-only view of the SRAM macro for lint
 // ============================================================================
 
-(* blackbox *)
 module RM_IHPSG13_1P_4096x16_c3_bm_bist (
     A_CLK,
     A_MEN,

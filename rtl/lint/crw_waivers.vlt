@@ -4,8 +4,11 @@
 // ============================================================================
 
 // The macro view has ports only, so its output is undriven by design.
-lint_off -rule UNDRIVEN -file "*/crw_macro_stub.v"
-lint_off -rule UNUSEDSIGNAL -file "*/crw_macro_stub.v"
+lint_off -rule UNDRIVEN -file "*RM_IHPSG13_1P_4096x16_c3_bm_bist.v"
+lint_off -rule UNUSEDSIGNAL -file "*RM_IHPSG13_1P_4096x16_c3_bm_bist.v"
 
 // Every unit includes the shared localparam files and uses only some of them.
-lint_off -rule UNUSEDPARAM -file "*/rtl/include/*.vh"
+lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'CRW_*"
+
+// The half width is used only by the macro build of the RAM wrapper.
+lint_off -rule UNUSEDPARAM -file "*crw_ram_4096x32.v" -match "*HALF_W*"
