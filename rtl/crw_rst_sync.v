@@ -1,0 +1,32 @@
+// ============================================================================
+// crw_rst_sync.v : Reset synchronizer wrapper
+// ============================================================================
+
+module crw_rst_sync (
+    clk,
+    rst_ni,
+    rst_no
+);
+
+  `include "crw_geometry.vh"
+  `include "crw_ops.vh"
+
+  input  wire                                    clk;
+  input  wire                                    rst_ni;
+  output wire                                    rst_no;
+
+  // ---------------------------------------------------------------- two-flop synchronizer
+  // Both edges of the reset are taken through the flops, with no asynchronous
+  // clear, so the SRAM inputs never move inside a setup window when reset asserts.
+  // The output drives the asynchronous reset of every unit flop.
+  /* verilator lint_off SYNCASYNCNET */
+  reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
+
+  always @(posedge clk) begin
+    sync_q <= {sync_q[0], rst_ni};
+  end
+
+  assign rst_no = sync_q[1];
+
+endmodule
