@@ -430,8 +430,9 @@ stored as R = 0, W = 0. LR needs R, SC needs W, and an AMO needs R and W.
 A CSR request is answered one cycle later, with the value the register held
 before the request, so a write returns the old value. A number outside the table
 answers with ``X_csr_rsp_error`` and changes nothing. Reset clears every entry
-to OFF, unlocked, with address 0. The hart writes PMP registers only while it
-has no LSU operation in flight.
+to OFF, unlocked, with address 0. A new value applies to every request
+accepted after the cycle of the CSR request. The hart writes PMP registers
+only while it has no LSU operation in flight.
 
 7. Latency and throughput
 =========================
@@ -488,7 +489,10 @@ The error responses are listed below.
    ================================================== ============ =====================
 
 A burst with an error still takes all its write data, and a read burst with
-an error returns all its beats with zero data.
+an error returns all its beats with zero data. SLVERR takes precedence over
+DECERR. An INCR burst that crosses a 4 KiB boundary breaks the AXI rule and
+is carried out at the addresses it counts to. WLAST is not used to end a
+burst, because the length decides it.
 
 9. Reset
 ========

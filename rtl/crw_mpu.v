@@ -132,8 +132,10 @@ module crw_mpu (
       assign pmpaddr_d[e] = addr_write ? csr_req_wdata : pmpaddr_q[e];
 
       // ------------------------------------------------------------ region bounds
-      // Bounds follow the next-state registers, so a check in the cycle after
-      // a write already sees the new regions.
+      // Bounds are computed from the stored registers and loaded one cycle
+      // after a write, which keeps the CSR input path off the bound adders. A
+      // request accepted in the cycle after the write is checked in the cycle
+      // after that, so it already sees the new regions.
       wire [CRW_XLEN-1:0] below;
       wire [CRW_XLEN-1:0] napot_span;
       reg  [CRW_XLEN:0]   base_word;
@@ -142,24 +144,24 @@ module crw_mpu (
       if (e == 0) begin : g_first
         assign below = {CRW_XLEN{1'b0}};
       end else begin : g_next
-        assign below = pmpaddr_d[e-1];
+        assign below = pmpaddr_q[e-1];
       end
 
-      assign napot_span = pmpaddr_d[e] ^ (pmpaddr_d[e] + 1'b1);
+      assign napot_span = pmpaddr_q[e] ^ (pmpaddr_q[e] + 1'b1);
 
       always @(*) begin
-        case (cfg_d[e][CRW_PMPCFG_A_HI:CRW_PMPCFG_A_LO])
+        case (cfg_q[e][CRW_PMPCFG_A_HI:CRW_PMPCFG_A_LO])
           CRW_PMP_TOR: begin
             base_word = {1'b0, below};
-            top_word  = {1'b0, pmpaddr_d[e]};
+            top_word  = {1'b0, pmpaddr_q[e]};
           end
           CRW_PMP_NA4: begin
-            base_word = {1'b0, pmpaddr_d[e]};
-            top_word  = {1'b0, pmpaddr_d[e]} + 1'b1;
+            base_word = {1'b0, pmpaddr_q[e]};
+            top_word  = {1'b0, pmpaddr_q[e]} + 1'b1;
           end
           CRW_PMP_NAPOT: begin
-            base_word = {1'b0, pmpaddr_d[e] & ~napot_span};
-            top_word  = {1'b0, pmpaddr_d[e] | napot_span} + 1'b1;
+            base_word = {1'b0, pmpaddr_q[e] & ~napot_span};
+            top_word  = {1'b0, pmpaddr_q[e] | napot_span} + 1'b1;
           end
           // an OFF entry gets an empty range
           default: begin
@@ -175,21 +177,29 @@ module crw_mpu (
   endgenerate
 
   // ---------------------------------------------------------------- state flops
+  reg bounds_load_q;
+
   always @(posedge clk or negedge rst_ni) begin : p_state
     integer i;
     if (!rst_ni) begin
+      bounds_load_q <= 1'b0;
       for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
         cfg_q[i]     <= {CFG_W{1'b0}};
         pmpaddr_q[i] <= {CRW_XLEN{1'b0}};
         base_q[i]    <= WINDOW_TOP;
         top_q[i]     <= {BOUND_W{1'b0}};
       end
-    end else if (csr_write_ok) begin
+    end else begin
+      bounds_load_q <= csr_write_ok;
       for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
-        cfg_q[i]     <= cfg_d[i];
-        pmpaddr_q[i] <= pmpaddr_d[i];
-        base_q[i]    <= base_d[i];
-        top_q[i]     <= top_d[i];
+        if (csr_write_ok) begin
+          cfg_q[i]     <= cfg_d[i];
+          pmpaddr_q[i] <= pmpaddr_d[i];
+        end
+        if (bounds_load_q) begin
+          base_q[i] <= base_d[i];
+          top_q[i]  <= top_d[i];
+        end
       end
     end
   end
