@@ -1,0 +1,6 @@
++incdir+rtl/include
++incdir+dv/tb
+rtl/crw_axs_agen.v
+rtl/crw_axs.v
+dv/tb/crw_axi_if.sv
+dv/unit/crw_axs_tb.sv
