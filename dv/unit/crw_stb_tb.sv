@@ -1,0 +1,844 @@
+// ============================================================================
+// crw_stb_tb.sv : Store buffer unit testbench against an entry model
+// ============================================================================
+
+// Testbench arithmetic mixes widths freely.
+/* verilator lint_off WIDTH */
+
+module crw_stb_tb;
+
+  localparam logic [1:0] K_STORE = 2'd0;
+  localparam logic [1:0] K_LR    = 2'd1;
+  localparam logic [1:0] K_SC    = 2'd2;
+  localparam logic [1:0] K_AMO   = 2'd3;
+  localparam int         SPACING = 6;
+
+  // ---------------------------------------------------------------- clock and reset
+  logic clk = 1'b0;
+  logic rst_ni = 1'b1;
+  always #5 clk = ~clk;
+
+  longint cycle;
+  int     errors;
+  int     max_print = 50;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= max_print) $display("ERROR: crw_stb_tb: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // ---------------------------------------------------------------- DUT
+  logic        alloc_valid_is;
+  logic        alloc_two_is;
+  logic [5:0]  alloc_tag_is;
+  logic [1:0]  alloc_kind_is;
+  logic [3:0]  alloc_func_is;
+  logic        alloc_aq_is;
+  logic        alloc_rl_is;
+  logic [13:0] alloc_dwaddr_is;
+  logic [7:0]  alloc_mask0_is;
+  logic [7:0]  alloc_mask1_is;
+  logic [1:0]  alloc_off_is;
+  logic [2:0]  alloc_idx_is;
+  logic [3:0]  stb_head_ptr;
+  logic [3:0]  stb_tail_ptr;
+  logic [1:0]  stb_room;
+  logic        stb_empty;
+  logic [7:0]  stb_event;
+  logic        sd_valid;
+  logic [5:0]  sd_tag;
+  logic [31:0] sd_data;
+  logic        kill_valid_bk;
+  logic [2:0]  kill_idx_bk;
+  logic        kill_two_bk;
+  logic        cmt_valid;
+  logic [5:0]  cmt_tag;
+  logic        sq_valid;
+  logic [5:0]  sq_from;
+  logic        fwd_valid_bk;
+  logic [29:0] fwd_waddr_bk;
+  logic [7:0]  fwd_bmask_bk;
+  logic [3:0]  fwd_tail_bk;
+  logic [7:0]  fwd_hit_bk;
+  logic [63:0] fwd_data_bk;
+  logic        fwd_wait_bk;
+  logic [2:0]  fwd_wait_idx_bk;
+  logic        atom_req;
+  logic [5:0]  atom_tag;
+  logic [1:0]  atom_kind;
+  logic        atom_slot_is;
+  logic [1:0]  st_valid_is;
+  logic [13:0] st_dwaddr_is;
+  logic [63:0] st_wdata_is;
+  logic [7:0]  st_wmask_is;
+  logic [1:0]  st_kind_is;
+  logic [3:0]  st_func_is;
+  logic        st_full;
+  logic [1:0]  st_gnt_is;
+  logic        st_held_is;
+
+  crw_stb dut (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .alloc_valid_is (alloc_valid_is),
+      .alloc_two_is   (alloc_two_is),
+      .alloc_tag_is   (alloc_tag_is),
+      .alloc_kind_is  (alloc_kind_is),
+      .alloc_func_is  (alloc_func_is),
+      .alloc_aq_is    (alloc_aq_is),
+      .alloc_rl_is    (alloc_rl_is),
+      .alloc_dwaddr_is(alloc_dwaddr_is),
+      .alloc_mask0_is (alloc_mask0_is),
+      .alloc_mask1_is (alloc_mask1_is),
+      .alloc_off_is   (alloc_off_is),
+      .alloc_idx_is   (alloc_idx_is),
+      .stb_head_ptr   (stb_head_ptr),
+      .stb_tail_ptr   (stb_tail_ptr),
+      .stb_room       (stb_room),
+      .stb_empty      (stb_empty),
+      .stb_event      (stb_event),
+      .sd_valid       (sd_valid),
+      .sd_tag         (sd_tag),
+      .sd_data        (sd_data),
+      .kill_valid_bk  (kill_valid_bk),
+      .kill_idx_bk    (kill_idx_bk),
+      .kill_two_bk    (kill_two_bk),
+      .cmt_valid      (cmt_valid),
+      .cmt_tag        (cmt_tag),
+      .sq_valid       (sq_valid),
+      .sq_from        (sq_from),
+      .fwd_valid_bk   (fwd_valid_bk),
+      .fwd_waddr_bk   (fwd_waddr_bk),
+      .fwd_bmask_bk   (fwd_bmask_bk),
+      .fwd_tail_bk    (fwd_tail_bk),
+      .fwd_hit_bk     (fwd_hit_bk),
+      .fwd_data_bk    (fwd_data_bk),
+      .fwd_wait_bk    (fwd_wait_bk),
+      .fwd_wait_idx_bk(fwd_wait_idx_bk),
+      .atom_req       (atom_req),
+      .atom_tag       (atom_tag),
+      .atom_kind      (atom_kind),
+      .atom_slot_is   (atom_slot_is),
+      .st_valid_is    (st_valid_is),
+      .st_dwaddr_is   (st_dwaddr_is),
+      .st_wdata_is    (st_wdata_is),
+      .st_wmask_is    (st_wmask_is),
+      .st_kind_is     (st_kind_is),
+      .st_func_is     (st_func_is),
+      .st_full        (st_full),
+      .st_gnt_is      (st_gnt_is),
+      .st_held_is     (st_held_is)
+  );
+
+  // ================================================================ entry model
+  typedef struct {
+    bit        valid;
+    bit [5:0]  tag;
+    bit [1:0]  kind;
+    bit [3:0]  func;
+    bit        aq;
+    bit        rl;
+    bit [13:0] dwaddr;
+    bit [7:0]  mask;
+    bit [63:0] data;
+    int        shift;
+    bit        data_valid;
+    bit        committed;
+    bit        dead;
+    bit [1:0]  done;
+    bit        empty;
+  } entry_t;
+
+  entry_t m_ent[8];
+  int     m_head;
+  int     m_tail;
+  longint m_last_amo_gnt = -100;
+  bit [7:0] m_events;
+  string    m_cause[8];
+  string    due_cause[8];
+
+  function automatic int occupancy();
+    return (m_tail - m_head) & 15;
+  endfunction
+
+  function automatic int commit_ptr();
+    int p = m_head;
+    while (p != m_tail && m_ent[p&7].committed) p = (p + 1) & 15;
+    return p;
+  endfunction
+
+  function automatic bit at_or_after(bit [5:0] a, bit [5:0] b);
+    return 6'(a - b) < 32;
+  endfunction
+
+  function automatic bit [1:0] half_bits(bit [7:0] mask);
+    return {|mask[7:4], |mask[3:0]};
+  endfunction
+
+  // store lane content the model expects this cycle
+  typedef struct {
+    bit [1:0]  valid;
+    bit [13:0] dwaddr;
+    bit [63:0] wdata;
+    bit [7:0]  wmask;
+    bit [1:0]  kind;
+    bit [3:0]  func;
+  } lane_t;
+
+  function automatic bit head_is_drain();
+    entry_t e = m_ent[m_head&7];
+    return occupancy() != 0 && e.valid && e.committed && !e.dead && !e.empty &&
+           e.kind == K_STORE;
+  endfunction
+
+  function automatic bit head_is_atomic();
+    entry_t e = m_ent[m_head&7];
+    return occupancy() != 0 && e.valid && e.committed && !e.dead && e.kind != K_STORE;
+  endfunction
+
+  function automatic bit expect_atom_req(bit held, longint now);
+    entry_t e = m_ent[m_head&7];
+    if (!head_is_atomic()) return 0;
+    if (e.kind != K_LR && !e.data_valid) return 0;
+    if (e.kind != K_LR && held) return 0;
+    if (e.kind == K_AMO && now < m_last_amo_gnt + SPACING) return 0;
+    return 1;
+  endfunction
+
+  function automatic lane_t expect_lane(bit slot);
+    lane_t  l;
+    entry_t e = m_ent[m_head&7];
+    l.valid  = 2'b00;
+    l.dwaddr = e.dwaddr;
+    l.wdata  = e.data;
+    l.wmask  = e.mask;
+    l.kind   = e.kind;
+    l.func   = e.func;
+    if (head_is_drain()) l.valid = half_bits(e.mask) & ~e.done;
+    else if (head_is_atomic() && slot) l.valid = half_bits(e.mask);
+    return l;
+  endfunction
+
+  // ---------------------------------------------------------------- forwarding model
+  // Entries from the head up to the load's recorded tail are older. A byte
+  // comes from the youngest older live entry holding it in a half that has
+  // not been granted in an earlier cycle.
+  function automatic bit [7:0] view_mask(entry_t e);
+    bit [7:0] m = e.mask;
+    if (!e.valid || e.dead || e.empty) return 8'h00;
+    if (e.done[0]) m[3:0] = 4'h0;
+    if (e.done[1]) m[7:4] = 4'h0;
+    return m;
+  endfunction
+
+  function automatic bit blocks(entry_t e);
+    return e.kind != K_STORE || !e.data_valid;
+  endfunction
+
+  int fwd_cases[string];
+
+  task automatic check_forward();
+    int        count = (fwd_tail_bk - m_head) & 15;
+    bit [7:0]  want_hit = 0;
+    bit [63:0] want_data = 0;
+    bit        youngest_blocks = 0;
+    bit [7:0]  blockers = 0;
+    int        entries_hit[int];
+    if (count > 8) count = 0;
+
+    for (int w = 0; w < 2; w++) begin
+      bit [14:0] waddr = fwd_waddr_bk[w*15+:15];
+      for (int k = 0; k < 4; k++) begin
+        int pos = waddr[0] * 4 + k;
+        if (!fwd_bmask_bk[w*4+k]) continue;
+        for (int n = count - 1; n >= 0; n--) begin
+          int       p = (m_head + n) & 7;
+          entry_t   e = m_ent[p];
+          bit [7:0] vm = view_mask(e);
+          if (e.dwaddr != waddr[14:1] || !vm[pos]) continue;
+          if (blocks(e)) youngest_blocks = 1;
+          else begin
+            want_hit[w*4+k]          = 1'b1;
+            want_data[w*32+k*8+:8]   = e.data[pos*8+:8];
+            entries_hit[p]           = 1;
+          end
+          break;
+        end
+        for (int n = 0; n < count; n++) begin
+          int       p = (m_head + n) & 7;
+          entry_t   e = m_ent[p];
+          bit [7:0] vm = view_mask(e);
+          if (e.dwaddr == waddr[14:1] && vm[pos] && blocks(e)) blockers[p] = 1'b1;
+        end
+      end
+    end
+
+    if (fwd_wait_bk === 1'b1) begin
+      fwd_cases["wait"]++;
+      if (blockers == 0)
+        fail($sformatf("load at %h/%h mask %b tail %0d waits on entry %0d, but no older entry blocks it",
+                       fwd_waddr_bk[14:0], fwd_waddr_bk[29:15], fwd_bmask_bk, fwd_tail_bk,
+                       fwd_wait_idx_bk));
+      else if (!blockers[fwd_wait_idx_bk])
+        fail($sformatf("load waits on entry %0d, blocking entries are %b", fwd_wait_idx_bk,
+                       blockers));
+    end else if (fwd_wait_bk !== 1'b0) begin
+      fail("fwd_wait_bk unknown");
+    end else if (youngest_blocks) begin
+      fail($sformatf("load at %h/%h mask %b tail %0d does not wait, blocking entries %b",
+                     fwd_waddr_bk[14:0], fwd_waddr_bk[29:15], fwd_bmask_bk, fwd_tail_bk,
+                     blockers));
+    end else begin
+      bit bad = 0;
+      if (blockers != 0) fwd_cases["older blocker passed"]++;
+      if (want_hit != 0) fwd_cases["hit"]++;
+      if (entries_hit.num() > 1) fwd_cases["several entries"]++;
+      if ((want_hit & fwd_bmask_bk) != fwd_bmask_bk && want_hit != 0) fwd_cases["partial"]++;
+      for (int b = 0; b < 8; b++) begin
+        if (!fwd_bmask_bk[b]) continue;
+        if (fwd_hit_bk[b] !== want_hit[b]) bad = 1;
+        else if (want_hit[b] && fwd_data_bk[b*8+:8] !== want_data[b*8+:8]) bad = 1;
+      end
+      if (bad)
+        fail($sformatf("load at %h/%h mask %b tail %0d: hit %b data %h, expected hit %b data %h",
+                       fwd_waddr_bk[14:0], fwd_waddr_bk[29:15], fwd_bmask_bk, fwd_tail_bk,
+                       fwd_hit_bk & fwd_bmask_bk, fwd_data_bk, want_hit, want_data));
+    end
+  endtask
+
+  // ---------------------------------------------------------------- output checks
+  bit [7:0] event_due;
+  int       lane_cases[string];
+
+  task automatic check_outputs();
+    lane_t l;
+    bit    want_req;
+    int    occ = occupancy();
+
+    if (alloc_valid_is && alloc_idx_is !== 3'(m_tail))
+      fail($sformatf("alloc_idx_is=%0d, expected %0d", alloc_idx_is, m_tail & 7));
+    if (stb_head_ptr !== 4'(m_head) || stb_tail_ptr !== 4'(m_tail))
+      fail($sformatf("head/tail=%0d/%0d, expected %0d/%0d", stb_head_ptr, stb_tail_ptr, m_head,
+                     m_tail));
+    if (stb_room !== {occ <= 6, occ <= 7})
+      fail($sformatf("stb_room=%b with %0d slots in use", stb_room, occ));
+    if (stb_empty !== (occ == 0)) fail($sformatf("stb_empty=%b with %0d in use", stb_empty, occ));
+    if (st_full !== (occ == 8)) fail($sformatf("st_full=%b with %0d in use", st_full, occ));
+
+    // wake-up events owed from the previous cycle
+    for (int i = 0; i < 8; i++)
+      if (event_due[i] && stb_event[i] !== 1'b1)
+        fail($sformatf("no stb_event for entry %0d in the cycle of its change (%s) or the next",
+                       i, due_cause[i]));
+
+    // atomic request and store lane
+    want_req = expect_atom_req(st_held_is, cycle);
+    if (atom_req !== want_req)
+      fail($sformatf("atom_req=%b, expected %b (head %0d kind %0d)", atom_req, want_req, m_head,
+                     m_ent[m_head&7].kind));
+    else if (want_req && (atom_tag !== m_ent[m_head&7].tag || atom_kind !== m_ent[m_head&7].kind))
+      fail($sformatf("atom tag/kind=%0d/%0d, expected %0d/%0d", atom_tag, atom_kind,
+                     m_ent[m_head&7].tag, m_ent[m_head&7].kind));
+
+    l = expect_lane(atom_slot_is);
+    if (st_valid_is !== l.valid) begin
+      fail($sformatf("st_valid_is=%b, expected %b (head %0d)", st_valid_is, l.valid, m_head));
+    end else if (l.valid != 0) begin
+      bit [7:0] m = 0;
+      if (l.valid[0]) m[3:0] = 4'hf;
+      if (l.valid[1]) m[7:4] = 4'hf;
+      if (st_dwaddr_is !== l.dwaddr || st_kind_is !== l.kind || (st_wmask_is & m) !== (l.wmask & m))
+        fail($sformatf("store lane dwaddr/kind/mask=%h/%0d/%b, expected %h/%0d/%b", st_dwaddr_is,
+                       st_kind_is, st_wmask_is & m, l.dwaddr, l.kind, l.wmask & m));
+      else if (l.kind == K_AMO && st_func_is !== l.func)
+        fail($sformatf("st_func_is=%0d, expected %0d", st_func_is, l.func));
+      else if (l.kind != K_LR)
+        for (int b = 0; b < 8; b++)
+          if (l.wmask[b] && m[b] && st_wdata_is[b*8+:8] !== l.wdata[b*8+:8]) begin
+            fail($sformatf("store lane data %h, expected %h under mask %b", st_wdata_is, l.wdata,
+                           l.wmask & m));
+            break;
+          end
+      lane_cases[l.kind == K_STORE ? "drain" : "atomic"]++;
+      if (l.valid == 2'b11) lane_cases["both halves"]++;
+    end
+
+    if (fwd_valid_bk) check_forward();
+  endtask
+
+  // ---------------------------------------------------------------- model update at the edge
+  bit [7:0] lane_mem[int];
+  bit [7:0] ref_mem[int];
+
+  function automatic void place_data(ref entry_t e, input bit [31:0] value);
+    for (int j = 0; j < 4; j++) begin
+      int pos = j + e.shift;
+      if (pos >= 0 && pos < 8 && e.mask[pos]) e.data[pos*8+:8] = value[j*8+:8];
+    end
+  endfunction
+
+  int merges;
+  int sq_with_cmt;
+  int frees;
+
+  task automatic advance();
+    lane_t  l = expect_lane(atom_slot_is);
+    entry_t h = m_ent[m_head&7];
+    bit [1:0] gnt = st_gnt_is & l.valid;
+    m_events = 0;
+
+    // grants at the head
+    if (gnt != 0) begin
+      for (int e = 0; e < 2; e++)
+        if (gnt[e] && h.kind == K_STORE)
+          for (int b = e * 4; b < e * 4 + 4; b++)
+            if (h.mask[b]) lane_mem[h.dwaddr*8+b] = h.data[b*8+:8];
+      m_events[m_head&7] = 1;
+      m_cause[m_head&7]  = "grant";
+      if (head_is_drain()) begin
+        m_ent[m_head&7].done |= gnt;
+        if ((half_bits(h.mask) & ~m_ent[m_head&7].done) == 0) begin
+          m_ent[m_head&7].valid = 0;
+          m_head = (m_head + 1) & 15;
+          frees++;
+        end
+      end else begin
+        if (h.kind == K_AMO) m_last_amo_gnt = cycle;
+        m_ent[m_head&7].valid = 0;
+        m_head = (m_head + 1) & 15;
+        frees++;
+      end
+      // merged slots leave as the head passes them
+      while (m_head != m_tail && m_ent[m_head&7].committed && m_ent[m_head&7].empty) begin
+        m_ent[m_head&7].valid = 0;
+        m_events[m_head&7] = 1;
+        m_cause[m_head&7]  = "merged slot freed";
+        m_head = (m_head + 1) & 15;
+      end
+    end
+
+    // allocation
+    if (alloc_valid_is) begin
+      int n = alloc_two_is ? 2 : 1;
+      for (int i = 0; i < n; i++) begin
+        entry_t e;
+        e.valid      = 1;
+        e.tag        = alloc_tag_is;
+        e.kind       = alloc_kind_is;
+        e.func       = alloc_func_is;
+        e.aq         = alloc_aq_is;
+        e.rl         = alloc_rl_is;
+        e.dwaddr     = alloc_dwaddr_is + i;
+        e.mask       = i ? alloc_mask1_is : alloc_mask0_is;
+        e.data       = 0;
+        e.shift      = 0;
+        while (!alloc_mask0_is[e.shift]) e.shift++;
+        if (i) e.shift -= 8;
+        e.data_valid = 0;
+        e.committed  = 0;
+        e.dead       = 0;
+        e.done       = 2'b00;
+        e.empty      = 0;
+        m_ent[m_tail&7] = e;
+        m_tail = (m_tail + 1) & 15;
+      end
+    end
+
+    // store data
+    if (sd_valid)
+      for (int n = 0; n < occupancy(); n++) begin
+        int p = (m_head + n) & 7;
+        if (m_ent[p].valid && !m_ent[p].committed && m_ent[p].tag == sd_tag &&
+            m_ent[p].kind != K_LR) begin
+          place_data(m_ent[p], sd_data);
+          m_ent[p].data_valid = 1;
+          // an entry that gets its data in its own allocation cycle has no waiter
+          m_events[p] = !(alloc_valid_is && alloc_tag_is == sd_tag);
+          m_cause[p]  = (alloc_valid_is && alloc_tag_is == sd_tag) ? "data with its allocation" :
+                        m_ent[p].dead ? "data of a dead entry" : "data";
+        end
+      end
+
+    // failed checks
+    if (kill_valid_bk) begin
+      m_ent[kill_idx_bk].dead = 1;
+      m_events[kill_idx_bk] = 1;
+      m_cause[kill_idx_bk]  = "kill";
+      if (kill_two_bk) begin
+        m_ent[3'(kill_idx_bk+1)].dead = 1;
+        m_events[3'(kill_idx_bk+1)] = 1;
+        m_cause[3'(kill_idx_bk+1)]  = "kill";
+      end
+    end
+
+    // commit, with the merge into the youngest committed entry
+    if (cmt_valid) begin
+      int p = commit_ptr();
+      while (p != m_tail && m_ent[p&7].tag == cmt_tag && !m_ent[p&7].dead) begin
+        int target = -1;
+        for (int q = m_head; q != p; q = (q + 1) & 15)
+          if (!m_ent[q&7].empty) target = q;
+        m_ent[p&7].committed = 1;
+        if (m_ent[p&7].kind == K_STORE)
+          for (int b = 0; b < 8; b++)
+            if (m_ent[p&7].mask[b]) ref_mem[m_ent[p&7].dwaddr*8+b] = m_ent[p&7].data[b*8+:8];
+        if (target >= 0 && m_ent[p&7].kind == K_STORE) begin
+          entry_t t = m_ent[target&7];
+          if (t.kind == K_STORE && !t.dead && t.dwaddr == m_ent[p&7].dwaddr && t.done == 0 &&
+              t.valid) begin
+            for (int b = 0; b < 8; b++)
+              if (m_ent[p&7].mask[b]) t.data[b*8+:8] = m_ent[p&7].data[b*8+:8];
+            t.mask |= m_ent[p&7].mask;
+            m_ent[target&7]  = t;
+            m_ent[p&7].empty = 1;
+            merges++;
+          end
+        end
+        p = (p + 1) & 15;
+      end
+    end
+
+    // squash back to the oldest uncommitted entry at or after from
+    if (sq_valid) begin
+      int p = commit_ptr();
+      if (cmt_valid) sq_with_cmt++;
+      while (p != m_tail && !at_or_after(m_ent[p&7].tag, sq_from)) p = (p + 1) & 15;
+      while (m_tail != p) begin
+        m_tail = (m_tail - 1) & 15;
+        m_ent[m_tail&7].valid = 0;
+        m_events[m_tail&7] = 1;
+        m_cause[m_tail&7]  = "squash";
+      end
+    end
+  endtask
+
+  // ================================================================ hart-side stimulus
+  typedef struct {
+    bit [5:0]  tag;
+    bit [1:0]  kind;
+    bit        two;
+    int        slot;
+    bit [31:0] data;
+    bit        data_sent;
+    longint    data_at;
+    longint    alloc_at;
+    bit        dead;
+    longint    dead_at;
+  } op_t;
+
+  op_t    ops[$];
+  bit [5:0] next_tag;
+  longint sd_cycle_of[int];
+  int     n_alloc;
+  int     n_commit;
+  int     n_squash;
+  int     n_kill;
+  int     n_two;
+  int     n_atomic;
+  int     sq_same_tag;
+
+  // knobs drawn per run
+  int alloc_pct;
+  int gnt_pct;
+  int held_pct;
+  int cmt_pct;
+  int slot_pct;
+  int sq_pct;
+  int kill_pct;
+  int addr_span;
+
+  function automatic bit [13:0] pick_dwaddr();
+    if (occupancy() != 0 && $urandom_range(99) < 70) begin
+      int n = $urandom_range(occupancy() - 1);
+      return m_ent[(m_head+n)&7].dwaddr + $urandom_range(1);
+    end
+    return 14'($urandom_range(addr_span));
+  endfunction
+
+  task automatic drive_idle();
+    alloc_valid_is <= 1'b0;
+    sd_valid       <= 1'b0;
+    kill_valid_bk  <= 1'b0;
+    cmt_valid      <= 1'b0;
+    sq_valid       <= 1'b0;
+    fwd_valid_bk   <= 1'b0;
+    atom_slot_is   <= 1'b0;
+    st_gnt_is      <= 2'b00;
+    st_held_is     <= 1'b0;
+  endtask
+
+  bit   draining;
+  bit   quiet;
+
+  // Chooses the inputs of the next cycle from the model state after the edge.
+  task automatic plan_next();
+    bit    sq = 0;
+    bit    cmt = 0;
+    int    oldest = -1;
+    bit    held;
+    bit    slot;
+    lane_t l;
+
+    drive_idle();
+    if (quiet) return;
+
+    // ops holds the uncommitted ops in program order; commit the oldest
+    // once its data has arrived in an earlier cycle
+    if (ops.size() != 0 && !ops[0].dead && cycle >= ops[0].alloc_at + 2 &&
+        (ops[0].kind == K_LR || (ops[0].data_sent && cycle >= ops[0].data_at)) &&
+        (draining || $urandom_range(99) < cmt_pct)) begin
+      cmt = 1;
+      cmt_valid <= 1'b1;
+      cmt_tag   <= ops[0].tag;
+    end
+
+    // squash after a kill, or now and then; a squash from the tag being
+    // committed in the same cycle must leave that op in place
+    begin
+      int victim = -1;
+      foreach (ops[i])
+        if (victim < 0 && ops[i].dead && cycle >= ops[i].dead_at + 2) victim = i;
+      if (victim < 0 && !draining && ops.size() != 0 && $urandom_range(999) < sq_pct * 10)
+        victim = $urandom_range(ops.size() - 1);
+      if (victim >= 0) begin
+        sq = 1;
+        n_squash++;
+        sq_valid <= 1'b1;
+        sq_from  <= ops[victim].tag;
+        next_tag = ops[victim].tag;
+        if (victim == 0 && cmt) begin
+          sq_same_tag++;
+          victim = 1;
+        end
+        for (int i = ops.size() - 1; i >= victim; i--) ops.delete(i);
+      end else if (!draining && $urandom_range(999) < sq_pct * 2) begin
+        sq = 1;
+        n_squash++;
+        sq_valid <= 1'b1;
+        sq_from  <= next_tag;
+      end
+    end
+    if (cmt) begin
+      void'(ops.pop_front());
+      n_commit++;
+    end
+
+    // kill the op allocated last cycle
+    if (!sq && ops.size() != 0 && ops[$].alloc_at == cycle && !ops[$].dead &&
+        $urandom_range(99) < kill_pct) begin
+      kill_valid_bk    <= 1'b1;
+      kill_idx_bk      <= 3'(ops[$].slot);
+      kill_two_bk      <= ops[$].two;
+      ops[$].dead      = 1;
+      ops[$].dead_at   = cycle;
+      n_kill++;
+    end
+
+    // allocate a store, LR, SC or AMO
+    if (!sq && !draining && $urandom_range(99) < alloc_pct) begin
+      int        occ = occupancy();
+      int        pick = $urandom_range(99);
+      bit [1:0]  kind = pick < 88 ? K_STORE : (pick < 92 ? K_LR : (pick < 96 ? K_SC : K_AMO));
+      int        size = 1 << $urandom_range(2);
+      bit [13:0] dw = pick_dwaddr();
+      int        off = $urandom_range(7);
+      bit [15:0] bytes;
+      bit        two;
+      if (kind != K_STORE) begin
+        size = 4;
+        off  = off & 4;
+      end else if ($urandom_range(3) != 0) begin
+        off = off & ~(size - 1);
+      end
+      bytes = ((16'd1 << size) - 1) << off;
+      two   = bytes[15:8] != 0;
+      if (occ <= (two ? 6 : 7)) begin
+        op_t o;
+        o.tag       = next_tag;
+        o.kind      = kind;
+        o.two       = two;
+        o.slot      = m_tail & 7;
+        o.data      = $urandom;
+        o.data_sent = (kind == K_LR);
+        o.alloc_at  = cycle + 1;
+        o.dead      = 0;
+        ops.push_back(o);
+        alloc_valid_is  <= 1'b1;
+        alloc_two_is    <= two;
+        alloc_tag_is    <= next_tag;
+        alloc_kind_is   <= kind;
+        alloc_func_is   <= 4'($urandom_range(8));
+        alloc_aq_is     <= 1'($urandom);
+        alloc_rl_is     <= 1'($urandom);
+        alloc_dwaddr_is <= dw;
+        alloc_mask0_is  <= bytes[7:0];
+        alloc_mask1_is  <= two ? bytes[15:8] : 8'($urandom);
+        alloc_off_is    <= 2'(off);
+        next_tag        = next_tag + 1 + ($urandom_range(3) == 0);
+        n_alloc++;
+        if (two) n_two++;
+        if (kind != K_STORE) n_atomic++;
+      end
+    end
+
+    // store data, in the request cycle or later, oldest waiting first
+    begin
+      int pick = -1;
+      foreach (ops[i])
+        if (pick < 0 && !ops[i].data_sent && (draining || $urandom_range(99) < 40)) pick = i;
+      if (pick >= 0 && !(sq && pick >= ops.size())) begin
+        if (ops[pick].alloc_at <= cycle + 1) begin
+          sd_valid <= 1'b1;
+          sd_tag   <= ops[pick].tag;
+          sd_data  <= ops[pick].data;
+          ops[pick].data_sent = 1;
+          ops[pick].data_at   = cycle + 1;
+        end
+      end
+    end
+
+    // load lookup with a tail between the commit point and the tail
+    if ($urandom_range(99) < 70) begin
+      int        cp = commit_ptr();
+      int        span = (m_tail - cp) & 15;
+      int        size = 1 << $urandom_range(2);
+      bit [16:0] a;
+      bit [15:0] bytes;
+      a = {pick_dwaddr(), 3'($urandom)};
+      if ($urandom_range(2) != 0) a = a & ~(size - 1);
+      bytes = ((16'd1 << size) - 1) << a[1:0];
+      fwd_valid_bk <= 1'b1;
+      fwd_waddr_bk <= {15'(a[16:2] + 1), a[16:2]};
+      fwd_bmask_bk <= bytes[7:0];
+      fwd_tail_bk  <= 4'(cp + $urandom_range(span));
+    end
+
+    // head handshakes: held, slot and grants for the planned state
+    held = 0;
+    if ((head_is_drain() || (head_is_atomic() && m_ent[m_head&7].kind != K_LR)) &&
+        $urandom_range(99) < held_pct)
+      held = 1;
+    slot = expect_atom_req(held, cycle + 1) && $urandom_range(99) < slot_pct;
+    st_held_is   <= held;
+    atom_slot_is <= slot;
+    l = expect_lane(slot);
+    for (int e = 0; e < 2; e++)
+      if (l.valid[e] && !held && $urandom_range(99) < gnt_pct) st_gnt_is[e] <= 1'b1;
+  endtask
+
+  // ================================================================ main loop
+  bit [7:0] event_seen;
+
+  task automatic run_cycles(int n);
+    repeat (n) begin
+      @(posedge clk);
+      if (!rst_ni) continue;
+      check_outputs();
+      event_seen = stb_event;
+      advance();
+      event_due = m_events & ~event_seen;
+      due_cause = m_cause;
+      plan_next();
+    end
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    rst_ni = 1'b0;
+    drive_idle();
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_ni = 1'b1;
+    foreach (m_ent[i]) m_ent[i].valid = 0;
+    m_head         = 0;
+    m_tail         = 0;
+    m_last_amo_gnt = -100;
+    event_due      = 0;
+    ops.delete();
+    lane_mem.delete();
+    ref_mem.delete();
+  endtask
+
+
+  task automatic drain_all(string where);
+    int n = 0;
+    draining = 1;
+    while (ops.size() != 0 || occupancy() != 0) begin
+      run_cycles(1);
+      if (++n > 5000) begin
+        fail($sformatf("%s: store buffer did not drain in 5000 cycles (watchdog)", where));
+        break;
+      end
+    end
+    draining = 0;
+    foreach (ref_mem[a])
+      if (!lane_mem.exists(a) || lane_mem[a] != ref_mem[a]) begin
+        fail($sformatf("%s: byte %h drained as %h, program order gives %h", where, a,
+                       lane_mem.exists(a) ? lane_mem[a] : 8'hxx, ref_mem[a]));
+        break;
+      end
+  endtask
+
+  task automatic draw_knobs();
+    alloc_pct = $urandom_range(90, 20);
+    gnt_pct   = $urandom_range(90, 10);
+    held_pct  = $urandom_range(3) * 10;
+    cmt_pct   = $urandom_range(80, 10);
+    slot_pct  = $urandom_range(100, 30);
+    sq_pct    = $urandom_range(4);
+    kill_pct  = $urandom_range(8);
+    addr_span = $urandom_range(1) ? 7 : 16383;
+  endtask
+
+  initial begin
+    int phases;
+    if (!$value$plusargs("phases=%d", phases)) phases = 40;
+    if (!$value$plusargs("max_print=%d", max_print)) max_print = 50;
+    drive_idle();
+    alloc_two_is = 0;
+    fwd_waddr_bk = 0;
+    fwd_bmask_bk = 0;
+    fwd_tail_bk  = 0;
+    #1 rst_ni = 1'b0;
+    reset_all();
+
+    for (int ph = 0; ph < phases; ph++) begin
+      draw_knobs();
+      run_cycles(400);
+      drain_all($sformatf("phase %0d", ph));
+      if (ph % 10 == 9) begin
+        draw_knobs();
+        run_cycles($urandom_range(100, 10));
+        reset_all();
+        if (stb_empty !== 1'b1 || stb_room !== 2'b11) fail("store buffer not empty after reset");
+      end
+    end
+
+    $display("crw_stb_tb: %0d allocated (%0d split, %0d atomic), %0d committed, %0d merged, %0d freed",
+             n_alloc, n_two, n_atomic, n_commit, merges, frees);
+    $display("crw_stb_tb: %0d squashed (%0d with a commit, %0d from the committed tag), %0d killed",
+             n_squash, sq_with_cmt, sq_same_tag, n_kill);
+    foreach (fwd_cases[s]) $display("crw_stb_tb: forward %s: %0d", s, fwd_cases[s]);
+    foreach (lane_cases[s]) $display("crw_stb_tb: lane %s: %0d", s, lane_cases[s]);
+    if (merges == 0 || sq_with_cmt == 0 || sq_same_tag == 0 || n_kill == 0 || !fwd_cases.exists("several entries") ||
+        !fwd_cases.exists("wait") || !lane_cases.exists("atomic"))
+      fail("a required case was never exercised");
+    if (errors == 0) begin
+      $display("crw_stb_tb: PASS");
+      $finish;
+    end else begin
+      $display("crw_stb_tb: FAIL (%0d errors)", errors);
+      $fatal(1);
+    end
+  end
+
+  // cycle watchdog
+  always @(posedge clk)
+    if (cycle == 2_000_000) begin
+      fail("watchdog: 2000000 cycles");
+      $display("crw_stb_tb: FAIL (%0d errors)", errors);
+      $fatal(1);
+    end
+
+endmodule
