@@ -224,7 +224,11 @@ SC and AMO are committed when they are the oldest unretired instruction of
 the hart, before their response. Loads and FENCEs are never committed.
 
 ``X_sq_valid`` removes the operation with tag ``X_sq_from`` and every younger
-uncommitted operation. It takes effect at the end of its cycle. When commit
+uncommitted operation. It takes effect at the end of its cycle. A request
+accepted in the cycle of a squash whose tag is at or after ``X_sq_from`` is
+squashed with it and gets no response, so the hart presents its first
+request after a squash in the following cycle. A commit of an LR, SC or AMO
+whose response is a fault is ignored. When commit
 and squash arrive in the same cycle the commit takes effect first, and a
 squash never removes a committed operation. After a fault response the hart
 must squash from the faulting tag before it issues anything younger that
