@@ -15,7 +15,7 @@ run_one() {
   if [ "$kind" = unit ]; then
     flist=dv/unit/$name.f; top=$name; args=()
   else
-    flist=dv/crw_tb.f; top=crw_tb; args=("+TEST=$name")
+    flist=dv/tb/crw_tb.f; top=crw_tb; args=("+TEST=$name")
   fi
   local status=0
   timeout 1200 "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" \
