@@ -4,7 +4,7 @@
 
 BUILD      ?= build
 RTL_F      := rtl/crw_rtl.f
-TB_F       := dv/crw_tb.f
+TB_F       := dv/tb/crw_tb.f
 TOP        := crw_top
 JOBS       ?= $(shell nproc)
 
