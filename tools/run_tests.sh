@@ -56,6 +56,6 @@ fi
 # ---------------------------------------------------------------- list
 kind=$1 list=$2 out=$3 jobs=$4
 mkdir -p "$out/cache"
-[ -s "$list" ] || { echo "test list $list is missing or empty"; exit 1; }
-grep -vE '^\s*(#|$)' "$list" | \
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' "$kind" "$out"
+entries=$(grep -vE '^\s*(#|$)' "$list" 2>/dev/null || true)
+[ -n "$entries" ] || { echo "test list $list is missing or empty"; exit 1; }
+echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' "$kind" "$out"
