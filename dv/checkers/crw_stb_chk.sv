@@ -1,0 +1,331 @@
+// ============================================================================
+// crw_stb_chk.sv : Store-buffer pointer and handshake assertions
+// ============================================================================
+
+module crw_stb_chk (
+    clk,
+    rst_ni,
+    alloc_valid_is,
+    alloc_two_is,
+    alloc_idx_is,
+    stb_head_ptr,
+    stb_tail_ptr,
+    stb_room,
+    stb_empty,
+    sd_valid,
+    sd_tag,
+    kill_valid_bk,
+    kill_idx_bk,
+    kill_two_bk,
+    cmt_valid,
+    cmt_tag,
+    sq_valid,
+    fwd_valid_bk,
+    fwd_bmask_bk,
+    fwd_tail_bk,
+    fwd_hit_bk,
+    fwd_wait_bk,
+    atom_req,
+    atom_slot_is,
+    st_valid_is,
+    st_kind_is,
+    st_full,
+    st_gnt_is,
+    cmt_ptr_q,
+    valid_q,
+    committed_q,
+    dv_q,
+    dead_q,
+    empty_q,
+    done_q,
+    mask_q,
+    tag_q,
+    kind_q,
+    merge
+);
+
+  `include "crw_geometry.vh"
+  `include "crw_ops.vh"
+
+  localparam int DEPTH = CRW_STB_DEPTH;
+  localparam int IDX_W = CRW_STB_IDX_W;
+  localparam int PTR_W = CRW_STB_PTR_W;
+  localparam int HALF  = CRW_DW_BYTES / 2;
+
+  input logic                              clk;
+  input logic                              rst_ni;
+
+  // ---------------------------------------------------------------- ports
+  input logic                              alloc_valid_is;
+  input logic                              alloc_two_is;
+  input logic [IDX_W-1:0]                  alloc_idx_is;
+  input logic [PTR_W-1:0]                  stb_head_ptr;
+  input logic [PTR_W-1:0]                  stb_tail_ptr;
+  input logic [1:0]                        stb_room;
+  input logic                              stb_empty;
+  input logic                              sd_valid;
+  input logic [CRW_TAG_W-1:0]              sd_tag;
+  input logic                              kill_valid_bk;
+  input logic [IDX_W-1:0]                  kill_idx_bk;
+  input logic                              kill_two_bk;
+  input logic                              cmt_valid;
+  input logic [CRW_TAG_W-1:0]              cmt_tag;
+  input logic                              sq_valid;
+  input logic                              fwd_valid_bk;
+  input logic [2*CRW_WORD_BYTES-1:0]       fwd_bmask_bk;
+  input logic [PTR_W-1:0]                  fwd_tail_bk;
+  input logic [2*CRW_WORD_BYTES-1:0]       fwd_hit_bk;
+  input logic                              fwd_wait_bk;
+  input logic                              atom_req;
+  input logic                              atom_slot_is;
+  input logic [1:0]                        st_valid_is;
+  input logic [CRW_KIND_W-1:0]             st_kind_is;
+  input logic                              st_full;
+  input logic [1:0]                        st_gnt_is;
+
+  // ---------------------------------------------------------------- internal state
+  input logic [PTR_W-1:0]                  cmt_ptr_q;
+  input logic [DEPTH-1:0]                  valid_q;
+  input logic [DEPTH-1:0]                  committed_q;
+  input logic [DEPTH-1:0]                  dv_q;
+  input logic [DEPTH-1:0]                  dead_q;
+  input logic [DEPTH-1:0]                  empty_q;
+  input logic [2*DEPTH-1:0]                done_q;
+  input logic [DEPTH*CRW_DW_BYTES-1:0]     mask_q;
+  input logic [DEPTH*CRW_TAG_W-1:0]        tag_q;
+  input logic [DEPTH*CRW_KIND_W-1:0]       kind_q;
+  input logic                              merge;
+
+  // ---------------------------------------------------------------- derived
+  function automatic logic [DEPTH-1:0] span(input logic [PTR_W-1:0] from,
+                                            input logic [PTR_W-1:0] upto);
+    logic [PTR_W-1:0] count;
+    logic [IDX_W-1:0] age;
+    count = upto - from;
+    for (int i = 0; i < DEPTH; i++) begin
+      age     = IDX_W'(i) - from[IDX_W-1:0];
+      span[i] = {1'b0, age} < count;
+    end
+  endfunction
+
+  int unsigned      used;
+  int unsigned      committed_count;
+  int unsigned      load_older;
+  logic [IDX_W-1:0] head_idx;
+  logic [IDX_W-1:0] cmt_idx;
+  logic [IDX_W-1:0] cmt_next;
+  logic [1:0]       head_done;
+  logic             lane_store;
+  logic             lane_busy;
+
+  assign used            = int'(PTR_W'(stb_tail_ptr - stb_head_ptr));
+  assign committed_count = int'(PTR_W'(cmt_ptr_q - stb_head_ptr));
+  assign load_older      = int'(PTR_W'(fwd_tail_bk - stb_head_ptr));
+  assign head_idx        = stb_head_ptr[IDX_W-1:0];
+  assign cmt_idx         = cmt_ptr_q[IDX_W-1:0];
+  assign cmt_next        = cmt_idx + 1'b1;
+  assign head_done       = done_q[head_idx*2+:2];
+  assign lane_store      = st_kind_is == CRW_KIND_STORE;
+  assign lane_busy       = |st_valid_is;
+
+  // Cycles since this hart's last AMO grant, saturating past the spacing.
+  int unsigned amo_age;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      amo_age <= CRW_AMO_SPACING;
+    end else if (|(st_gnt_is & st_valid_is) && st_kind_is == CRW_KIND_AMO) begin
+      amo_age <= 1;
+    end else if (amo_age < CRW_AMO_SPACING) begin
+      amo_age <= amo_age + 1;
+    end
+  end
+
+  // The reset also disables every assertion, which Verilator reports as a
+  // synchronous use of an asynchronous net.
+  /* verilator lint_off SYNCASYNCNET */
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_ni);
+
+  // ---------------------------------------------------------------- pointers
+  a_ptr_order: assert property (
+      used <= DEPTH && committed_count <= used)
+    else $error("head, commit and tail pointers out of order");
+
+  a_valid_span: assert property (
+      valid_q == span(stb_head_ptr, stb_tail_ptr))
+    else $error("slot valid bits differ from the head-to-tail span");
+
+  a_committed_span: assert property (
+      committed_q == span(stb_head_ptr, cmt_ptr_q))
+    else $error("committed bits differ from the head-to-commit span");
+
+  a_commit_forward: assert property (
+      int'(PTR_W'(cmt_ptr_q - $past(cmt_ptr_q))) <= 2)
+    else $error("commit pointer moved back or too far");
+
+  a_head_forward: assert property (
+      int'(PTR_W'(stb_head_ptr - $past(stb_head_ptr))) <= $past(committed_count))
+    else $error("head passed an uncommitted slot");
+
+  // ---------------------------------------------------------------- occupancy flags
+  a_room: assert property (
+      stb_room == {used <= DEPTH - 2, used <= DEPTH - 1}
+      && stb_empty == (used == 0) && st_full == (used == DEPTH))
+    else $error("room, empty or full flag wrong");
+
+  a_alloc_room: assert property (
+      alloc_valid_is |-> (alloc_two_is ? stb_room[1] : stb_room[0]))
+    else $error("allocation without room");
+
+  a_alloc_idx: assert property (
+      alloc_idx_is == stb_tail_ptr[IDX_W-1:0])
+    else $error("allocation index is not the tail");
+
+  // ---------------------------------------------------------------- entry invariants
+  a_dead_uncommitted: assert property (
+      (dead_q & committed_q) == '0)
+    else $error("committed slot marked dead");
+
+  a_empty_committed: assert property (
+      (empty_q & valid_q & ~committed_q) == '0)
+    else $error("merged slot outside the committed region");
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_slot
+    a_empty_mask: assert property (
+        valid_q[i] && empty_q[i] |-> mask_q[i*CRW_DW_BYTES+:CRW_DW_BYTES] == '0)
+      else $error("merged slot %0d still holds bytes", i);
+
+    a_bytes_kept: assert property (
+        valid_q[i] && !empty_q[i] |-> mask_q[i*CRW_DW_BYTES+:CRW_DW_BYTES] != '0)
+      else $error("live slot %0d lost its bytes", i);
+
+    a_blank_half_done: assert property (
+        valid_q[i] |-> (done_q[i*2] || mask_q[i*CRW_DW_BYTES+:HALF] != '0)
+                    && (done_q[i*2+1] || mask_q[i*CRW_DW_BYTES+HALF+:HALF] != '0))
+      else $error("half of slot %0d has no bytes but is not done", i);
+
+    a_spec_not_granted: assert property (
+        valid_q[i] && !committed_q[i]
+        |-> done_q[i*2] == (mask_q[i*CRW_DW_BYTES+:HALF] == '0)
+         && done_q[i*2+1] == (mask_q[i*CRW_DW_BYTES+HALF+:HALF] == '0))
+      else $error("uncommitted slot %0d has a granted half", i);
+
+    a_commit_has_data: assert property (
+        valid_q[i] && committed_q[i] |-> dv_q[i])
+      else $error("committed slot %0d without data", i);
+  end
+
+  // ---------------------------------------------------------------- commit, kill, squash
+  a_commit_in_order: assert property (
+      cmt_valid
+      |-> valid_q[cmt_idx] && !committed_q[cmt_idx] && !dead_q[cmt_idx]
+       && tag_q[cmt_idx*CRW_TAG_W+:CRW_TAG_W] == cmt_tag
+       && (dv_q[cmt_idx] || (sd_valid && sd_tag == cmt_tag)))
+    else $error("commit does not name the oldest uncommitted slot with data");
+
+  a_commit_both: assert property (
+      cmt_valid && valid_q[cmt_next] && !committed_q[cmt_next]
+      && tag_q[cmt_next*CRW_TAG_W+:CRW_TAG_W] == cmt_tag
+      |=> PTR_W'(cmt_ptr_q - $past(cmt_ptr_q)) == 2)
+    else $error("second slot of a split store left uncommitted");
+
+  a_kill_target: assert property (
+      kill_valid_bk
+      |-> valid_q[kill_idx_bk] && !committed_q[kill_idx_bk]
+       && (!kill_two_bk || (valid_q[IDX_W'(kill_idx_bk + 1)]
+                            && !committed_q[IDX_W'(kill_idx_bk + 1)])))
+    else $error("kill of a free or committed slot");
+
+  a_squash_keeps_committed: assert property (
+      sq_valid |=> used >= committed_count)
+    else $error("squash removed a committed slot");
+
+  // ---------------------------------------------------------------- store lane
+  a_grant_presented: assert property (
+      (st_gnt_is & ~st_valid_is) == '0)
+    else $error("grant of a half not presented");
+
+  a_lane_head: assert property (
+      lane_busy
+      |-> valid_q[head_idx] && committed_q[head_idx] && dv_q[head_idx]
+       && !dead_q[head_idx] && !empty_q[head_idx]
+       && (st_valid_is & head_done) == '0)
+    else $error("store lane presents a slot that may not drain");
+
+  a_lane_atomic: assert property (
+      lane_busy && !lane_store |-> atom_slot_is && $onehot(st_valid_is))
+    else $error("atomic on the store lane without its slot");
+
+  a_slot_needs_req: assert property (
+      atom_slot_is |-> atom_req)
+    else $error("atomic slot given without a request");
+
+  a_amo_spacing: assert property (
+      lane_busy && st_kind_is == CRW_KIND_AMO |-> amo_age >= CRW_AMO_SPACING)
+    else $error("AMO offered inside the spacing window");
+
+  for (genvar e = 0; e < 2; e++) begin : g_half
+    a_half_once: assert property (
+        st_valid_is[e] && st_gnt_is[e] && lane_store
+        |=> !(st_valid_is[e] && stb_head_ptr == $past(stb_head_ptr)))
+      else $error("half %0d presented again after its grant", e);
+  end
+
+  a_drain_frees: assert property (
+      lane_busy && lane_store && (st_valid_is & ~st_gnt_is) == '0
+      |=> stb_head_ptr != $past(stb_head_ptr))
+    else $error("drained slot not freed");
+
+  a_atomic_frees: assert property (
+      |(st_valid_is & st_gnt_is) && !lane_store
+      |=> stb_head_ptr != $past(stb_head_ptr))
+    else $error("granted atomic not freed");
+
+  a_lane_progress: assert property (
+      valid_q[head_idx] && committed_q[head_idx] && dv_q[head_idx] && !empty_q[head_idx]
+      && kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE
+      |-> lane_busy)
+    else $error("committed store at the head not presented");
+
+  // ---------------------------------------------------------------- forwarding
+  a_fwd_range: assert property (
+      fwd_valid_bk
+      |-> load_older <= used)
+    else $error("load tail outside the live buffer");
+
+  a_fwd_quiet: assert property (
+      !fwd_valid_bk |-> fwd_hit_bk == '0 && !fwd_wait_bk)
+    else $error("forwarding result without a lookup");
+
+  a_fwd_bytes: assert property (
+      (fwd_hit_bk & ~fwd_bmask_bk) == '0)
+    else $error("forwarded byte the load does not read");
+
+  // ---------------------------------------------------------------- cover points
+  c_merge: cover property (merge);
+
+  c_merge_run: cover property (
+      merge ##1 merge ##1 merge);
+
+  c_split_drain: cover property (
+      lane_store && st_valid_is == 2'b11 && st_gnt_is == 2'b01
+      ##1 st_gnt_is == 2'b10);
+
+  c_commit_and_squash: cover property (
+      cmt_valid && sq_valid);
+
+  c_squash_dead: cover property (
+      sq_valid && (dead_q & valid_q) != '0);
+
+  c_full: cover property (
+      st_full ##1 lane_busy);
+
+  c_fwd_wait: cover property (
+      fwd_wait_bk);
+
+endmodule
+
+bind crw_stb crw_stb_chk u_stb_chk (.*);
