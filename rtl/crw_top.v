@@ -1,0 +1,584 @@
+// ============================================================================
+// crw_top.v : Crowthorne load-store unit and data TCM
+// ============================================================================
+
+module crw_top (
+    clk,
+    rst_ni,
+    h0_req_valid,
+    h0_req_ready,
+    h0_req_op,
+    h0_req_tag,
+    h0_req_addr,
+    h0_req_priv,
+    h0_req_aq,
+    h0_req_rl,
+    h0_req_pred,
+    h0_req_succ,
+    h0_sd_valid,
+    h0_sd_tag,
+    h0_sd_data,
+    h0_cmt_valid,
+    h0_cmt_tag,
+    h0_sq_valid,
+    h0_sq_from,
+    h0_rsp_valid,
+    h0_rsp_tag,
+    h0_rsp_data,
+    h0_rsp_fault,
+    h0_rsp_cause,
+    h0_csr_req_valid,
+    h0_csr_req_ready,
+    h0_csr_req_write,
+    h0_csr_req_addr,
+    h0_csr_req_wdata,
+    h0_csr_rsp_valid,
+    h0_csr_rsp_rdata,
+    h0_csr_rsp_error,
+    h1_req_valid,
+    h1_req_ready,
+    h1_req_op,
+    h1_req_tag,
+    h1_req_addr,
+    h1_req_priv,
+    h1_req_aq,
+    h1_req_rl,
+    h1_req_pred,
+    h1_req_succ,
+    h1_sd_valid,
+    h1_sd_tag,
+    h1_sd_data,
+    h1_cmt_valid,
+    h1_cmt_tag,
+    h1_sq_valid,
+    h1_sq_from,
+    h1_rsp_valid,
+    h1_rsp_tag,
+    h1_rsp_data,
+    h1_rsp_fault,
+    h1_rsp_cause,
+    h1_csr_req_valid,
+    h1_csr_req_ready,
+    h1_csr_req_write,
+    h1_csr_req_addr,
+    h1_csr_req_wdata,
+    h1_csr_rsp_valid,
+    h1_csr_rsp_rdata,
+    h1_csr_rsp_error,
+    s_axi_awid,
+    s_axi_awaddr,
+    s_axi_awlen,
+    s_axi_awsize,
+    s_axi_awburst,
+    s_axi_awlock,
+    s_axi_awcache,
+    s_axi_awprot,
+    s_axi_awvalid,
+    s_axi_awready,
+    s_axi_wdata,
+    s_axi_wstrb,
+    s_axi_wlast,
+    s_axi_wvalid,
+    s_axi_wready,
+    s_axi_bid,
+    s_axi_bresp,
+    s_axi_bvalid,
+    s_axi_bready,
+    s_axi_arid,
+    s_axi_araddr,
+    s_axi_arlen,
+    s_axi_arsize,
+    s_axi_arburst,
+    s_axi_arlock,
+    s_axi_arcache,
+    s_axi_arprot,
+    s_axi_arvalid,
+    s_axi_arready,
+    s_axi_rid,
+    s_axi_rdata,
+    s_axi_rresp,
+    s_axi_rlast,
+    s_axi_rvalid,
+    s_axi_rready
+);
+
+  `include "crw_geometry.vh"
+  `include "crw_ops.vh"
+  `include "crw_axi.vh"
+
+  parameter integer AXI_ID_W = 4;
+
+  input   wire                            clk;
+  input   wire                            rst_ni;
+
+  // ---------------------------------------------------------------- hart 0 request
+  input   wire                            h0_req_valid;
+  output  wire                            h0_req_ready;
+  input   wire [CRW_OP_W-1:0]             h0_req_op;
+  input   wire [CRW_TAG_W-1:0]            h0_req_tag;
+  input   wire [CRW_XLEN-1:0]             h0_req_addr;
+  input   wire                            h0_req_priv;
+  input   wire                            h0_req_aq;
+  input   wire                            h0_req_rl;
+  input   wire [3:0]                      h0_req_pred;
+  input   wire [3:0]                      h0_req_succ;
+
+  // ---------------------------------------------------------------- hart 0 store data, commit, squash
+  input   wire                            h0_sd_valid;
+  input   wire [CRW_TAG_W-1:0]            h0_sd_tag;
+  input   wire [CRW_XLEN-1:0]             h0_sd_data;
+  input   wire                            h0_cmt_valid;
+  input   wire [CRW_TAG_W-1:0]            h0_cmt_tag;
+  input   wire                            h0_sq_valid;
+  input   wire [CRW_TAG_W-1:0]            h0_sq_from;
+
+  // ---------------------------------------------------------------- hart 0 response
+  output  wire                            h0_rsp_valid;
+  output  wire [CRW_TAG_W-1:0]            h0_rsp_tag;
+  output  wire [CRW_XLEN-1:0]             h0_rsp_data;
+  output  wire                            h0_rsp_fault;
+  output  wire [CRW_CAUSE_W-1:0]          h0_rsp_cause;
+
+  // ---------------------------------------------------------------- hart 0 PMP CSR
+  input   wire                            h0_csr_req_valid;
+  output  wire                            h0_csr_req_ready;
+  input   wire                            h0_csr_req_write;
+  input   wire [11:0]                     h0_csr_req_addr;
+  input   wire [CRW_XLEN-1:0]             h0_csr_req_wdata;
+  output  wire                            h0_csr_rsp_valid;
+  output  wire [CRW_XLEN-1:0]             h0_csr_rsp_rdata;
+  output  wire                            h0_csr_rsp_error;
+
+  // ---------------------------------------------------------------- hart 1 request
+  input   wire                            h1_req_valid;
+  output  wire                            h1_req_ready;
+  input   wire [CRW_OP_W-1:0]             h1_req_op;
+  input   wire [CRW_TAG_W-1:0]            h1_req_tag;
+  input   wire [CRW_XLEN-1:0]             h1_req_addr;
+  input   wire                            h1_req_priv;
+  input   wire                            h1_req_aq;
+  input   wire                            h1_req_rl;
+  input   wire [3:0]                      h1_req_pred;
+  input   wire [3:0]                      h1_req_succ;
+
+  // ---------------------------------------------------------------- hart 1 store data, commit, squash
+  input   wire                            h1_sd_valid;
+  input   wire [CRW_TAG_W-1:0]            h1_sd_tag;
+  input   wire [CRW_XLEN-1:0]             h1_sd_data;
+  input   wire                            h1_cmt_valid;
+  input   wire [CRW_TAG_W-1:0]            h1_cmt_tag;
+  input   wire                            h1_sq_valid;
+  input   wire [CRW_TAG_W-1:0]            h1_sq_from;
+
+  // ---------------------------------------------------------------- hart 1 response
+  output  wire                            h1_rsp_valid;
+  output  wire [CRW_TAG_W-1:0]            h1_rsp_tag;
+  output  wire [CRW_XLEN-1:0]             h1_rsp_data;
+  output  wire                            h1_rsp_fault;
+  output  wire [CRW_CAUSE_W-1:0]          h1_rsp_cause;
+
+  // ---------------------------------------------------------------- hart 1 PMP CSR
+  input   wire                            h1_csr_req_valid;
+  output  wire                            h1_csr_req_ready;
+  input   wire                            h1_csr_req_write;
+  input   wire [11:0]                     h1_csr_req_addr;
+  input   wire [CRW_XLEN-1:0]             h1_csr_req_wdata;
+  output  wire                            h1_csr_rsp_valid;
+  output  wire [CRW_XLEN-1:0]             h1_csr_rsp_rdata;
+  output  wire                            h1_csr_rsp_error;
+
+  // ---------------------------------------------------------------- AXI4 write address
+  input   wire [AXI_ID_W-1:0]             s_axi_awid;
+  input   wire [CRW_AXI_AW-1:0]           s_axi_awaddr;
+  input   wire [CRW_AXI_LEN_W-1:0]        s_axi_awlen;
+  input   wire [2:0]                      s_axi_awsize;
+  input   wire [1:0]                      s_axi_awburst;
+  input   wire                            s_axi_awlock;
+  input   wire [3:0]                      s_axi_awcache;
+  input   wire [2:0]                      s_axi_awprot;
+  input   wire                            s_axi_awvalid;
+  output  wire                            s_axi_awready;
+
+  // ---------------------------------------------------------------- AXI4 write data
+  input   wire [CRW_AXI_DW-1:0]           s_axi_wdata;
+  input   wire [CRW_AXI_STRB_W-1:0]       s_axi_wstrb;
+  input   wire                            s_axi_wlast;
+  input   wire                            s_axi_wvalid;
+  output  wire                            s_axi_wready;
+
+  // ---------------------------------------------------------------- AXI4 write response
+  output  wire [AXI_ID_W-1:0]             s_axi_bid;
+  output  wire [1:0]                      s_axi_bresp;
+  output  wire                            s_axi_bvalid;
+  input   wire                            s_axi_bready;
+
+  // ---------------------------------------------------------------- AXI4 read address
+  input   wire [AXI_ID_W-1:0]             s_axi_arid;
+  input   wire [CRW_AXI_AW-1:0]           s_axi_araddr;
+  input   wire [CRW_AXI_LEN_W-1:0]        s_axi_arlen;
+  input   wire [2:0]                      s_axi_arsize;
+  input   wire [1:0]                      s_axi_arburst;
+  input   wire                            s_axi_arlock;
+  input   wire [3:0]                      s_axi_arcache;
+  input   wire [2:0]                      s_axi_arprot;
+  input   wire                            s_axi_arvalid;
+  output  wire                            s_axi_arready;
+
+  // ---------------------------------------------------------------- AXI4 read data
+  output  wire [AXI_ID_W-1:0]             s_axi_rid;
+  output  wire [CRW_AXI_DW-1:0]           s_axi_rdata;
+  output  wire [1:0]                      s_axi_rresp;
+  output  wire                            s_axi_rlast;
+  output  wire                            s_axi_rvalid;
+  input   wire                            s_axi_rready;
+
+  // ---------------------------------------------------------------- reset
+  wire rst_sync_n;
+
+  crw_rst_sync u_rst_sync (
+      .clk   (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
+  );
+
+  // ---------------------------------------------------------------- load and store lanes
+  wire [CRW_NUM_HARTS*2-1:0]             ld_valid;
+  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
+  wire [CRW_NUM_HARTS*2-1:0]             ld_gnt;
+  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]    ld_rdata;
+  wire [CRW_NUM_HARTS*2-1:0]             st_valid;
+  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  st_dwaddr;
+  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]    st_wdata;
+  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]  st_wmask;
+  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]    st_kind;
+  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  st_func;
+  wire [CRW_NUM_HARTS-1:0]               st_full;
+  wire [CRW_NUM_HARTS*2-1:0]             st_gnt;
+  wire [CRW_NUM_HARTS-1:0]               st_held;
+  wire [CRW_NUM_HARTS*CRW_XLEN-1:0]      st_rdata;
+
+  // The harts pipeline their own grants, so the return valids of the load and
+  // store lanes feed only the bound checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CRW_NUM_HARTS*2-1:0] ld_rvalid;
+  wire [CRW_NUM_HARTS-1:0]   st_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------- DMA lane
+  wire [1:0]              dma_valid;
+  wire                    dma_we;
+  wire [CRW_DWADDR_W-1:0] dma_dwaddr;
+  wire [2*CRW_XLEN-1:0]   dma_wdata;
+  wire [CRW_DW_BYTES-1:0] dma_wstrb;
+  wire [1:0]              dma_gnt;
+  wire [1:0]              dma_rvalid;
+  wire [2*CRW_XLEN-1:0]   dma_rdata;
+
+  // ---------------------------------------------------------------- reservations and guards
+  wire [CRW_NUM_HARTS-1:0]               sc_ok;
+  wire [CRW_NUM_HARTS-1:0]               guard_valid;
+  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  guard_dwaddr;
+  wire [CRW_NUM_HARTS-1:0]               lr_gnt;
+  wire [CRW_NUM_HARTS-1:0]               sc_gnt;
+  wire [CRW_NUM_AGENTS-1:0]              wr_valid;
+  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  wire [CRW_NUM_AGENTS-1:0]              wr_gnt;
+
+  // ---------------------------------------------------------------- bank ports
+  wire [CRW_NUM_BANKS-1:0]                bank_req;
+  wire [CRW_NUM_BANKS-1:0]                bank_we;
+  wire [CRW_NUM_BANKS-1:0]                bank_rmw;
+  wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]      bank_row;
+  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_wdata;
+  wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
+  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   bank_func;
+  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_rdata;
+  wire [CRW_NUM_BANKS-1:0]                rmw_active;
+  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   rmw_func;
+  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_operand;
+  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       ram_rdata;
+  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_result;
+
+  // ---------------------------------------------------------------- unit ready and valid
+  wire hart0_req_ready;
+  wire hart0_rsp_valid;
+  wire hart0_csr_req_ready;
+  wire hart0_csr_rsp_valid;
+  wire hart1_req_ready;
+  wire hart1_rsp_valid;
+  wire hart1_csr_req_ready;
+  wire hart1_csr_rsp_valid;
+  wire axs_awready;
+  wire axs_wready;
+  wire axs_bvalid;
+  wire axs_arready;
+  wire axs_rvalid;
+
+  // ---------------------------------------------------------------- harts
+  crw_hart u_hart0 (
+      .clk          (clk),
+      .rst_ni       (rst_sync_n),
+      .req_valid    (h0_req_valid),
+      .req_ready    (hart0_req_ready),
+      .req_op       (h0_req_op),
+      .req_tag      (h0_req_tag),
+      .req_addr     (h0_req_addr),
+      .req_priv     (h0_req_priv),
+      .req_aq       (h0_req_aq),
+      .req_rl       (h0_req_rl),
+      .req_pred     (h0_req_pred),
+      .req_succ     (h0_req_succ),
+      .sd_valid     (h0_sd_valid),
+      .sd_tag       (h0_sd_tag),
+      .sd_data      (h0_sd_data),
+      .cmt_valid    (h0_cmt_valid),
+      .cmt_tag      (h0_cmt_tag),
+      .sq_valid     (h0_sq_valid),
+      .sq_from      (h0_sq_from),
+      .rsp_valid    (hart0_rsp_valid),
+      .rsp_tag      (h0_rsp_tag),
+      .rsp_data     (h0_rsp_data),
+      .rsp_fault    (h0_rsp_fault),
+      .rsp_cause    (h0_rsp_cause),
+      .csr_req_valid(h0_csr_req_valid),
+      .csr_req_ready(hart0_csr_req_ready),
+      .csr_req_write(h0_csr_req_write),
+      .csr_req_addr (h0_csr_req_addr),
+      .csr_req_wdata(h0_csr_req_wdata),
+      .csr_rsp_valid(hart0_csr_rsp_valid),
+      .csr_rsp_rdata(h0_csr_rsp_rdata),
+      .csr_rsp_error(h0_csr_rsp_error),
+      .ld_valid_is  (ld_valid[0*2+:2]),
+      .ld_waddr_is  (ld_waddr[0*2*CRW_WADDR_W+:2*CRW_WADDR_W]),
+      .ld_gnt_is    (ld_gnt[0*2+:2]),
+      .ld_rdata_wb  (ld_rdata[0*2*CRW_XLEN+:2*CRW_XLEN]),
+      .st_valid_is  (st_valid[0*2+:2]),
+      .st_dwaddr_is (st_dwaddr[0*CRW_DWADDR_W+:CRW_DWADDR_W]),
+      .st_wdata_is  (st_wdata[0*2*CRW_XLEN+:2*CRW_XLEN]),
+      .st_wmask_is  (st_wmask[0*CRW_DW_BYTES+:CRW_DW_BYTES]),
+      .st_kind_is   (st_kind[0*CRW_KIND_W+:CRW_KIND_W]),
+      .st_func_is   (st_func[0*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+      .st_full      (st_full[0]),
+      .st_gnt_is    (st_gnt[0*2+:2]),
+      .st_held_is   (st_held[0]),
+      .sc_ok_is     (sc_ok[0]),
+      .st_rdata_wb  (st_rdata[0*CRW_XLEN+:CRW_XLEN])
+  );
+
+  crw_hart u_hart1 (
+      .clk          (clk),
+      .rst_ni       (rst_sync_n),
+      .req_valid    (h1_req_valid),
+      .req_ready    (hart1_req_ready),
+      .req_op       (h1_req_op),
+      .req_tag      (h1_req_tag),
+      .req_addr     (h1_req_addr),
+      .req_priv     (h1_req_priv),
+      .req_aq       (h1_req_aq),
+      .req_rl       (h1_req_rl),
+      .req_pred     (h1_req_pred),
+      .req_succ     (h1_req_succ),
+      .sd_valid     (h1_sd_valid),
+      .sd_tag       (h1_sd_tag),
+      .sd_data      (h1_sd_data),
+      .cmt_valid    (h1_cmt_valid),
+      .cmt_tag      (h1_cmt_tag),
+      .sq_valid     (h1_sq_valid),
+      .sq_from      (h1_sq_from),
+      .rsp_valid    (hart1_rsp_valid),
+      .rsp_tag      (h1_rsp_tag),
+      .rsp_data     (h1_rsp_data),
+      .rsp_fault    (h1_rsp_fault),
+      .rsp_cause    (h1_rsp_cause),
+      .csr_req_valid(h1_csr_req_valid),
+      .csr_req_ready(hart1_csr_req_ready),
+      .csr_req_write(h1_csr_req_write),
+      .csr_req_addr (h1_csr_req_addr),
+      .csr_req_wdata(h1_csr_req_wdata),
+      .csr_rsp_valid(hart1_csr_rsp_valid),
+      .csr_rsp_rdata(h1_csr_rsp_rdata),
+      .csr_rsp_error(h1_csr_rsp_error),
+      .ld_valid_is  (ld_valid[1*2+:2]),
+      .ld_waddr_is  (ld_waddr[1*2*CRW_WADDR_W+:2*CRW_WADDR_W]),
+      .ld_gnt_is    (ld_gnt[1*2+:2]),
+      .ld_rdata_wb  (ld_rdata[1*2*CRW_XLEN+:2*CRW_XLEN]),
+      .st_valid_is  (st_valid[1*2+:2]),
+      .st_dwaddr_is (st_dwaddr[1*CRW_DWADDR_W+:CRW_DWADDR_W]),
+      .st_wdata_is  (st_wdata[1*2*CRW_XLEN+:2*CRW_XLEN]),
+      .st_wmask_is  (st_wmask[1*CRW_DW_BYTES+:CRW_DW_BYTES]),
+      .st_kind_is   (st_kind[1*CRW_KIND_W+:CRW_KIND_W]),
+      .st_func_is   (st_func[1*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+      .st_full      (st_full[1]),
+      .st_gnt_is    (st_gnt[1*2+:2]),
+      .st_held_is   (st_held[1]),
+      .sc_ok_is     (sc_ok[1]),
+      .st_rdata_wb  (st_rdata[1*CRW_XLEN+:CRW_XLEN])
+  );
+
+  // ---------------------------------------------------------------- crossbar
+  crw_bxb u_bxb (
+      .clk         (clk),
+      .rst_ni      (rst_sync_n),
+      .ld_valid    (ld_valid),
+      .ld_waddr    (ld_waddr),
+      .ld_gnt      (ld_gnt),
+      .ld_rvalid   (ld_rvalid),
+      .ld_rdata    (ld_rdata),
+      .st_valid    (st_valid),
+      .st_dwaddr   (st_dwaddr),
+      .st_wdata    (st_wdata),
+      .st_wmask    (st_wmask),
+      .st_kind     (st_kind),
+      .st_func     (st_func),
+      .st_full     (st_full),
+      .st_gnt      (st_gnt),
+      .st_held     (st_held),
+      .st_rvalid   (st_rvalid),
+      .st_rdata    (st_rdata),
+      .dma_valid   (dma_valid),
+      .dma_we      (dma_we),
+      .dma_dwaddr  (dma_dwaddr),
+      .dma_wdata   (dma_wdata),
+      .dma_wstrb   (dma_wstrb),
+      .dma_gnt     (dma_gnt),
+      .dma_rvalid  (dma_rvalid),
+      .dma_rdata   (dma_rdata),
+      .sc_ok       (sc_ok),
+      .guard_valid (guard_valid),
+      .guard_dwaddr(guard_dwaddr),
+      .lr_gnt      (lr_gnt),
+      .sc_gnt      (sc_gnt),
+      .wr_valid    (wr_valid),
+      .wr_dwaddr   (wr_dwaddr),
+      .wr_gnt      (wr_gnt),
+      .bank_req    (bank_req),
+      .bank_we     (bank_we),
+      .bank_rmw    (bank_rmw),
+      .bank_row    (bank_row),
+      .bank_wdata  (bank_wdata),
+      .bank_wmask  (bank_wmask),
+      .bank_func   (bank_func),
+      .bank_rdata  (bank_rdata)
+  );
+
+  // ---------------------------------------------------------------- banks
+  genvar bank;
+  generate
+    for (bank = 0; bank < CRW_NUM_BANKS; bank = bank + 1) begin : g_bank
+      crw_bank u_bank (
+          .clk        (clk),
+          .rst_ni     (rst_sync_n),
+          .req        (bank_req[bank]),
+          .we         (bank_we[bank]),
+          .rmw        (bank_rmw[bank]),
+          .row        (bank_row[bank*CRW_ROW_W+:CRW_ROW_W]),
+          .wdata      (bank_wdata[bank*CRW_XLEN+:CRW_XLEN]),
+          .wmask      (bank_wmask[bank*CRW_WORD_BYTES+:CRW_WORD_BYTES]),
+          .func       (bank_func[bank*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+          .rdata      (bank_rdata[bank*CRW_XLEN+:CRW_XLEN]),
+          .rmw_active (rmw_active[bank]),
+          .rmw_func   (rmw_func[bank*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+          .rmw_operand(rmw_operand[bank*CRW_XLEN+:CRW_XLEN]),
+          .ram_rdata  (ram_rdata[bank*CRW_XLEN+:CRW_XLEN]),
+          .rmw_result (rmw_result[bank*CRW_XLEN+:CRW_XLEN])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- atomics
+  crw_amo u_amo (
+      .clk         (clk),
+      .rst_ni      (rst_sync_n),
+      .rmw_active  (rmw_active),
+      .rmw_func    (rmw_func),
+      .rmw_operand (rmw_operand),
+      .ram_rdata   (ram_rdata),
+      .rmw_result  (rmw_result),
+      .st_valid    (st_valid),
+      .st_kind     (st_kind),
+      .st_dwaddr   (st_dwaddr),
+      .sc_ok       (sc_ok),
+      .lr_gnt      (lr_gnt),
+      .sc_gnt      (sc_gnt),
+      .wr_valid    (wr_valid),
+      .wr_dwaddr   (wr_dwaddr),
+      .wr_gnt      (wr_gnt),
+      .guard_valid (guard_valid),
+      .guard_dwaddr(guard_dwaddr)
+  );
+
+  // ---------------------------------------------------------------- AXI slave
+  crw_axs #(
+      .AXI_ID_W(AXI_ID_W)
+  ) u_axs (
+      .clk          (clk),
+      .rst_ni       (rst_sync_n),
+      .s_axi_awid   (s_axi_awid),
+      .s_axi_awaddr (s_axi_awaddr),
+      .s_axi_awlen  (s_axi_awlen),
+      .s_axi_awsize (s_axi_awsize),
+      .s_axi_awburst(s_axi_awburst),
+      .s_axi_awlock (s_axi_awlock),
+      .s_axi_awcache(s_axi_awcache),
+      .s_axi_awprot (s_axi_awprot),
+      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awready(axs_awready),
+      .s_axi_wdata  (s_axi_wdata),
+      .s_axi_wstrb  (s_axi_wstrb),
+      .s_axi_wlast  (s_axi_wlast),
+      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wready (axs_wready),
+      .s_axi_bid    (s_axi_bid),
+      .s_axi_bresp  (s_axi_bresp),
+      .s_axi_bvalid (axs_bvalid),
+      .s_axi_bready (s_axi_bready),
+      .s_axi_arid   (s_axi_arid),
+      .s_axi_araddr (s_axi_araddr),
+      .s_axi_arlen  (s_axi_arlen),
+      .s_axi_arsize (s_axi_arsize),
+      .s_axi_arburst(s_axi_arburst),
+      .s_axi_arlock (s_axi_arlock),
+      .s_axi_arcache(s_axi_arcache),
+      .s_axi_arprot (s_axi_arprot),
+      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arready(axs_arready),
+      .s_axi_rid    (s_axi_rid),
+      .s_axi_rdata  (s_axi_rdata),
+      .s_axi_rresp  (s_axi_rresp),
+      .s_axi_rlast  (s_axi_rlast),
+      .s_axi_rvalid (axs_rvalid),
+      .s_axi_rready (s_axi_rready),
+      .dma_valid    (dma_valid),
+      .dma_we       (dma_we),
+      .dma_dwaddr   (dma_dwaddr),
+      .dma_wdata    (dma_wdata),
+      .dma_wstrb    (dma_wstrb),
+      .dma_gnt      (dma_gnt),
+      .dma_rvalid   (dma_rvalid),
+      .dma_rdata    (dma_rdata)
+  );
+
+  // ---------------------------------------------------------------- ready and valid gating
+  // The raw reset forces every handshake output low at once, before the
+  // synchronized reset reaches the units two edges later. The synchronized
+  // reset keeps them low until the units have left reset, because an empty
+  // queue in reset would otherwise signal ready.
+  wire port_open;
+
+  assign port_open = rst_ni & rst_sync_n;
+
+  assign h0_req_ready         = hart0_req_ready & port_open;
+  assign h0_rsp_valid         = hart0_rsp_valid & port_open;
+  assign h0_csr_req_ready     = hart0_csr_req_ready & port_open;
+  assign h0_csr_rsp_valid     = hart0_csr_rsp_valid & port_open;
+  assign h1_req_ready         = hart1_req_ready & port_open;
+  assign h1_rsp_valid         = hart1_rsp_valid & port_open;
+  assign h1_csr_req_ready     = hart1_csr_req_ready & port_open;
+  assign h1_csr_rsp_valid     = hart1_csr_rsp_valid & port_open;
+  assign s_axi_awready        = axs_awready & port_open;
+  assign s_axi_wready         = axs_wready & port_open;
+  assign s_axi_bvalid         = axs_bvalid & port_open;
+  assign s_axi_arready        = axs_arready & port_open;
+  assign s_axi_rvalid         = axs_rvalid & port_open;
+
+endmodule
