@@ -9,13 +9,18 @@ POPPY=${POPPY:-poppy}
 
 # ---------------------------------------------------------------- one test
 run_one() {
-  local kind=$1 out=$2 name=$3 seed=$4
+  local kind=$1 out=$2 name=$3 seed=$4 flags=${5:-}
   local log=$out/$name.$seed.log
   local flist top args
   if [ "$kind" = unit ]; then
     flist=dv/unit/$name.f; top=$name; args=()
   else
     flist=dv/tb/crw_tb.f; top=crw_tb; args=("+TEST=$name")
+  fi
+  # A test marked random-start begins with every register of the design at a
+  # random two-state value instead of X.
+  if [ "$flags" = random-start ]; then
+    args+=("--two-state=random:$seed" "--two-state-module" crw_top)
   fi
   local status=0
   timeout 1200 "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" \
@@ -58,4 +63,4 @@ kind=$1 list=$2 out=$3 jobs=$4
 mkdir -p "$out/cache"
 entries=$(grep -vE '^\s*(#|$)' "$list" 2>/dev/null || true)
 [ -n "$entries" ] || { echo "test list $list is missing or empty"; exit 1; }
-echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' "$kind" "$out"
+echo "$entries" | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "${4:-}"' "$kind" "$out"
