@@ -259,7 +259,7 @@ which the request is accepted.
                     performed
    AMO              After commit, when    Old value of the word
                     performed
-   Any fault        C2                    0, with X_rsp_fault and X_rsp_cause
+   Any fault        C2 at best            0, with X_rsp_fault and X_rsp_cause
    ================ ===================== ==================================================
 
 A load to banks that are free answers in C2 (load-to-use of 2 cycles). This
@@ -270,9 +270,12 @@ wait (section 5) answers later. Loads complete out of order.
 4.6 Faults
 ----------
 
-A faulting operation answers in C2 with zero data and changes no state: a
+A faulting operation answers with zero data and changes no state: a
 faulting store never becomes visible, and a faulting load returns no data.
-The causes are listed below.
+The fault response comes in the cycle in which the data would have come. A
+store, SC or AMO answers a fault in C2. A load or LR answers in C2 when its
+banks are granted at once, and otherwise two cycles after its replay is
+granted. The causes are listed below.
 
 .. table:: Fault causes (X_rsp_cause)
 
@@ -345,9 +348,10 @@ Each hart has one reservation on a 64-bit granule. LR sets it when it
 performs. SC succeeds when the reservation of its hart is valid for its
 granule when it performs, writes its word and answers 0. Otherwise it writes
 nothing and answers 1. Either outcome clears the reservation. A write of the
-other hart or of the DMA port to the granule clears the reservation, and a
-write performed in the same cycle as an LR to the granule is ordered after
-the LR.
+other hart or of the DMA port to the granule clears the reservation. A write
+performed in the same cycle as an LR to the granule is ordered before the LR
+and leaves the new reservation valid. Such a write always goes to the other
+word of the granule, because the LR occupies the bank of its own word.
 
 An LR also arms a guard on its granule for 64 cycles. While the guard is
 active, writes of the other agents to that granule are held back. The guard

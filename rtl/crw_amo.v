@@ -151,24 +151,27 @@ module crw_amo (
   end
 
   // ---------------------------------------------------------------- next reservation
-  // A write granted with the LR is ordered after it, so the write is compared
-  // against the new granule and clears the new reservation.
+  // A write granted in the same cycle as an LR to its granule is ordered
+  // before the LR, so it leaves the new reservation alone. That write always
+  // touches the other word of the granule, because the LR holds its own bank.
+  // Ordering it after the LR instead lets another agent that writes the
+  // granule every cycle break every reservation before the guard can act.
   always @* begin
     resv_valid_d  = resv_valid_q;
     resv_dwaddr_d = resv_dwaddr_q;
     for (h = 0; h < HARTS; h = h + 1) begin
+      for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
+        if (a != h && write_done[a]
+            && wr_dwaddr[a*DW+:DW] == resv_dwaddr_q[h*DW+:DW]) begin
+          resv_valid_d[h] = 1'b0;
+        end
+      end
       if (lr_gnt[h]) begin
         resv_valid_d[h]          = 1'b1;
         resv_dwaddr_d[h*DW+:DW]  = st_dwaddr[h*DW+:DW];
       end
       if (sc_gnt[h]) begin
         resv_valid_d[h] = 1'b0;
-      end
-      for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
-        if (a != h && write_done[a]
-            && wr_dwaddr[a*DW+:DW] == resv_dwaddr_d[h*DW+:DW]) begin
-          resv_valid_d[h] = 1'b0;
-        end
       end
     end
   end
