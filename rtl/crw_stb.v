@@ -332,8 +332,17 @@ module crw_stb (
   wire alloc_sd = sd_valid & (sd_tag == alloc_tag_is) & (alloc_kind_is != CRW_KIND_LR);
 
   // ---------------------------------------------------------------- commit
+  // A commit of an op whose check fails in the same cycle, or failed before,
+  // is ignored. The entry stays dead and uncommitted so the squash that
+  // follows the fault response can remove it.
+  wire [IDX_W-1:0] kill_next_idx = kill_idx_bk + 1'b1;
+  wire [DEPTH-1:0] kill_now      = kill_valid_bk
+                                   ? (({{DEPTH - 1{1'b0}}, 1'b1} << kill_idx_bk)
+                                      | ({{DEPTH - 1{1'b0}}, kill_two_bk} << kill_next_idx))
+                                   : {DEPTH{1'b0}};
   wire [IDX_W-1:0] cmt_next_idx = cmt_idx + 1'b1;
   wire             cmt_first    = cmt_valid & valid_q[cmt_idx] & ~committed_q[cmt_idx]
+                                  & ~dead_q[cmt_idx] & ~kill_now[cmt_idx]
                                   & (tag_q[cmt_idx*CRW_TAG_W+:CRW_TAG_W] == cmt_tag);
   wire             cmt_second   = cmt_first & valid_q[cmt_next_idx]
                                   & ~committed_q[cmt_next_idx]
@@ -403,7 +412,6 @@ module crw_stb (
   // ============================================================================
 
   wire [IDX_W-1:0] alloc_next_idx = tail_idx + 1'b1;
-  wire [IDX_W-1:0] kill_next_idx  = kill_idx_bk + 1'b1;
 
   always @(*) begin : next_state
     head_ptr_d   = head_ptr_q;
