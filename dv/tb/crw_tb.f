@@ -1,0 +1,6 @@
+-f rtl/crw_rtl.f
++incdir+dv/tb
+dv/tb/crw_hart_if.sv
+dv/tb/crw_axi_if.sv
+dv/tb/crw_tb_pkg.sv
+dv/tb/crw_tb.sv

@@ -1,0 +1,224 @@
+// ============================================================================
+// crw_tb.sv : top-level testbench of crw_top
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module crw_tb;
+  import crw_tb_pkg::*;
+
+  localparam real PERIOD = 10.0;
+
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  string test_name = "widths_banks";
+
+  always #(PERIOD / 2) clk = ~clk;
+
+  // ---------------------------------------------------------------- ports
+  crw_hart_if h0 (
+      .clk   (clk),
+      .rst_ni(rst_ni)
+  );
+  crw_hart_if h1 (
+      .clk   (clk),
+      .rst_ni(rst_ni)
+  );
+  crw_axi_if #(
+      .AXI_ID_W(4)
+  ) axi (
+      .clk   (clk),
+      .rst_ni(rst_ni)
+  );
+
+  crw_top #(
+      .AXI_ID_W(4)
+  ) dut (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .h0_req_valid     (h0.req_valid),
+      .h0_req_ready     (h0.req_ready),
+      .h0_req_op        (h0.req_op),
+      .h0_req_tag       (h0.req_tag),
+      .h0_req_addr      (h0.req_addr),
+      .h0_req_priv      (h0.req_priv),
+      .h0_req_aq        (h0.req_aq),
+      .h0_req_rl        (h0.req_rl),
+      .h0_req_pred      (h0.req_pred),
+      .h0_req_succ      (h0.req_succ),
+      .h0_sd_valid      (h0.sd_valid),
+      .h0_sd_tag        (h0.sd_tag),
+      .h0_sd_data       (h0.sd_data),
+      .h0_cmt_valid     (h0.cmt_valid),
+      .h0_cmt_tag       (h0.cmt_tag),
+      .h0_sq_valid      (h0.sq_valid),
+      .h0_sq_from       (h0.sq_from),
+      .h0_rsp_valid     (h0.rsp_valid),
+      .h0_rsp_tag       (h0.rsp_tag),
+      .h0_rsp_data      (h0.rsp_data),
+      .h0_rsp_fault     (h0.rsp_fault),
+      .h0_rsp_cause     (h0.rsp_cause),
+      .h0_csr_req_valid (h0.csr_req_valid),
+      .h0_csr_req_ready (h0.csr_req_ready),
+      .h0_csr_req_write (h0.csr_req_write),
+      .h0_csr_req_addr  (h0.csr_req_addr),
+      .h0_csr_req_wdata (h0.csr_req_wdata),
+      .h0_csr_rsp_valid (h0.csr_rsp_valid),
+      .h0_csr_rsp_rdata (h0.csr_rsp_rdata),
+      .h0_csr_rsp_error (h0.csr_rsp_error),
+      .h1_req_valid     (h1.req_valid),
+      .h1_req_ready     (h1.req_ready),
+      .h1_req_op        (h1.req_op),
+      .h1_req_tag       (h1.req_tag),
+      .h1_req_addr      (h1.req_addr),
+      .h1_req_priv      (h1.req_priv),
+      .h1_req_aq        (h1.req_aq),
+      .h1_req_rl        (h1.req_rl),
+      .h1_req_pred      (h1.req_pred),
+      .h1_req_succ      (h1.req_succ),
+      .h1_sd_valid      (h1.sd_valid),
+      .h1_sd_tag        (h1.sd_tag),
+      .h1_sd_data       (h1.sd_data),
+      .h1_cmt_valid     (h1.cmt_valid),
+      .h1_cmt_tag       (h1.cmt_tag),
+      .h1_sq_valid      (h1.sq_valid),
+      .h1_sq_from       (h1.sq_from),
+      .h1_rsp_valid     (h1.rsp_valid),
+      .h1_rsp_tag       (h1.rsp_tag),
+      .h1_rsp_data      (h1.rsp_data),
+      .h1_rsp_fault     (h1.rsp_fault),
+      .h1_rsp_cause     (h1.rsp_cause),
+      .h1_csr_req_valid (h1.csr_req_valid),
+      .h1_csr_req_ready (h1.csr_req_ready),
+      .h1_csr_req_write (h1.csr_req_write),
+      .h1_csr_req_addr  (h1.csr_req_addr),
+      .h1_csr_req_wdata (h1.csr_req_wdata),
+      .h1_csr_rsp_valid (h1.csr_rsp_valid),
+      .h1_csr_rsp_rdata (h1.csr_rsp_rdata),
+      .h1_csr_rsp_error (h1.csr_rsp_error),
+      .s_axi_awid       (axi.s_axi_awid),
+      .s_axi_awaddr     (axi.s_axi_awaddr),
+      .s_axi_awlen      (axi.s_axi_awlen),
+      .s_axi_awsize     (axi.s_axi_awsize),
+      .s_axi_awburst    (axi.s_axi_awburst),
+      .s_axi_awlock     (axi.s_axi_awlock),
+      .s_axi_awcache    (axi.s_axi_awcache),
+      .s_axi_awprot     (axi.s_axi_awprot),
+      .s_axi_awvalid    (axi.s_axi_awvalid),
+      .s_axi_awready    (axi.s_axi_awready),
+      .s_axi_wdata      (axi.s_axi_wdata),
+      .s_axi_wstrb      (axi.s_axi_wstrb),
+      .s_axi_wlast      (axi.s_axi_wlast),
+      .s_axi_wvalid     (axi.s_axi_wvalid),
+      .s_axi_wready     (axi.s_axi_wready),
+      .s_axi_bid        (axi.s_axi_bid),
+      .s_axi_bresp      (axi.s_axi_bresp),
+      .s_axi_bvalid     (axi.s_axi_bvalid),
+      .s_axi_bready     (axi.s_axi_bready),
+      .s_axi_arid       (axi.s_axi_arid),
+      .s_axi_araddr     (axi.s_axi_araddr),
+      .s_axi_arlen      (axi.s_axi_arlen),
+      .s_axi_arsize     (axi.s_axi_arsize),
+      .s_axi_arburst    (axi.s_axi_arburst),
+      .s_axi_arlock     (axi.s_axi_arlock),
+      .s_axi_arcache    (axi.s_axi_arcache),
+      .s_axi_arprot     (axi.s_axi_arprot),
+      .s_axi_arvalid    (axi.s_axi_arvalid),
+      .s_axi_arready    (axi.s_axi_arready),
+      .s_axi_rid        (axi.s_axi_rid),
+      .s_axi_rdata      (axi.s_axi_rdata),
+      .s_axi_rresp      (axi.s_axi_rresp),
+      .s_axi_rlast      (axi.s_axi_rlast),
+      .s_axi_rvalid     (axi.s_axi_rvalid),
+      .s_axi_rready     (axi.s_axi_rready)
+  );
+
+  // ---------------------------------------------------------------- reset
+  // Assertion falls at a random point inside a cycle; release comes just
+  // after an edge, so a request can be presented in the first cycle.
+  initial begin
+    h0.idle();
+    h1.idle();
+    rst_ni = 1'b0;
+    repeat (6) @(posedge clk);
+    #0.5 rst_ni = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (crw_reset_ctl::assert_req) begin
+        crw_reset_ctl::assert_req = 0;
+        #0.25;
+        repeat ($urandom_range(1, 8)) #1;
+        rst_ni = 1'b0;
+        if (crw_log::trace) $display("crw_tb: trace rst_ni low at %0t", $time);
+        repeat (crw_reset_ctl::hold + 1) @(posedge clk);
+        #0.5 rst_ni = 1'b1;
+        if (crw_log::trace) $display("crw_tb: trace rst_ni high at %0t", $time);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- outputs quiet in reset
+  function automatic void check_reset_outputs();
+    logic [9:0] outs;
+    outs = {h0.req_ready, h0.rsp_valid, h0.csr_req_ready, h0.csr_rsp_valid,
+            h1.req_ready, h1.rsp_valid, h1.csr_req_ready, h1.csr_rsp_valid,
+            axi.s_axi_awready | axi.s_axi_wready | axi.s_axi_arready,
+            axi.s_axi_bvalid | axi.s_axi_rvalid};
+    crw_log::checks++;
+    if (outs !== '0)
+      crw_log::fail("ready or valid output not low in reset", -1, 0, "-", 0, "0", $sformatf("%b", outs));
+  endfunction
+
+  always @(negedge clk) if (rst_ni === 1'b0) check_reset_outputs();
+  always @(negedge rst_ni) #0.1 check_reset_outputs();
+
+  // ---------------------------------------------------------------- closing line
+  task automatic end_test();
+    if (crw_log::errors == 0 && crw_log::checks > 0) begin
+      $display("crw_tb: PASS %s", test_name);
+      $finish;
+    end else begin
+      if (crw_log::checks == 0) crw_log::fail("test checked nothing", -1, 0, "-", 0, "checks", "none");
+      crw_log::summary();
+      $display("crw_tb: FAIL %s (%0d errors)", test_name, crw_log::errors);
+      $fatal(1, "crw_tb: test %s failed", test_name);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- watchdog
+  initial begin
+    longint cycles;
+    longint limit;
+    cycles = 0;
+    if ($value$plusargs("WATCHDOG=%d", limit)) crw_log::watchdog = limit;
+    while (cycles < crw_log::watchdog) begin
+      @(posedge clk);
+      cycles++;
+    end
+    crw_log::fail("watchdog", -1, 0, "-", 0, "test end", $sformatf("still running after %0d cycles", cycles));
+    end_test();
+  end
+
+  // ---------------------------------------------------------------- test
+  initial begin
+    crw_env  env;
+    crw_test test;
+    crw_log::seed = $get_initial_random_seed();
+    if ($value$plusargs("SEED=%d", crw_log::seed)) void'($urandom(crw_log::seed));
+    void'($value$plusargs("TEST=%s", test_name));
+    crw_log::trace = $test$plusargs("TRACE");
+    crw_log::test_name = test_name;
+    env  = new(h0, h1, axi);
+    test = crw_make_test(test_name, env);
+    if (test == null) begin
+      crw_log::fail("unknown test", -1, 0, "-", 0, "a listed test", test_name);
+      end_test();
+    end
+    env.run();
+    wait (rst_ni === 1'b1);
+    repeat (2) @(posedge clk);
+    test.run();
+    end_test();
+  end
+
+endmodule
