@@ -241,6 +241,17 @@ module crw_top (
       .rst_no(rst_sync_n)
   );
 
+  // ---------------------------------------------------------------- port gating
+  // The raw reset forces every handshake output low at once, before the
+  // synchronized reset reaches the units two edges later. The synchronized
+  // reset keeps them low until the units have left reset, because an empty
+  // queue in reset would otherwise signal ready. Incoming valids are gated
+  // the same way, so a request presented while the units are in reset
+  // reaches no bank.
+  wire port_open;
+
+  assign port_open = rst_ni & rst_sync_n;
+
   // ---------------------------------------------------------------- load and store lanes
   wire [CRW_NUM_HARTS*2-1:0]             ld_valid;
   wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
@@ -318,7 +329,7 @@ module crw_top (
   crw_hart u_hart0 (
       .clk          (clk),
       .rst_ni       (rst_sync_n),
-      .req_valid    (h0_req_valid),
+      .req_valid    (h0_req_valid & port_open),
       .req_ready    (hart0_req_ready),
       .req_op       (h0_req_op),
       .req_tag      (h0_req_tag),
@@ -328,19 +339,19 @@ module crw_top (
       .req_rl       (h0_req_rl),
       .req_pred     (h0_req_pred),
       .req_succ     (h0_req_succ),
-      .sd_valid     (h0_sd_valid),
+      .sd_valid     (h0_sd_valid & port_open),
       .sd_tag       (h0_sd_tag),
       .sd_data      (h0_sd_data),
-      .cmt_valid    (h0_cmt_valid),
+      .cmt_valid    (h0_cmt_valid & port_open),
       .cmt_tag      (h0_cmt_tag),
-      .sq_valid     (h0_sq_valid),
+      .sq_valid     (h0_sq_valid & port_open),
       .sq_from      (h0_sq_from),
       .rsp_valid    (hart0_rsp_valid),
       .rsp_tag      (h0_rsp_tag),
       .rsp_data     (h0_rsp_data),
       .rsp_fault    (h0_rsp_fault),
       .rsp_cause    (h0_rsp_cause),
-      .csr_req_valid(h0_csr_req_valid),
+      .csr_req_valid(h0_csr_req_valid & port_open),
       .csr_req_ready(hart0_csr_req_ready),
       .csr_req_write(h0_csr_req_write),
       .csr_req_addr (h0_csr_req_addr),
@@ -368,7 +379,7 @@ module crw_top (
   crw_hart u_hart1 (
       .clk          (clk),
       .rst_ni       (rst_sync_n),
-      .req_valid    (h1_req_valid),
+      .req_valid    (h1_req_valid & port_open),
       .req_ready    (hart1_req_ready),
       .req_op       (h1_req_op),
       .req_tag      (h1_req_tag),
@@ -378,19 +389,19 @@ module crw_top (
       .req_rl       (h1_req_rl),
       .req_pred     (h1_req_pred),
       .req_succ     (h1_req_succ),
-      .sd_valid     (h1_sd_valid),
+      .sd_valid     (h1_sd_valid & port_open),
       .sd_tag       (h1_sd_tag),
       .sd_data      (h1_sd_data),
-      .cmt_valid    (h1_cmt_valid),
+      .cmt_valid    (h1_cmt_valid & port_open),
       .cmt_tag      (h1_cmt_tag),
-      .sq_valid     (h1_sq_valid),
+      .sq_valid     (h1_sq_valid & port_open),
       .sq_from      (h1_sq_from),
       .rsp_valid    (hart1_rsp_valid),
       .rsp_tag      (h1_rsp_tag),
       .rsp_data     (h1_rsp_data),
       .rsp_fault    (h1_rsp_fault),
       .rsp_cause    (h1_rsp_cause),
-      .csr_req_valid(h1_csr_req_valid),
+      .csr_req_valid(h1_csr_req_valid & port_open),
       .csr_req_ready(hart1_csr_req_ready),
       .csr_req_write(h1_csr_req_write),
       .csr_req_addr (h1_csr_req_addr),
@@ -521,12 +532,12 @@ module crw_top (
       .s_axi_awlock (s_axi_awlock),
       .s_axi_awcache(s_axi_awcache),
       .s_axi_awprot (s_axi_awprot),
-      .s_axi_awvalid(s_axi_awvalid),
+      .s_axi_awvalid(s_axi_awvalid & port_open),
       .s_axi_awready(axs_awready),
       .s_axi_wdata  (s_axi_wdata),
       .s_axi_wstrb  (s_axi_wstrb),
       .s_axi_wlast  (s_axi_wlast),
-      .s_axi_wvalid (s_axi_wvalid),
+      .s_axi_wvalid (s_axi_wvalid & port_open),
       .s_axi_wready (axs_wready),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
@@ -540,7 +551,7 @@ module crw_top (
       .s_axi_arlock (s_axi_arlock),
       .s_axi_arcache(s_axi_arcache),
       .s_axi_arprot (s_axi_arprot),
-      .s_axi_arvalid(s_axi_arvalid),
+      .s_axi_arvalid(s_axi_arvalid & port_open),
       .s_axi_arready(axs_arready),
       .s_axi_rid    (s_axi_rid),
       .s_axi_rdata  (s_axi_rdata),
@@ -558,14 +569,7 @@ module crw_top (
       .dma_rdata    (dma_rdata)
   );
 
-  // ---------------------------------------------------------------- ready and valid gating
-  // The raw reset forces every handshake output low at once, before the
-  // synchronized reset reaches the units two edges later. The synchronized
-  // reset keeps them low until the units have left reset, because an empty
-  // queue in reset would otherwise signal ready.
-  wire port_open;
-
-  assign port_open = rst_ni & rst_sync_n;
+  // ---------------------------------------------------------------- handshake outputs
 
   assign h0_req_ready         = hart0_req_ready & port_open;
   assign h0_rsp_valid         = hart0_rsp_valid & port_open;
