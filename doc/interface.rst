@@ -185,10 +185,10 @@ never compared.
 
 A request is accepted in a cycle in which ``X_req_valid`` and ``X_req_ready``
 are both high. The hart must hold the request stable while valid is high and
-ready is low. Ready is computed from registered state and may depend on the
-operation class and address of the presented request, so a hart can present
-another request instead while ready is low. The conditions for ready are
-listed below. In addition, ready is low while the issue slot is taken by an
+ready is low, except that it may withdraw the request in a cycle in which it
+squashes. Ready is computed from registered state and may depend on the
+operation class and address of the presented request. The conditions for
+ready are listed below. In addition, ready is low while the issue slot is taken by an
 internal replay or atomic (section 7) and while reset is asserted.
 
 .. table:: Request acceptance

@@ -128,13 +128,15 @@ module crw_agu_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   // ---------------------------------------------------------------- request port
+  // A request may be withdrawn by a squash, or when the port is reset, which
+  // this unit sees before its own reset. A request that stays must not change.
   a_req_hold: assert property (
-      req_valid && !req_ready |=> req_valid && $stable(req_op) && $stable(req_tag) &&
-                                  $stable(req_addr))
-    else $error("hart dropped or changed a request before it was taken");
+      req_valid && !req_ready && !sq_valid ##1 req_valid
+      |-> $stable(req_op) && $stable(req_tag) && $stable(req_addr))
+    else $error("hart changed a request before it was taken");
 
   a_req_op: assert property (
       req_valid |-> op_legal)

@@ -56,7 +56,7 @@ module crw_amo_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   function automatic logic [DW-1:0] st_addr(input int h);
     return st_dwaddr[h*DW+:DW];
@@ -121,16 +121,17 @@ module crw_amo_chk (
         logic [DW-1:0] ad;
         v  = resv[h];
         ad = resv_addr[h];
-        if (lr_gnt[h]) begin
-          v  = 1'b1;
-          ad = st_addr(h);
-        end
-        if (sc_gnt[h]) v = 1'b0;
+        // a write granted with an LR is ordered before it
         for (int a = 0; a < A; a++) begin
           logic writes;
           writes = wr_gnt[a] && !(a < H && kind(a) == CRW_KIND_SC && !sc_ok_ref[a]);
           if (a != h && writes && wr_dwaddr[a*DW+:DW] == ad) v = 1'b0;
         end
+        if (lr_gnt[h]) begin
+          v  = 1'b1;
+          ad = st_addr(h);
+        end
+        if (sc_gnt[h]) v = 1'b0;
         resv[h]      <= v;
         resv_addr[h] <= ad;
       end

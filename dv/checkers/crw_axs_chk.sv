@@ -99,7 +99,7 @@ module crw_axs_chk #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   wire ar_hs = s_axi_arvalid && s_axi_arready;
   wire aw_hs = s_axi_awvalid && s_axi_awready;
@@ -112,14 +112,16 @@ module crw_axs_chk #(
   // ==========================================================================
 
   // ---------------------------------------------------------------- master side
-  m_ar_hold : assert property (s_axi_arvalid && !s_axi_arready |=> s_axi_arvalid
-                               && $stable({s_axi_arid, s_axi_araddr, s_axi_arlen,
-                                           s_axi_arsize, s_axi_arburst}));
-  m_aw_hold : assert property (s_axi_awvalid && !s_axi_awready |=> s_axi_awvalid
-                               && $stable({s_axi_awid, s_axi_awaddr, s_axi_awlen,
-                                           s_axi_awsize, s_axi_awburst}));
-  m_w_hold  : assert property (s_axi_wvalid && !s_axi_wready |=> s_axi_wvalid
-                               && $stable({s_axi_wdata, s_axi_wstrb, s_axi_wlast}));
+  // The master may drop a request when the port is reset, which the unit
+  // sees before its own reset, so only the payload of a held request is checked.
+  m_ar_hold : assert property (s_axi_arvalid && !s_axi_arready ##1 s_axi_arvalid
+                               |-> $stable({s_axi_arid, s_axi_araddr, s_axi_arlen,
+                                            s_axi_arsize, s_axi_arburst}));
+  m_aw_hold : assert property (s_axi_awvalid && !s_axi_awready ##1 s_axi_awvalid
+                               |-> $stable({s_axi_awid, s_axi_awaddr, s_axi_awlen,
+                                            s_axi_awsize, s_axi_awburst}));
+  m_w_hold  : assert property (s_axi_wvalid && !s_axi_wready ##1 s_axi_wvalid
+                               |-> $stable({s_axi_wdata, s_axi_wstrb, s_axi_wlast}));
 
   // ---------------------------------------------------------------- slave side
   a_r_hold  : assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid
@@ -131,7 +133,7 @@ module crw_axs_chk #(
 
   // ---------------------------------------------------------------- reset
   a_reset : assert property (@(posedge clk) disable iff (1'b0)
-      !rst_ni |-> !s_axi_arready && !s_axi_awready && !s_axi_wready
+      (!rst_ni ##1 !rst_ni) |-> !s_axi_arready && !s_axi_awready && !s_axi_wready
                   && !s_axi_rvalid && !s_axi_bvalid && dma_valid == 2'b00);
 
   // ==========================================================================

@@ -22,7 +22,7 @@ module crw_bank_chk (
 
   // The reset is sampled here only to disable the assertions.
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
   /* verilator lint_on SYNCASYNCNET */
 
   // ---------------------------------------------------------------- request rules

@@ -117,7 +117,7 @@ module crw_ldq_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   // ---------------------------------------------------------------- entry states
   a_state_legal: assert property (

@@ -64,7 +64,7 @@ module crw_ord_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   // ---------------------------------------------------------------- barrier
   a_set_idle: assert property (

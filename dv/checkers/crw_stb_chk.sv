@@ -147,7 +147,7 @@ module crw_stb_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_ni);
+  default disable iff (rst_ni !== 1'b1);
 
   // ---------------------------------------------------------------- pointers
   a_ptr_order: assert property (

@@ -1,4 +1,5 @@
 -f rtl/crw_rtl.f
+-f dv/checkers/crw_checkers.f
 +incdir+dv/tb
 dv/tb/crw_hart_if.sv
 dv/tb/crw_axi_if.sv
