@@ -6,16 +6,46 @@ SYNTH_TOP   ?= crw_top
 SYNTH_FILES ?= rtl/crw_rtl.f
 SYNTH_SDC   ?= syn/crw_top.sdc
 SYNTH_DIR   ?= build/synth
+SYNTH_RESET ?= dv/gate/crw_gate_reset_tb.sv
+
+CELL_MODELS  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
+               $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+               $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
+               $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 
 .PHONY: synth
 
-# The run fails when the tool fails, when its closing timing note is missing,
-# or when that note reports the clock as missed.
+# The sign-off figure is the worst slack of the path report at the period of
+# the constraints (signoff.txt). The run fails when the tool fails, when that
+# figure is missing or negative, or when the closing note of the layout
+# estimate is missing or shows a period longer than the clock. The netlist is
+# then simulated from unknown state through reset with the kit's cell models,
+# and every ready and valid output must be low in reset and known after it.
 synth:
 	@test -n "$(PDK_ROOT)" || { echo "synth: PDK_ROOT is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/signoff.txt $(SYNTH_DIR)/timing.rpt
 	gatesyn tools/synth.tcl $(SYNTH_TOP) $(SYNTH_FILES) $(SYNTH_SDC) $(SYNTH_DIR) \
 	    > $(SYNTH_DIR)/synth.log 2>&1 || { tail -20 $(SYNTH_DIR)/synth.log; exit 1; }
 	@grep -h 'FLOW-040\|FLOW-046' $(SYNTH_DIR)/synth.log
-	@grep -h -A1 '^worst slack\|^tns' $(SYNTH_DIR)/timing.rpt || true
-	@grep -q 'FLOW-040.* is met ' $(SYNTH_DIR)/synth.log || { echo "synth: clock not met"; exit 1; }
+	@awk '/^==== / { title = substr($$0, 6); next } \
+	     /^Endpoint / && title != "" && $$0 !~ /, from / { sub(/^Endpoint /, ""); \
+	       printf "%-32s %s\n", title, $$0; title = "" }' $(SYNTH_DIR)/timing.rpt
+	@awk '/^signoff worst slack / { found = 1; slack = $$4 } \
+	     END { if (!found) { print "synth: no sign-off figure"; exit 1 } \
+	           printf "synth: sign-off worst slack %s ns\n", slack; \
+	           if (slack + 0 < 0) { print "synth: clock missed"; exit 1 } }' \
+	    $(SYNTH_DIR)/signoff.txt
+	@awk '/FLOW-040/ { found = 1; \
+	       if ($$0 ~ / is met /) ok = 1; \
+	       else if (match($$0, /period comes to [0-9.]+ ns under a clock of [0-9.]+ ns/)) { \
+	         split(substr($$0, RSTART, RLENGTH), word, " "); \
+	         if (word[4] + 0 <= word[10] + 0) ok = 1 } } \
+	     END { if (!found) { print "synth: no layout estimate"; exit 1 } \
+	           if (!ok) { print "synth: layout estimate misses the clock"; exit 1 } }' \
+	    $(SYNTH_DIR)/synth.log
+	$(POPPY) sim --top crw_gate_reset_tb --seed 1 -nospecify --cache $(SYNTH_DIR)/sim_cache \
+	    $(SYNTH_RESET) $(SYNTH_DIR)/$(SYNTH_TOP).v $(CELL_MODELS) \
+	    > $(SYNTH_DIR)/reset_sim.log 2>&1 || { tail -20 $(SYNTH_DIR)/reset_sim.log; exit 1; }
+	@grep '^crw_gate_reset_tb: PASS' $(SYNTH_DIR)/reset_sim.log || \
+	    { echo "synth: netlist reset check did not pass"; exit 1; }

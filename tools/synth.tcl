@@ -1,5 +1,5 @@
 # ============================================================================
-# synth.tcl : Slow-corner synthesis and timing report
+# synth.tcl : Slow-corner synthesis and timing sign-off
 # ============================================================================
 #
 # Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR
@@ -44,17 +44,20 @@ read_rtl {*}$rtl_options {*}$sources
 
 # ---------------------------------------------------------------- build
 # Registers keep their polarity so the netlist can be proved equal to the RTL.
+# The speed goal spends area on every late path instead of stopping at the
+# clock, which leaves margin for the wires and clock tree of the layout.
 set_design_rules -same_polarity
 set_thread_count 2
 link_design $top
 read_sdc $sdc_file
-synthesize
+synthesize -goal speed
 
 write_netlist $out_dir/$top.v
 
 # ---------------------------------------------------------------- reports
-# The estimate counts wires, clock tree and port buffers. report_checks takes
-# ideal clocks and fan-out wires, so both are kept.
+# Sign-off is the path report at the period of the constraints (-as_given),
+# with ideal clocks and fan-out wires. The layout estimate of the closing note
+# is kept in estimate.rpt as a second opinion.
 set rpt          $out_dir/timing.rpt
 set macro_outs   [get_pins -hierarchical *.u_macro/A_DOUT*]
 set macro_ins    [get_pins -hierarchical *.u_macro/A_*]
@@ -62,25 +65,47 @@ set reg_clocks   [all_registers -clock_pins]
 set reg_data     [all_registers -data_pins]
 set bank_out_d   [get_pins -hierarchical *.u_bank.rdata_q*/D]
 set bank_out_clk [get_pins -hierarchical *.u_bank.rdata_q*/CLK]
+set csr_inputs   [get_ports {h0_csr_req_* h1_csr_req_*}]
+set mpu_clocks   [get_pins -hierarchical *.u_mpu.*/CLK]
+set mpu_data     [get_pins -hierarchical *.u_mpu.*/D]
+set bk_clocks    [get_pins -hierarchical *.u_agu.bk_*/CLK]
+set ldq_data     [get_pins -hierarchical *.u_ldq.*/D]
 
 proc stage_report {path title args} {
     set channel [open $path a]
     puts $channel "\n==== $title"
     close $channel
-    report_checks {*}$args >> $path
+    report_checks -as_given {*}$args >> $path
 }
 
-report_estimate -path_count 20                                     > $out_dir/estimate.rpt
-report_worst_slack -max                                            > $rpt
-report_tns -max                                                   >> $rpt
-stage_report $rpt "C1 macro to macro, AMO write" -through $macro_outs -to $macro_ins
-stage_report $rpt "C0 inputs to macro"           -from [all_inputs] -to $macro_ins
-stage_report $rpt "C0 registers to macro"        -from $reg_clocks -to $macro_ins
-stage_report $rpt "C1 macro to output register" -through $macro_outs -to $bank_out_d
-stage_report $rpt "C2 output register to outputs" -from $bank_out_clk -to [all_outputs]
-stage_report $rpt "registers to registers"       -from $reg_clocks -to $reg_data
-stage_report $rpt "inputs to registers"          -from [all_inputs] -to $reg_data
-stage_report $rpt "C2 registers to outputs"      -from $reg_clocks -to [all_outputs]
-stage_report $rpt "inputs to outputs"            -from [all_inputs] -to [all_outputs]
-stage_report $rpt "worst endpoints"              -path_count 40 -format end
+report_estimate -path_count 4                                      > $out_dir/estimate.rpt
+report_worst_slack -max -as_given                                  > $rpt
+report_tns -max -as_given                                         >> $rpt
+stage_report $rpt "C1 macro to macro, AMO write"    -through $macro_outs -to $macro_ins
+stage_report $rpt "C0 inputs to macro"              -from [all_inputs] -to $macro_ins
+stage_report $rpt "C0 registers to macro"           -from $reg_clocks -to $macro_ins
+stage_report $rpt "C1 macro to output register"     -through $macro_outs -to $bank_out_d
+stage_report $rpt "C1 macro to other registers"     -through $macro_outs -to $reg_data
+stage_report $rpt "C1 BK stage to load queue"       -from $bk_clocks -to $ldq_data
+stage_report $rpt "C1 BK stage to registers"        -from $bk_clocks -to $reg_data
+stage_report $rpt "C2 output register to outputs"   -from $bank_out_clk -to [all_outputs]
+stage_report $rpt "C2 registers to outputs"         -from $reg_clocks -to [all_outputs]
+stage_report $rpt "CSR inputs to registers"         -from $csr_inputs -to $reg_data
+stage_report $rpt "CSR PMP registers to registers"  -from $mpu_clocks -to $reg_data
+stage_report $rpt "CSR registers to PMP registers"  -from $reg_clocks -to $mpu_data
+stage_report $rpt "registers to registers"          -from $reg_clocks -to $reg_data
+stage_report $rpt "inputs to registers"             -from [all_inputs] -to $reg_data
+stage_report $rpt "inputs to outputs"               -from [all_inputs] -to [all_outputs]
+stage_report $rpt "worst endpoints"                 -path_count 400 -format end
 report_cell_usage                                                  > $out_dir/area.rpt
+report_design_area                                                >> $out_dir/area.rpt
+
+# ---------------------------------------------------------------- sign-off
+set worst [worst_slack -max -as_given]
+set channel [open $out_dir/signoff.txt w]
+puts $channel [format "signoff worst slack %.4f ns" $worst]
+close $channel
+if {$worst < 0.0} {
+    puts stderr [format "synth: path report misses the clock by %.4f ns" [expr {-$worst}]]
+    exit 1
+}
