@@ -28,3 +28,8 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # ---------------------------------------------------------------- drive and load
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.010 [all_outputs]
+
+# ---------------------------------------------------------------- exceptions
+# None. The raw reset is timed like any other input, because it feeds only the
+# reset synchronizer and the gating of the ready and valid outputs, and both
+# meet the port budgets.
