@@ -1,0 +1,83 @@
+# Crowthorne-LSU
+
+Crowthorne-LSU is the load-store unit and 128 KiB data TCM of a dual-hart
+RV32IMAC MCU. Two hart ports and a 64-bit AXI4 DMA slave share eight
+word-interleaved SRAM banks. The design is hand-written Verilog-2005 and the
+reference flow is IHP SG13G2 at 64 MHz.
+
+```
+ hart 0 port ─► crw_hart 0 ─┬─ load lane ──┐
+   (agu, mpu, ldq, stb,     └─ store lane ─┤
+    ord, wb)                               │
+ hart 1 port ─► crw_hart 1 ─┬─ load lane ──┤
+                            └─ store lane ─┤
+ AXI4 slave ──► crw_axs ────── DMA lane ───┤
+                                           ▼
+                     crw_bxb: 8 per-bank round-robin arbiters
+                                           ▼
+                crw_bank 0..7 (2 x 4096x16 SRAM macros each) ◄─► crw_amo
+                                           ▼
+                   return routing to both harts and the DMA read buffer
+```
+
+## Features
+
+- Two hart ports with one call per cycle, 6-bit tags, late store data, commit and squash by tag.
+- Eight loads in flight per hart, completing out of order, with load-to-use of 2 cycles.
+- Eight-entry store buffer per hart with speculative and committed regions, byte-merge forwarding, coalescing and in-order drain.
+- Misaligned loads and stores as two word accesses in one issue slot.
+- 16-entry PMP per hart (TOR, NA4, NAPOT, lock, M and U mode) checked in parallel with the bank access.
+- AMO*.W, LR.W and SC.W near the banks, with a guard that lets a constrained LR/SC loop succeed.
+- FENCE and aq/rl under RVWMO.
+- AXI4 slave with INCR and WRAP bursts up to 16 beats, narrow transfers, strobes and four outstanding reads.
+
+## Measured results
+
+The figures below were printed by the top-level tests of `make test` (simulator
+run of `dv/tests/tests.list`).
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Load-to-use, free bank (aligned, misaligned, forwarded) | 2 cycles | 2 cycles | load_to_use |
+| Worst-case load latency over 100,000 loads | 8 cycles | 7 cycles | latency |
+| Worst-case load latency with AMOs of the other hart | 8 cycles | 8 cycles | latency_amo |
+| Accesses per cycle per hart, loads | 0.85 | 0.892 / 0.894 | throughput |
+| Accesses per cycle per hart, 30% stores | 0.85 | 0.922 / 0.924 | throughput |
+
+Synthesis figures are in `doc/synthesis.rst` (`make synth`).
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| rtl/ | RTL, localparam includes (rtl/include), file list `rtl/crw_rtl.f`, lint views |
+| dv/ | Testbench, unit testbenches, bound checkers, protocol models, mutant table |
+| doc/ | Interface specification, architecture, design review, synthesis, known issues |
+| syn/ | Timing constraints |
+| sw/ | Register header `crw_lsu_regs.h` |
+| formal/ | Formal proof harnesses |
+| tools/ | Everything that names the simulation, synthesis, layout and equivalence tools |
+
+## Building and testing
+
+The CI command is
+
+```
+make lint test elab
+```
+
+| Target | What it runs |
+|---|---|
+| lint | Verilator `-Wall` and slang on the simulation and synthesis builds |
+| test | Unit and top-level tests in the simulator, with bound assertions on |
+| elab | Whole-design elaboration refusing latches, loops, undriven and multiply driven nets |
+| model | Murphi protocol models (outside CI) |
+| synth | Whole-design synthesis at the slow corner (outside CI, needs `PDK_ROOT`) |
+
+The tools that run each step and their versions are listed in `tools/README.rst`.
+`.ci/run` installs what CI needs and runs the CI command on a clean clone.
+
+## Known issues
+
+Open issues, missed targets and features not yet built are listed in
+`doc/known_issues.rst`.
