@@ -219,15 +219,25 @@ module crw_stb_chk (
   end
 
   // ---------------------------------------------------------------- commit, kill, squash
+  // A commit of an op whose check failed, before or in this cycle, is ignored.
+  logic cmt_ignored;
+
+  assign cmt_ignored = valid_q[cmt_idx] && !committed_q[cmt_idx]
+                       && (dead_q[cmt_idx] || (kill_valid_bk && kill_idx_bk == cmt_idx));
+
+  a_commit_ignored: assert property (
+      cmt_valid && cmt_ignored |=> cmt_ptr_q == $past(cmt_ptr_q))
+    else $error("commit of a failed op moved the commit pointer");
+
   a_commit_in_order: assert property (
-      cmt_valid
+      cmt_valid && !cmt_ignored
       |-> valid_q[cmt_idx] && !committed_q[cmt_idx] && !dead_q[cmt_idx]
        && tag_q[cmt_idx*CRW_TAG_W+:CRW_TAG_W] == cmt_tag
        && (dv_q[cmt_idx] || (sd_valid && sd_tag == cmt_tag)))
     else $error("commit does not name the oldest uncommitted slot with data");
 
   a_commit_both: assert property (
-      cmt_valid && valid_q[cmt_next] && !committed_q[cmt_next]
+      cmt_valid && !cmt_ignored && valid_q[cmt_next] && !committed_q[cmt_next]
       && tag_q[cmt_next*CRW_TAG_W+:CRW_TAG_W] == cmt_tag
       |=> PTR_W'(cmt_ptr_q - $past(cmt_ptr_q)) == 2)
     else $error("second slot of a split store left uncommitted");
