@@ -24,12 +24,16 @@ class crw_hart_agent;
   int                 squash_permille  = 0;
   int                 fault_sq_max     = 2;
   int                 hang_limit       = 3000;
+  bit                 fault_drops_younger;
+  int                 squash_req_pct;
+  int                 squash_self_permille;
 
   // ------------------------------------------------------------- cycle drives
   bit                 drv_req;
   crw_op              drv_sd;
   crw_op              drv_cmt;
   int                 drv_sq_idx;
+  bit                 drv_sq_self;
   longint             last_progress;
   longint             reset_leave = -1;
   longint             first_accept_wait = -1;
@@ -42,6 +46,9 @@ class crw_hart_agent;
   longint             squashes;
   longint             commit_squash_cycles;
   longint             squash_stage[int];
+  longint             squash_req_cycles;
+  longint             squash_accepts;
+  longint             squash_self_accepts;
 
   function new(int hart, virtual crw_hart_if vif, crw_ref_model model);
     this.hart  = hart;
@@ -119,7 +126,19 @@ class crw_hart_agent;
     if (drv_req && pending != null && crw_is_store(pending.op) && vif.cb.req_ready !== 1'b1) store_stalls++;
 
     // request handshake
-    if (drv_req && vif.cb.req_ready === 1'b1) accept(now);
+    if (drv_req && (drv_sq_idx >= 0 || drv_sq_self)) squash_req_cycles++;
+    if (drv_req && vif.cb.req_ready === 1'b1) begin
+      if (drv_sq_idx >= 0) squash_accepts++;
+      if (drv_sq_self) begin
+        squash_accepts++;
+        squash_self_accepts++;
+      end
+      accept(now);
+      if (drv_sq_self) drv_sq_idx = inflight.size() - 1;
+    end else if (drv_sq_self && pending != null) begin
+      prog.push_front(pending);
+      pending = null;
+    end
     else if (drv_sd != null && drv_sd == pending)
       crw_log::fail("req_ready fell within the cycle", hart, pending.tag, pending.name(), pending.addr,
                     "ready held", "ready low at the edge");
@@ -229,14 +248,21 @@ class crw_hart_agent;
     if (crw_log::trace) $display("crw_tb: trace %0d h%0d squash from tag %0d", now, hart, from.tag);
     squash_stage[now - from.t_issue]++;
     model.on_squash(hart, from.seq);
+    // A request presented in the squash cycle and refused is squashed too,
+    // so it is numbered again after the squash.
+    if (pending != null) begin
+      prog.push_front(pending);
+      pending = null;
+    end
     for (int i = inflight.size() - 1; i >= idx; i--) begin
       crw_op o = inflight[i];
       if (i == idx && o.answered && o.rsp_fault) begin
         o.done    = 1;
         o.fault   = 1;
         o.cause   = o.rsp_cause;
-        o.t_issue = o.t_issue;
-        o.t_rsp   = o.t_rsp;
+      end else if (fault_drops_younger && from.answered && from.rsp_fault) begin
+        o.done   = 1;
+        o.killed = 1;
       end else begin
         if (o.fresh_data) o.sdata = $urandom();
         prog.push_front(o);
@@ -244,6 +270,15 @@ class crw_hart_agent;
     end
     while (inflight.size() > idx) void'(inflight.pop_back());
     next_tag = from.tag;
+
+    // the trap handler takes over after a fault, so the rest of the program is dropped
+    if (fault_drops_younger && from.answered && from.rsp_fault) begin
+      foreach (prog[i]) begin
+        prog[i].done   = 1;
+        prog[i].killed = 1;
+      end
+      prog.delete();
+    end
   endfunction
 
   function bit retirable(crw_op o);
@@ -268,13 +303,19 @@ class crw_hart_agent;
     if (o.committed || !o.need_commit()) return 0;
     if (crw_has_data(o.op) && !o.data_sent) return 0;
     if (crw_is_store(o.op)) return o.answered && !o.rsp_fault && now >= o.commit_at;
-    // atomics once the fault slot has passed, before the response
-    return now >= o.t_issue + 2 && !(o.answered && o.rsp_fault);
+    if (o.answered && o.rsp_fault) return 0;
+    // atomics once the fault slot has passed, or earlier when asked
+    if (o.commit_early > 0) return now + 1 >= o.t_issue + o.commit_early;
+    return now >= o.t_issue + 2;
   endfunction
 
   function int squash_index(longint now);
     int first = 0;
-    foreach (inflight[i]) if (inflight[i].committed || inflight[i] == drv_cmt) first = i + 1;
+    // the port ignores the commit of an op whose response is a fault
+    foreach (inflight[i]) begin
+      if ((inflight[i].committed && !(inflight[i].answered && inflight[i].rsp_fault)) || inflight[i] == drv_cmt)
+        first = i + 1;
+    end
     foreach (inflight[i]) begin
       if (i >= first && inflight[i].answered && inflight[i].rsp_fault && now + 1 >= inflight[i].sq_due) return i;
     end
@@ -291,9 +332,11 @@ class crw_hart_agent;
 
   function void drive(longint now);
     bit [5:0] oldest;
+    bit       sq_keep;
     drv_sd     = null;
     drv_cmt    = null;
     drv_sq_idx = -1;
+    drv_sq_self = 0;
     drv_req    = 0;
     vif.sd_valid  = 1'b0;
     vif.cmt_valid = 1'b0;
@@ -315,12 +358,15 @@ class crw_hart_agent;
       vif.cmt_tag   = drv_cmt.tag;
     end
 
-    // squash, which withdraws the request of this cycle
+    // squash, which withdraws the request of this cycle unless the knob
+    // keeps one presented
     drv_sq_idx = squash_index(now);
+    sq_keep    = 0;
     if (drv_sq_idx >= 0) begin
       vif.sq_valid = 1'b1;
       vif.sq_from  = inflight[drv_sq_idx].tag;
-      if (pending != null) begin
+      sq_keep      = $urandom_range(0, 99) < squash_req_pct;
+      if (pending != null && !sq_keep) begin
         prog.push_front(pending);
         pending = null;
       end
@@ -343,7 +389,8 @@ class crw_hart_agent;
     if (drv_sq_idx < 0 && pending == null && prog.size() > 0 && prog[0].op == CRW_OP_NOP) begin
       crw_op n = prog.pop_front();
       n.done = 1;
-    end else if (drv_sq_idx < 0 && pending == null && prog.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
+    end else if ((drv_sq_idx < 0 || sq_keep) && pending == null && prog.size() > 0 && prog[0].op != CRW_OP_NOP
+                 && $urandom_range(0, 99) >= gap_pct) begin
       oldest = (inflight.size() > 0) ? inflight[0].tag : next_tag;
       if (6'(next_tag - oldest) < CRW_TAG_WINDOW) begin
         pending = prog.pop_front();
@@ -355,6 +402,14 @@ class crw_hart_agent;
         else if ($urandom_range(0, 99) < same_cycle_pct) pending.data_delay = 0;
         else pending.data_delay = $urandom_range(1, max_data_delay);
       end
+    end
+    // a squash from the tag of the request presented in the same cycle
+    if (pending != null && drv_sq_idx < 0
+        && (pending.squash_self || $urandom_range(0, 999) < squash_self_permille)) begin
+      pending.squash_self = 0;
+      drv_sq_self  = 1;
+      vif.sq_valid = 1'b1;
+      vif.sq_from  = pending.tag;
     end
     if (pending != null) begin
       drv_req       = 1;

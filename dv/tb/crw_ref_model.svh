@@ -349,6 +349,14 @@ class crw_ref_model;
     for (int i = fences[hart].size() - 1; i >= 0; i--) if (fences[hart][i].seq >= from_seq) fences[hart].delete(i);
     for (int i = acquires[hart].size() - 1; i >= 0; i--) if (acquires[hart][i].seq >= from_seq) acquires[hart].delete(i);
     for (int i = loads[hart].size() - 1; i >= 0; i--) if (loads[hart][i].seq >= from_seq) loads[hart].delete(i);
+
+    // A squashed load binds nothing, and the store it forwarded from may be
+    // gone for good.
+    begin
+      bit [31:0] stale[$];
+      foreach (obs[hart][a]) if (obs[hart][a].seq >= from_seq) stale.push_back(a);
+      foreach (stale[i]) obs[hart].delete(stale[i]);
+    end
   endfunction
 
   // Earliest edge at which a load may read, from FENCE R,R and aq barriers

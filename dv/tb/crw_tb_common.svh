@@ -132,7 +132,9 @@ class crw_op;
   bit [31:0] sdata;
   int        data_delay = -1;
   int        commit_delay = -1;
+  int        commit_early = -1;
   int        squash_at;
+  bit        squash_self;
   bit        fresh_data;
 
   // final result

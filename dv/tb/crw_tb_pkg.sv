@@ -30,6 +30,8 @@ package crw_tb_pkg;
   `include "crw_tests_ordering.svh"
   `include "crw_tests_random.svh"
   `include "crw_tests_model.svh"
+  `include "crw_tests_corner.svh"
+  `include "crw_tests_isa.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -66,6 +68,17 @@ package crw_tb_pkg;
       "throughput":         begin crw_test_throughput t = new(env);         return t; end
       "fault_busy_bank":    begin crw_test_fault_busy_bank t = new(env);    return t; end
       "model_litmus":       begin crw_test_model_litmus t = new(env);       return t; end
+      "r2_fence_w":         begin crw_test_fence_w t = new(env);            return t; end
+      "r2_dead_slot":       begin crw_test_dead_slot t = new(env, 0);       return t; end
+      "r2_dead_slot_c2":    begin crw_test_dead_slot t = new(env, 1);       return t; end
+      "r2_reset_write":     begin crw_test_reset_write t = new(env);        return t; end
+      "r2_guard_steady":    begin crw_test_guard_steady t = new(env, 0);    return t; end
+      "r2_guard_steady_dma": begin crw_test_guard_steady t = new(env, 1);   return t; end
+      "r2_amo_window":      begin crw_test_amo_window t = new(env);         return t; end
+      "squash_with_request": begin crw_test_squash_with_request t = new(env); return t; end
+      "isa_ldst":           begin crw_test_isa t = new(env, "ldst");        return t; end
+      "isa_amo":            begin crw_test_isa t = new(env, "amo");         return t; end
+      "isa_lrsc":           begin crw_test_isa t = new(env, "lrsc");        return t; end
       default:              return null;
     endcase
   endfunction
