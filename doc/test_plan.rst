@@ -1,0 +1,569 @@
+=====================================
+Crowthorne-LSU test plan
+=====================================
+
+1. Verification environment
+===========================
+
+Crowthorne-LSU is verified at its ports by a class-based top-level testbench.
+Two hart models drive the hart ports with random gaps, late store data,
+delayed commits, squashes and faults, an AXI master drives the DMA port, and
+a transaction-level reference model written from the interface specification
+checks every load, LR, SC, AMO and DMA read against RVWMO. A scoreboard checks
+the response rules of the hart ports, a cycle watchdog ends a test that hangs,
+and every test ends by reading back each word it wrote. Bound checkers add
+concurrent assertions and cover points inside the units. Three unit
+testbenches, proofs on four units and two Murphi models complete the set.
+
+The kinds of check and the make target that runs each are listed below.
+
+.. table:: Kinds of check
+
+   ================== ========================================================== ==============
+   Kind               Content                                                    Run by
+   ================== ========================================================== ==============
+   Top-level          Directed, random and measuring tests of ``crw_top``        ``make test``
+   Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
+   Checker            Assertions and cover points bound into the units           ``make test``
+   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
+                      ``crw_stb``
+   Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
+   ================== ========================================================== ==============
+
+A test is named by ``+TEST`` and listed with its seed in
+``dv/tests/tests.list``. A test that fails for a known reason is also listed
+in ``dv/tests/known_issues.list`` and is reported without failing the run.
+Every failure prints one line with the seed, cycle, hart, tag, op, address,
+expected and seen values, and the test ends with ``crw_tb: PASS`` or
+``crw_tb: FAIL``.
+
+2. Test lists
+=============
+
+2.1 Top-level tests
+-------------------
+
+The top-level tests are listed below with the seed they run at.
+
+.. table:: Top-level tests
+
+   ======================= ===== ===============================================================
+   Test                    Seed  What it checks
+   ======================= ===== ===============================================================
+   model_litmus            10    Reference model accepts allowed and refuses forbidden litmus
+                                 outcomes
+   widths_banks            11    Every load and store width at every offset of every bank
+   misaligned              12    Misaligned loads and stores across banks, 64-bit words and the
+                                 top of the window
+   load_to_use             13    Load-to-use of aligned, misaligned and forwarded loads
+   fwd_two_stores          14    Loads over two buffered stores of different widths, late data
+   dr1_drain               15    Load against the drain of an older same-word store (DR-1)
+   dr3_merge               16    Commit in the head's grant cycle, byte store streams (DR-3)
+   dr4_mailbox             17    Mailbox polling in one bank on both harts (DR-4)
+   dr4_mailbox_dma         18    The same with DMA writes to the bank
+   squash                  19    Squash in C1 to C4, in a commit cycle, and at random
+   pmp                     20    PMP CSRs, locks, split access denied in one word, both modes
+   fault_busy_bank         42    Denied loads at a busy bank answer when data would have come
+   fence                   21    Every fence set behind slow stores, message passing, store
+                                 buffering
+   amo_lw                  22    Every AMO function followed by same-word loads (DR-2)
+   amo_lrsc_counter        23    AMO and LR/SC increments of one counter (DR-2)
+   amo_contention          24    AMOs at one bank alone, with DMA, the other hart and both
+   lrsc_dma                25    DMA write between LR and SC, inside and after the guard
+   lr_same_cycle           26    Same-cycle LRs of both harts to one granule (DR-5)
+   lock_handoff            27    Lock hand-off polled with LR.aq (DR-6)
+   lrsc_steady             28    LR/SC increments while hart 1 writes the granule
+   lrsc_steady_dma         29    The same with DMA writes
+   lrsc_steady_both        30    The same with both
+   full_stb                31    Full store buffer with FENCE and AMO.rl at a hammered bank
+   reset                   32    Reset in mid-traffic, access in the first cycle after it
+   reset_late              33    Reset in mid-traffic, access three cycles after it
+   rand_init               34    Start from random register state
+   random_private          35    Random traffic on private regions with DMA bursts
+   random_private          36    The same at another seed
+   random_shared           37    Random traffic on one shared region with DMA bursts
+   random_shared           38    The same at another seed
+   latency                 39    Worst-case load latency over 100,000 loads
+   latency_amo             40    The same with AMOs of the other hart (DR-7)
+   throughput              41    Accesses per cycle, loads and 30% stores (DR-10)
+   r2_fence_w              51    FENCE W,W, W,O and TSO wait for the store buffer, later reads
+                                 see the stores, also against an LR guard
+   r2_dead_slot            52    Store, SC and AMO failing their BK check leave dead slots that
+                                 the squash frees, nothing hangs or reaches the TCM
+   r2_dead_slot_c2         61    The same with the faulting atomic committed in C2
+   r2_reset_write          53    Reset inside a drain and DMA write stream keeps every word
+   r2_guard_steady         54    Constrained LR/SC loop within 4 attempts while hart 1 writes
+                                 the granule every cycle, exact count
+   r2_guard_steady_dma     55    The same with DMA, and with DMA and hart 1
+   r2_amo_window           56    AMO at the hot bank answers within 16 cycles of its commit,
+                                 loads stay within 8
+   squash_with_request     57    Request presented and accepted in a squash cycle
+   isa_ldst                58    Replay of the instruction-set simulator's load/store trace
+   isa_amo                 59    Replay of the AMO trace
+   isa_lrsc                60    Replay of the LR/SC trace
+   ======================= ===== ===============================================================
+
+2.2 Unit tests
+--------------
+
+The unit testbenches are listed below. Each compares its unit with its own
+model and fails if a required case was never reached.
+
+.. table:: Unit tests
+
+   ============ ========== ============================================================
+   Testbench    Seeds      What it checks
+   ============ ========== ============================================================
+   crw_stb_tb   1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
+                           squash, atomics at the head, reset
+   crw_mpu_tb   1, 2       TOR, NA4, NAPOT, locks, reserved encoding, both words of a
+                           split access, CSR timing and errors, reset
+   crw_axs_tb   1 to 3     INCR and WRAP bursts, sizes, strobes, errors, exclusive
+                           accesses, backpressure, reset in a burst, first-cycle access
+   ============ ========== ============================================================
+
+2.3 Proofs
+----------
+
+The proof harnesses are listed below with their mode and depth.
+
+.. table:: Proofs
+
+   ========== ============ ====== ==================================================================
+   Unit       Mode         Depth  Properties
+   ========== ============ ====== ==================================================================
+   crw_amo    prove        4      a_one_guard, a_guard_ends, a_sc_reserved, a_sc_exact,
+                                  a_resv_state, a_guard_count
+   crw_axs    bounded      24     a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
+                                  a_r_in_burst, a_r_order, a_r_last, a_r_outst
+   crw_bxb    prove        8      a_ld_presented, a_st_presented, a_dma_presented, a_st_held0,
+                                  a_st_held1, a_dma_held, a_one_grant, a_rmw_quiet, a_fair_hart0,
+                                  a_fair_hart1, a_fair_dma, a_gave_way, a_load_first,
+                                  a_full_first, a_ld_bound, a_st_bound
+   crw_stb    bounded      20     a_tail, a_order, a_commit_ptr, a_occupancy, a_committed_kept,
+                                  a_lane_live, a_byte_order0, a_byte_order1, a_byte_kept,
+                                  a_queue_bound
+   ========== ============ ====== ==================================================================
+
+2.4 Protocol models
+-------------------
+
+The Murphi models and their properties are listed below.
+
+.. table:: Protocol models
+
+   ============== ====================================================================
+   Model          Properties
+   ============== ====================================================================
+   crw_protocol   MP with fences, SB with fences, CoRR, no store lost, fence w,w
+                  orders older stores, own store forwarded, 2+2W with fences, MP
+                  through aq and rl, atomic LR/SC increments on one and two words,
+                  lock released, at most one guard per granule, every program
+                  finishes
+   crw_pipeline   Store-buffer pointers agree, squash leaves the buffer contiguous,
+                  pipeline drains
+   ============== ====================================================================
+
+3. Features and their tests
+===========================
+
+Each feature of the interface specification is listed with the checks that
+cover it. Every top-level test also applies the scoreboard rules of the
+hart ports (one response per tag, none for a squashed tag, response cycles)
+and the reference model, so those are named only where a test aims at the
+feature. A dash means no check of that kind.
+
+3.1 Address map and operations
+------------------------------
+
+The address map and operation features are listed below.
+
+.. table:: Address map and operations
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-01  Bank interleave and 64-bit word halves (2)     widths_banks, misaligned        --         --               --
+   F-02  Access outside the window faults or gets       misaligned, pmp                 crw_axs_tb --               --
+         DECERR (2)
+   F-03  Every load and store width and sign extension  widths_banks, isa_ldst          --         --               --
+         (3.2)
+   F-04  Every AMO function (3.2)                       amo_lw, isa_amo                 --         --               --
+   F-05  FENCE set bits and FENCE.TSO (3.2, 5.3)        fence, r2_fence_w               --         --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.2 Request acceptance
+----------------------
+
+The acceptance rules of the request channel are listed below.
+
+.. table:: Request acceptance
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-06  Load accepted only with a free load-queue      --                              --         --               --
+         entry (4.2)
+   F-07  Store accepted only with one or two free slots r2_dead_slot                    crw_stb_tb --               --
+         (4.2)
+   F-08  FENCE with W in pred only with an empty buffer r2_fence_w                      --         --               crw_protocol
+         (4.2, 5.3)
+   F-09  Barrier op waits for an earlier barrier (4.2,  --                              --         --               --
+         5.5)
+   F-10  Request withdrawn in a squash cycle (4.2)      squash, squash_with_request     --         --               --
+   F-11  Tags renumbered from the squashed tag (4.1)    squash, r2_dead_slot            --         --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.3 Store data, commit and squash
+---------------------------------
+
+The store-data, commit and squash features are listed below.
+
+.. table:: Store data, commit and squash
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-12  Store data in the request cycle or later,      fwd_two_stores, random_*        crw_stb_tb --               --
+         aligned to its lanes (4.3)
+   F-13  Commits in program order, stores after the     every test                      crw_stb_tb crw_stb          --
+         response, atomics before (4.4)
+   F-14  Squash removes the tag and every younger       squash, random_*                crw_stb_tb --               crw_pipeline
+         uncommitted op (4.4)
+   F-15  Commit and squash in one cycle, commit first   squash                          crw_stb_tb --               crw_pipeline
+         (4.4)
+   F-16  Request accepted in a squash cycle gets no     squash_with_request             --         --               --
+         response (4.4)
+   F-17  Commit of a faulting LR, SC or AMO is ignored  r2_dead_slot, r2_dead_slot_c2   --         --               --
+         (4.4)
+   F-18  Failing store, SC or AMO leaves nothing behind r2_dead_slot                    --         --               --
+         after the squash (4.6)
+   ===== ============================================== =============================== ========== ================ ============
+
+3.4 Responses and faults
+------------------------
+
+The response and fault features are listed below.
+
+.. table:: Responses and faults
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-19  Exactly one response per unsquashed tag (4.5)  every test                      --         --               --
+   F-20  Response in a squash cycle is real (4.5)       squash, squash_with_request     --         --               --
+   F-21  Response cycles and data of every op class     every test                      --         --               --
+         (4.5)
+   F-22  Loads complete out of order (4.5)              random_*, latency               --         --               --
+   F-23  Fault causes 4 to 7, zero data, no state       pmp, misaligned, r2_dead_slot   --         --               --
+         change (4.6)
+   F-24  Split access faults when either word is denied pmp                             crw_mpu_tb --               --
+         (4.6)
+   F-25  Misalignment checked before the access check   pmp                             --         --               --
+         (4.6)
+   F-26  Denied load answers when its data would have   fault_busy_bank                 --         --               --
+         come (4.6)
+   ===== ============================================== =============================== ========== ================ ============
+
+3.5 Memory ordering
+-------------------
+
+The ordering features are listed below.
+
+.. table:: Memory ordering
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-27  Byte-wise forwarding from the youngest older   fwd_two_stores, dr1_drain       crw_stb_tb --               crw_protocol
+         store (5.1)
+   F-28  Overlapping loads of one hart in program order random_*                        --         --               crw_protocol
+         (5.1)
+   F-29  Stores visible after commit, in program order  fence, dr4_mailbox              crw_stb_tb crw_stb          crw_protocol
+         (5.1)
+   F-30  Merge of back-to-back stores to one 64-bit     dr3_merge                       crw_stb_tb --               --
+         word (5.1)
+   F-31  One write order per 32-bit word for all agents random_shared                   --         --               crw_protocol
+         (5.2)
+   F-32  FENCE with R in succ holds younger loads (5.3) fence                           --         --               crw_protocol
+   F-33  Atomics perform after commit and older stores, amo_lw, full_stb, lock_handoff  --         --               crw_protocol
+         aq holds younger loads (5.3)
+   ===== ============================================== =============================== ========== ================ ============
+
+3.6 LR/SC and the guard
+-----------------------
+
+The LR/SC features are listed below.
+
+.. table:: LR/SC and the guard
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-34  Reservation set by LR, SC answers 0 or 1,      isa_lrsc, lrsc_dma              --         crw_amo          crw_protocol
+         either clears it (5.4)
+   F-35  Write of another agent clears the reservation  lrsc_dma, random_shared         --         crw_amo          crw_protocol
+         (5.4)
+   F-36  Write in the cycle of the LR is ordered before --                              --         crw_amo          --
+         it (5.4)
+   F-37  Guard of 64 cycles holds the writes of other   lrsc_dma, r2_fence_w            --         crw_amo, crw_bxb crw_protocol
+         agents (5.4)
+   F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff        --         crw_amo          --
+         expiry (5.4)
+   F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff     --         crw_amo          crw_protocol
+         write, same-cycle LRs alternate (5.4)
+   F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*  --         --               crw_protocol
+         (5.4)
+   ===== ============================================== =============================== ========== ================ ============
+
+3.7 Requests on one resource
+----------------------------
+
+The outcomes of section 5.5 of the interface specification are listed below.
+
+.. table:: Requests on one resource
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Case                                           Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-41  Load and older own store to the same bytes     dr1_drain, fwd_two_stores       crw_stb_tb --               crw_protocol
+   F-42  Load and older own store with late data        fwd_two_stores                  crw_stb_tb --               crw_pipeline
+   F-43  Load and older own unperformed atomic          amo_lw                          --         --               --
+   F-44  Two harts on one bank in one cycle             latency, throughput             --         crw_bxb          --
+   F-45  DMA and hart write to one word                 random_shared                   --         --               crw_protocol
+   F-46  DMA write against a hart's LR/SC               lrsc_dma, lrsc_steady_dma       --         crw_amo          crw_protocol
+   F-47  Other hart's store to a guarded granule        lrsc_steady, r2_fence_w         --         crw_bxb          crw_protocol
+   F-48  Commit against the drain of the entry it would dr3_merge                       --         --               --
+         merge into
+   F-49  Commit and squash in one cycle                 squash                          crw_stb_tb --               crw_pipeline
+   F-50  Squash and response in one cycle               squash, squash_with_request     --         --               --
+   F-51  Two barrier operations                         --                              --         --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.8 PMP
+-------
+
+The PMP features are listed below.
+
+.. table:: PMP
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-52  TOR, NA4 and NAPOT, lowest entry decides (6)   pmp                             crw_mpu_tb --               --
+   F-53  Locked entries and the locked TOR below (6)    pmp                             crw_mpu_tb --               --
+   F-54  U mode denied without a match, M mode only by  pmp                             crw_mpu_tb --               --
+         locked entries (6)
+   F-55  Reserved R = 0, W = 1 stored without W (6)     pmp                             crw_mpu_tb --               --
+   F-56  LR needs R, SC needs W, AMO needs both (6)     pmp, r2_dead_slot               crw_mpu_tb --               --
+   F-57  CSR answer one cycle later with the old value, pmp                             crw_mpu_tb --               --
+         error for unknown numbers (6)
+   F-58  Reset clears every entry (6, 9)                reset                           crw_mpu_tb --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.9 Latency and throughput
+--------------------------
+
+The timing figures are listed below. Each measuring test prints a ``MEASURE``
+line with the figure and its target.
+
+.. table:: Latency and throughput
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-59  Load-to-use of 2, also forwarded and           load_to_use                     --         --               --
+         misaligned (7)
+   F-60  Worst-case load latency of 8 (7)               latency, latency_amo,           --         crw_bxb          --
+                                                        r2_amo_window
+   F-61  A waiting load keeps the issue slot (7)        latency                         --         --               --
+   F-62  0.85 accesses per cycle per hart (7)           throughput                      --         --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.10 AXI slave
+--------------
+
+The AXI slave features are listed below.
+
+.. table:: AXI slave
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-63  INCR and WRAP bursts of 1 to 16 beats, sizes 1 random_*                        crw_axs_tb crw_axs          --
+         to 8 (8)
+   F-64  Narrow transfers and write strobes (8)         random_*, r2_guard_steady_dma   crw_axs_tb --               --
+   F-65  Four reads in order, writes in order, B after  random_*                        crw_axs_tb crw_axs          --
+         the last beat (8)
+   F-66  RREADY and BREADY low without loss (8)         random_*                        crw_axs_tb --               --
+   F-67  SLVERR and DECERR cases, zero read data (8)    --                              crw_axs_tb --               --
+   F-68  Exclusive access answered OKAY (8)             --                              crw_axs_tb --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.11 Reset
+----------
+
+The reset features are listed below.
+
+.. table:: Reset
+
+   ===== ============================================== =============================== ========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
+   ===== ============================================== =============================== ========== ================ ============
+   F-69  Every ready and valid output low in reset (9)  every test                      crw_axs_tb --               --
+   F-70  Queues emptied, ops dropped without a response reset, reset_late               crw_stb_tb --               --
+         (9)
+   F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset           crw_axs_tb --               --
+         (9)
+   F-72  First request accepted by the third cycle, a   reset                           crw_axs_tb --               --
+         request may come in the first cycle (9)
+   F-73  Start from random register state (9)           rand_init                       --         --               --
+   ===== ============================================== =============================== ========== ================ ============
+
+3.12 Requirements and design review cases
+-----------------------------------------
+
+The invariants and corner cases of the requirements and the cases DR-1 to
+DR-10 of the design review are listed below.
+
+.. table:: Requirements and design review cases
+
+   ===== ========================================================= ==================================== ===============
+   No.   Case                                                      Top-level                            Other
+   ===== ========================================================= ==================================== ===============
+   F-74  Every tag answered once, denied access returns no data    every test                           --
+   F-75  One write order per word for every agent                  random_shared                        crw_protocol
+   F-76  No committed store lost or duplicated, no squashed store  closing read-back of every test      crw_stb,
+         in a bank                                                                                      crw_protocol
+   F-77  Misaligned word over a bank and PMP boundary, upper       pmp                                  crw_mpu_tb
+         half denied
+   F-78  Halfword load over two buffered stores of two widths      fwd_two_stores                       crw_stb_tb
+   F-79  Squash in the cycle a store is committed                  squash                               crw_stb_tb
+   F-80  DMA write to the granule between LR and SC                lrsc_dma                             crw_protocol
+   F-81  Full store buffer with FENCE and AMO.rl, bank hammered    full_stb                             --
+   F-82  DR-1 load against the drain of its own older store        dr1_drain                            --
+   F-83  DR-2 two-cycle read-modify-write                          amo_lw, amo_lrsc_counter             crw_bxb
+   F-84  DR-3 commit in the head's grant cycle                     dr3_merge                            --
+   F-85  DR-4 own drain behind own polling loads                   dr4_mailbox, dr4_mailbox_dma         crw_bxb
+   F-86  DR-5 same-cycle LRs to one granule                        lr_same_cycle                        crw_amo
+   F-87  DR-6 lock hand-off under the guard                        lock_handoff                         crw_protocol
+   F-88  DR-7 latency with AMOs of the other hart                  latency_amo, r2_amo_window           crw_bxb
+   F-89  DR-8 misaligned load in one issue slot                    load_to_use, latency                 --
+   F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset                --
+   F-91  DR-10 store-heavy throughput                              throughput                           --
+   ===== ========================================================= ==================================== ===============
+
+4. Cover points
+===============
+
+The cover points are the ``cover property`` statements of the bound
+checkers. A checker bound into a per-hart unit has two instances, the bank
+checker eight, and the crossbar points inside the bank and hart loops one
+per bank or per bank and hart. There are 39 statements with 116 instances.
+The testbench has no covergroups. The simulator of ``make test`` does not
+report cover hits, so they are counted by the coverage run. The cover points
+are listed below.
+
+.. table:: Cover points
+
+   ===== ============== ===================== ===== =============================================================
+   No.   Checker        Cover point           Inst. Event
+   ===== ============== ===================== ===== =============================================================
+   C-01  crw_agu_chk    c_split_load          2     New misaligned load granted at both banks at once
+   C-02  crw_agu_chk    c_half_granted        2     One word of a split load granted, the other replays
+   C-03  crw_agu_chk    c_retry               2     A load replays three cycles in a row
+   C-04  crw_agu_chk    c_atom_slot           2     Issue slot given to a committed atomic
+   C-05  crw_agu_chk    c_fault               2     Fault response
+   C-06  crw_agu_chk    c_squash_response     2     Response in the cycle of a squash that removes its tag
+   C-07  crw_amo_chk    c_tie                 1     LRs of both harts to one granule granted in one cycle
+   C-08  crw_amo_chk    c_same_cycle_write    1     LR of hart 0 and a DMA write to its granule in one cycle
+   C-09  crw_axs_chk    c_rready_low          1     Read data stalled by RREADY with the read buffer full
+   C-10  crw_axs_chk    c_both_halves_split   1     DMA beat with both halves offered and one granted
+   C-11  crw_bank_chk   c_rmw                 8     Read-modify-write followed by a read
+   C-12  crw_bank_chk   c_byte_write          8     Partial-word write
+   C-13  crw_bank_chk   c_read_after_w        8     Read in the cycle after a write
+   C-14  crw_bxb_chk    c_give_way            16    Drain half waits while the own load is granted
+   C-15  crw_bxb_chk    c_three_way           8     All three agents offer at one bank
+   C-16  crw_bxb_chk    c_rmw_block           8     Request offered in the second cycle of an RMW
+   C-17  crw_bxb_chk    c_held_store          1     Store-lane write held by a guard
+   C-18  crw_bxb_chk    c_held_dma            1     DMA write held by a guard
+   C-19  crw_ldq_chk    c_full                2     All eight load-queue entries in use
+   C-20  crw_ldq_chk    c_wait_load           2     Load waits on an older load after a BK hazard
+   C-21  crw_ldq_chk    c_two_ready           2     Two or more loads ready to replay
+   C-22  crw_ldq_chk    c_keep                2     Granted word kept for a split load
+   C-23  crw_mpu_chk    c_upper_only          2     Split access with only the upper word denied
+   C-24  crw_mpu_chk    c_lower_only          2     Split access with only the lower word denied
+   C-25  crw_mpu_chk    c_m_denied_inside     2     M-mode access denied inside the window
+   C-26  crw_mpu_chk    c_u_allowed           2     U-mode access allowed
+   C-27  crw_mpu_chk    c_csr_error           2     CSR answer with error
+   C-28  crw_ord_chk    c_fence_loads         2     FENCE R barrier set with loads in the queue
+   C-29  crw_ord_chk    c_block               2     Load held by the barrier
+   C-30  crw_ord_chk    c_release             2     Barrier released
+   C-31  crw_stb_chk    c_merge               2     Committed store merged
+   C-32  crw_stb_chk    c_merge_run           2     Three merges in a row
+   C-33  crw_stb_chk    c_split_drain         2     Drain halves granted in two cycles
+   C-34  crw_stb_chk    c_commit_and_squash   2     Commit and squash in one cycle
+   C-35  crw_stb_chk    c_squash_dead         2     Squash with a dead slot in the buffer
+   C-36  crw_stb_chk    c_full                2     Full buffer with the store lane busy
+   C-37  crw_stb_chk    c_fwd_wait            2     Load waits on a store entry
+   C-38  crw_wb_chk     c_two_word_load       2     Split load answered without fault
+   C-39  crw_wb_chk     c_split_sources       2     Split load with bank data and forwarded bytes
+   ===== ============== ===================== ===== =============================================================
+
+5. Features without a test
+==========================
+
+The features below have no check that aims at them. Some are reached by
+random traffic, where the reference model would refuse a wrong value, but no
+test makes sure they happen.
+
+.. table:: Open features
+
+   ===== =============================================================== ===========================================
+   No.   Feature (specification section)                                 State
+   ===== =============================================================== ===========================================
+   G-01  INCR burst over a 4 KiB boundary (8)                            No test, random bursts stay inside a page
+   G-02  WLAST not used to end a burst (8)                               No test drives a wrong WLAST
+   G-03  Store over a 64-bit boundary performed lower half first (5.1)   No check of the order of the two writes
+   G-04  Merged store seen by other agents as one event (5.1)            No check
+   G-05  Ninth load refused with eight in the queue (4.2)                Cover point C-19 only
+   G-06  Store over a 64-bit boundary needs two free slots (4.2)         No check of the refusal
+   G-07  Ready low while the slot is taken by a replay or atomic (4.2)   No direct check
+   G-08  New PMP value applies to the first request after the CSR        Top-level probes wait for the hart to be
+         request (6)                                                     quiet
+   G-09  Guard ended by the own hart's other write (5.4)                 Not aimed at; new own LR is reached by
+                                                                         lock_handoff
+   G-10  Write granted at reset completes, ungranted write dropped (9)   r2_reset_write accepts either value of a
+                                                                         word in flight
+   G-11  SLVERR, DECERR and exclusive accesses at the top level (8)      Unit test only
+   G-12  Misaligned accesses in the instruction-set traces               The traces hold none
+   G-13  Second barrier op waits at the request port (4.2, 5.5)          Reached by random traffic, not checked
+   ===== =============================================================== ===========================================
+
+6. Known failures
+=================
+
+The failing tests are listed below. They stay in the test list and are
+reported by ``make test`` without failing it.
+
+.. table:: Known failures
+
+   ================= ==========================================================================
+   Test              Reason
+   ================= ==========================================================================
+   r2_dead_slot_c2   The store-buffer checker assertion a_commit_in_order fires when an SC or
+                     AMO that fails its BK check is committed in C2, the cycle of its fault
+                     response. Section 4.4 of the interface specification says such a commit
+                     is ignored. Responses, tags and TCM contents are correct in this test.
+   ================= ==========================================================================
+
+7. Runs behind this plan
+========================
+
+The top-level list and the unit list were run at their listed seeds, and
+every test passed except the known failure of section 6. The new top-level
+tests (the ``r2_`` tests, ``squash_with_request`` and the ``isa_`` tests)
+were also run at six further seeds each and passed, except
+``r2_dead_slot_c2``, which was not run again. The proofs, the protocol
+models and the coverage run were not run for this plan, and the cover points
+were not counted.
