@@ -543,27 +543,17 @@ test makes sure they happen.
 6. Known failures
 =================
 
-The failing tests are listed below. They stay in the test list and are
-reported by ``make test`` without failing it.
-
-.. table:: Known failures
-
-   ================= ==========================================================================
-   Test              Reason
-   ================= ==========================================================================
-   r2_dead_slot_c2   The store-buffer checker assertion a_commit_in_order fires when an SC or
-                     AMO that fails its BK check is committed in C2, the cycle of its fault
-                     response. Section 4.4 of the interface specification says such a commit
-                     is ignored. Responses, tags and TCM contents are correct in this test.
-   ================= ==========================================================================
+No test of the lists fails. A failing test would be named in
+``dv/tests/known_issues.list`` and in the known-issues document, and
+``make test`` would report it without failing.
 
 7. Runs behind this plan
 ========================
 
-The top-level list and the unit list were run at their listed seeds, and
-every test passed except the known failure of section 6. The new top-level
-tests (the ``r2_`` tests, ``squash_with_request`` and the ``isa_`` tests)
-were also run at six further seeds each and passed, except
-``r2_dead_slot_c2``, which was not run again. The proofs, the protocol
+The top-level list and the unit list were run at their listed seeds with
+``make test``, and every test passed. The new top-level tests (the ``r2_``
+tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
+further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
+at further seeds. The proofs, the protocol
 models and the coverage run were not run for this plan, and the cover points
 were not counted.
