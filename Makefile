@@ -13,7 +13,7 @@ SLANG      ?= slang
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model synth clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model formal coverage mutants format clean
 
 all: lint test elab
 
@@ -47,6 +47,19 @@ elab:
 
 model:
 	dv/model/run.sh $(BUILD)/model
+
+formal:
+	formal/run.sh $(BUILD)/formal
+
+coverage:
+	dv/cov/run_coverage.sh $(BUILD)/cov
+
+mutants:
+	$(RUN_MUTANTS) dv/mutants/enabled_units.txt
+
+# ---------------------------------------------------------------- formatting
+format:
+	verible-verilog-format --inplace $(filter-out +incdir+%,$(shell cat $(RTL_F)))
 
 clean:
 	rm -rf $(BUILD)
