@@ -26,40 +26,40 @@ module crw_amo (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- bank ALUs
   // The ALUs run every cycle and the bank takes the result only in its RMW
   // cycle, so rmw_active is watched by the checker alone.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [CRW_NUM_BANKS-1:0]                rmw_active;
+  input wire [CRW_NUM_BANKS-1:0] rmw_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   rmw_func;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_operand;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       ram_rdata;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_result;
+  input wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] rmw_func;
+  input wire [CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_operand;
+  input wire [CRW_NUM_BANKS*CRW_XLEN-1:0] ram_rdata;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_result;
 
   // ---------------------------------------------------------------- store lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]              st_valid;
-  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]     st_kind;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   st_dwaddr;
-  output wire [CRW_NUM_HARTS-1:0]                sc_ok;
+  input wire [CRW_NUM_HARTS*2-1:0] st_valid;
+  input wire [CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
+  input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0] sc_ok;
 
   // ---------------------------------------------------------------- grants and writes
-  input  wire [CRW_NUM_HARTS-1:0]                lr_gnt;
-  input  wire [CRW_NUM_HARTS-1:0]                sc_gnt;
-  input  wire [CRW_NUM_AGENTS-1:0]               wr_valid;
-  input  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]  wr_dwaddr;
-  input  wire [CRW_NUM_AGENTS-1:0]               wr_gnt;
+  input wire [CRW_NUM_HARTS-1:0] lr_gnt;
+  input wire [CRW_NUM_HARTS-1:0] sc_gnt;
+  input wire [CRW_NUM_AGENTS-1:0] wr_valid;
+  input wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  input wire [CRW_NUM_AGENTS-1:0] wr_gnt;
 
   // ---------------------------------------------------------------- guards
-  output wire [CRW_NUM_HARTS-1:0]                guard_valid;
-  output wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   guard_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0] guard_valid;
+  output wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
 
 
   localparam integer HARTS = CRW_NUM_HARTS;
-  localparam integer DW    = CRW_DWADDR_W;
+  localparam integer DW = CRW_DWADDR_W;
   localparam integer CNT_W = CRW_GUARD_CNT_W;
 
   localparam [CNT_W-1:0] GUARD_LOAD = CRW_GUARD_CYCLES[CNT_W-1:0] - 1'b1;
@@ -78,19 +78,17 @@ module crw_amo (
   genvar b;
   generate
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin : g_alu
-      wire [CRW_XLEN-1:0]     old_value = ram_rdata[b*CRW_XLEN+:CRW_XLEN];
-      wire [CRW_XLEN-1:0]     operand = rmw_operand[b*CRW_XLEN+:CRW_XLEN];
+      wire [CRW_XLEN-1:0] old_value = ram_rdata[b*CRW_XLEN+:CRW_XLEN];
+      wire [CRW_XLEN-1:0] operand = rmw_operand[b*CRW_XLEN+:CRW_XLEN];
       wire [CRW_AMO_FN_W-1:0] func = rmw_func[b*CRW_AMO_FN_W+:CRW_AMO_FN_W];
 
-      wire [CRW_XLEN-1:0]     sum = old_value + operand;
-      wire                    low_less = old_value[CRW_XLEN-2:0] < operand[CRW_XLEN-2:0];
-      wire                    same_sign = old_value[CRW_XLEN-1] ~^ operand[CRW_XLEN-1];
-      wire                    less_signed = (old_value[CRW_XLEN-1] & ~operand[CRW_XLEN-1])
-                                            | (same_sign & low_less);
-      wire                    less_unsigned = (~old_value[CRW_XLEN-1] & operand[CRW_XLEN-1])
-                                              | (same_sign & low_less);
+      wire [CRW_XLEN-1:0] sum = old_value + operand;
+      wire low_less = old_value[CRW_XLEN-2:0] < operand[CRW_XLEN-2:0];
+      wire same_sign = old_value[CRW_XLEN-1] ~^ operand[CRW_XLEN-1];
+      wire less_signed = (old_value[CRW_XLEN-1] & ~operand[CRW_XLEN-1]) | (same_sign & low_less);
+      wire less_unsigned = (~old_value[CRW_XLEN-1] & operand[CRW_XLEN-1]) | (same_sign & low_less);
 
-      reg  [CRW_XLEN-1:0]     result;
+      reg [CRW_XLEN-1:0] result;
 
       always @* begin
         case (func)
@@ -114,16 +112,16 @@ module crw_amo (
   // Reservations
   // ==========================================================================
 
-  reg  [HARTS-1:0]          resv_valid_q;
-  reg  [HARTS*DW-1:0]       resv_dwaddr_q;
-  reg  [HARTS-1:0]          resv_valid_d;
-  reg  [HARTS*DW-1:0]       resv_dwaddr_d;
+  reg [         HARTS-1:0] resv_valid_q;
+  reg [      HARTS*DW-1:0] resv_dwaddr_q;
+  reg [         HARTS-1:0] resv_valid_d;
+  reg [      HARTS*DW-1:0] resv_dwaddr_d;
 
-  reg  [HARTS-1:0]          lane_busy;
-  reg  [HARTS-1:0]          lane_two;
-  reg  [HARTS-1:0]          lane_sc;
-  reg  [HARTS-1:0]          resv_match;
-  reg  [CRW_NUM_AGENTS-1:0] write_done;
+  reg [         HARTS-1:0] lane_busy;
+  reg [         HARTS-1:0] lane_two;
+  reg [         HARTS-1:0] lane_sc;
+  reg [         HARTS-1:0] resv_match;
+  reg [CRW_NUM_AGENTS-1:0] write_done;
 
   // ---------------------------------------------------------------- store lane decode
   always @* begin
@@ -161,14 +159,13 @@ module crw_amo (
     resv_dwaddr_d = resv_dwaddr_q;
     for (h = 0; h < HARTS; h = h + 1) begin
       for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
-        if (a != h && write_done[a]
-            && wr_dwaddr[a*DW+:DW] == resv_dwaddr_q[h*DW+:DW]) begin
+        if (a != h && write_done[a] && wr_dwaddr[a*DW+:DW] == resv_dwaddr_q[h*DW+:DW]) begin
           resv_valid_d[h] = 1'b0;
         end
       end
       if (lr_gnt[h]) begin
-        resv_valid_d[h]          = 1'b1;
-        resv_dwaddr_d[h*DW+:DW]  = st_dwaddr[h*DW+:DW];
+        resv_valid_d[h]         = 1'b1;
+        resv_dwaddr_d[h*DW+:DW] = st_dwaddr[h*DW+:DW];
       end
       if (sc_gnt[h]) begin
         resv_valid_d[h] = 1'b0;
@@ -179,7 +176,7 @@ module crw_amo (
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       resv_valid_q  <= {HARTS{1'b0}};
-      resv_dwaddr_q <= {HARTS*DW{1'b0}};
+      resv_dwaddr_q <= {HARTS * DW{1'b0}};
     end else begin
       resv_valid_q  <= resv_valid_d;
       resv_dwaddr_q <= resv_dwaddr_d;
@@ -190,22 +187,22 @@ module crw_amo (
   // Guards
   // ==========================================================================
 
-  reg  [HARTS-1:0]          guard_on_q;
-  reg  [HARTS*DW-1:0]       guard_dwaddr_q;
-  reg  [HARTS*CNT_W-1:0]    guard_count_q;
-  reg                       turn_q;
+  reg [            HARTS-1:0] guard_on_q;
+  reg [         HARTS*DW-1:0] guard_dwaddr_q;
+  reg [      HARTS*CNT_W-1:0] guard_count_q;
+  reg                         turn_q;
 
-  reg  [CRW_NUM_AGENTS-1:0] wait_q;
-  reg  [CRW_NUM_AGENTS*DW-1:0] wait_dwaddr_q;
+  reg [   CRW_NUM_AGENTS-1:0] wait_q;
+  reg [CRW_NUM_AGENTS*DW-1:0] wait_dwaddr_q;
 
-  reg  [HARTS-1:0]          guard_end;
-  reg  [HARTS-1:0]          guard_stays;
-  reg  [CRW_NUM_AGENTS-1:0] held_now;
-  reg  [CRW_NUM_AGENTS-1:0] blocking;
-  reg  [CRW_NUM_AGENTS-1:0] finished;
-  reg  [HARTS-1:0]          eligible;
-  reg  [HARTS-1:0]          arm;
-  reg                       tie;
+  reg [            HARTS-1:0] guard_end;
+  reg [            HARTS-1:0] guard_stays;
+  reg [   CRW_NUM_AGENTS-1:0] held_now;
+  reg [   CRW_NUM_AGENTS-1:0] blocking;
+  reg [   CRW_NUM_AGENTS-1:0] finished;
+  reg [            HARTS-1:0] eligible;
+  reg [            HARTS-1:0] arm;
+  reg                         tie;
 
   // ---------------------------------------------------------------- guard end
   always @* begin
@@ -226,8 +223,7 @@ module crw_amo (
     for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
       held_now[a] = 1'b0;
       for (g = 0; g < HARTS; g = g + 1) begin
-        if (g != a && guard_on_q[g]
-            && guard_dwaddr_q[g*DW+:DW] == wr_dwaddr[a*DW+:DW]) begin
+        if (g != a && guard_on_q[g] && guard_dwaddr_q[g*DW+:DW] == wr_dwaddr[a*DW+:DW]) begin
           held_now[a] = wr_valid[a];
         end
       end
@@ -271,8 +267,8 @@ module crw_amo (
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       guard_on_q     <= {HARTS{1'b0}};
-      guard_dwaddr_q <= {HARTS*DW{1'b0}};
-      guard_count_q  <= {HARTS*CNT_W{1'b0}};
+      guard_dwaddr_q <= {HARTS * DW{1'b0}};
+      guard_count_q  <= {HARTS * CNT_W{1'b0}};
       turn_q         <= 1'b0;
     end else begin
       for (h = 0; h < HARTS; h = h + 1) begin
@@ -296,7 +292,7 @@ module crw_amo (
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q        <= {CRW_NUM_AGENTS{1'b0}};
-      wait_dwaddr_q <= {CRW_NUM_AGENTS*DW{1'b0}};
+      wait_dwaddr_q <= {CRW_NUM_AGENTS * DW{1'b0}};
     end else begin
       for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
         wait_q[a] <= blocking[a] & ~finished[a];

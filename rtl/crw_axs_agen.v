@@ -21,33 +21,35 @@ module crw_axs_agen (
   `include "crw_geometry.vh"
   `include "crw_axi.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- burst
-  input  wire                                    load;
-  input  wire [CRW_AXI_AW-1:0]                   load_addr;
-  input  wire [CRW_AXI_LEN_W-1:0]                load_len;
-  input  wire [2:0]                              load_size;
-  input  wire [1:0]                              load_burst;
+  input wire load;
+  input wire [CRW_AXI_AW-1:0] load_addr;
+  input wire [CRW_AXI_LEN_W-1:0] load_len;
+  input wire [2:0] load_size;
+  input wire [1:0] load_burst;
 
   // ---------------------------------------------------------------- current beat
-  input  wire                                    step;
-  output wire                                    busy;
-  output wire [CRW_DWADDR_W-1:0]                 beat_dwaddr;
-  output wire [CRW_DW_BYTES-1:0]                 beat_lanes;
-  output wire [1:0]                              beat_resp;
-  output wire                                    beat_last;
+  input wire step;
+  output wire busy;
+  output wire [CRW_DWADDR_W-1:0] beat_dwaddr;
+  output wire [CRW_DW_BYTES-1:0] beat_lanes;
+  output wire [1:0] beat_resp;
+  output wire beat_last;
 
-  localparam integer AW    = CRW_TCM_AW;
+  localparam integer AW = CRW_TCM_AW;
   localparam integer WRAP_W = 7;
 
   // ==========================================================================
   // Burst decode
   // ==========================================================================
 
-  wire [2:0]        load_size_mask = {load_size[1] & load_size[0], load_size[1], load_size[1] | load_size[0]};
-  wire              load_unaligned = |(load_addr[2:0] & load_size_mask);
+  wire [2:0] load_size_mask = {
+    load_size[1] & load_size[0], load_size[1], load_size[1] | load_size[0]
+  };
+  wire load_unaligned = |(load_addr[2:0] & load_size_mask);
   wire              load_wrap_len  = load_len == 8'd1 || load_len == 8'd3
                                      || load_len == 8'd7 || load_len == 8'd15;
 
@@ -59,7 +61,7 @@ module crw_axs_agen (
                                      || |load_len[7:4]
                                      || (load_burst == CRW_AXI_WRAP
                                          && (!load_wrap_len || load_unaligned));
-  wire              load_out       = |load_addr[CRW_AXI_AW-1:AW];
+  wire load_out = |load_addr[CRW_AXI_AW-1:AW];
   wire [WRAP_W-1:0] load_wrap_mask = ({3'b000, load_len[3:0]} << load_size[1:0])
                                      | {4'b0000, load_size_mask};
 
@@ -67,17 +69,17 @@ module crw_axs_agen (
   // Beat state
   // ==========================================================================
 
-  reg                     busy_q;
-  reg  [AW-1:0]           addr_q;
-  reg                     out_q;
-  reg                     err_q;
-  reg                     wrap_q;
-  reg  [1:0]              size_q;
-  reg  [WRAP_W-1:0]       wrap_mask_q;
-  reg  [CRW_AXI_LEN_W-1:0] left_q;
+  reg busy_q;
+  reg [AW-1:0] addr_q;
+  reg out_q;
+  reg err_q;
+  reg wrap_q;
+  reg [1:0] size_q;
+  reg [WRAP_W-1:0] wrap_mask_q;
+  reg [CRW_AXI_LEN_W-1:0] left_q;
 
-  wire [2:0]              size_mask = {size_q[1] & size_q[0], size_q[1], size_q[1] | size_q[0]};
-  wire [3:0]              size_bytes = 4'd1 << size_q;
+  wire [2:0] size_mask = {size_q[1] & size_q[0], size_q[1], size_q[1] | size_q[0]};
+  wire [3:0] size_bytes = 4'd1 << size_q;
 
   // ---------------------------------------------------------------- next address
   // INCR steps from the size-aligned address and keeps going past a 4 KiB
@@ -85,10 +87,10 @@ module crw_axs_agen (
   // later beat outside it.
   wire [AW:0]             incr_addr = {1'b0, addr_q[AW-1:3], addr_q[2:0] & ~size_mask}
                                       + {{(AW - 3) {1'b0}}, size_bytes};
-  wire [WRAP_W-1:0]       wrap_low = addr_q[WRAP_W-1:0] + {3'b000, size_bytes};
-  wire [AW-1:0]           wrap_addr = {addr_q[AW-1:WRAP_W],
-                                       (addr_q[WRAP_W-1:0] & ~wrap_mask_q)
-                                       | (wrap_low & wrap_mask_q)};
+  wire [WRAP_W-1:0] wrap_low = addr_q[WRAP_W-1:0] + {3'b000, size_bytes};
+  wire [AW-1:0] wrap_addr = {
+    addr_q[AW-1:WRAP_W], (addr_q[WRAP_W-1:0] & ~wrap_mask_q) | (wrap_low & wrap_mask_q)
+  };
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,7 +127,7 @@ module crw_axs_agen (
   // Beat outputs
   // ==========================================================================
 
-  reg  [CRW_DW_BYTES-1:0] span;
+  reg [CRW_DW_BYTES-1:0] span;
 
   always @* begin
     case (size_q)

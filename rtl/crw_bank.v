@@ -23,33 +23,33 @@ module crw_bank (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- request
-  input  wire                                    req;
-  input  wire                                    we;
-  input  wire                                    rmw;
-  input  wire [CRW_ROW_W-1:0]                    row;
-  input  wire [CRW_XLEN-1:0]                     wdata;
-  input  wire [CRW_WORD_BYTES-1:0]               wmask;
-  input  wire [CRW_AMO_FN_W-1:0]                 func;
-  output wire [CRW_XLEN-1:0]                     rdata;
+  input wire req;
+  input wire we;
+  input wire rmw;
+  input wire [CRW_ROW_W-1:0] row;
+  input wire [CRW_XLEN-1:0] wdata;
+  input wire [CRW_WORD_BYTES-1:0] wmask;
+  input wire [CRW_AMO_FN_W-1:0] func;
+  output wire [CRW_XLEN-1:0] rdata;
 
   // ---------------------------------------------------------------- read-modify-write
-  output wire                                    rmw_active;
-  output wire [CRW_AMO_FN_W-1:0]                 rmw_func;
-  output wire [CRW_XLEN-1:0]                     rmw_operand;
-  output wire [CRW_XLEN-1:0]                     ram_rdata;
-  input  wire [CRW_XLEN-1:0]                     rmw_result;
+  output wire rmw_active;
+  output wire [CRW_AMO_FN_W-1:0] rmw_func;
+  output wire [CRW_XLEN-1:0] rmw_operand;
+  output wire [CRW_XLEN-1:0] ram_rdata;
+  input wire [CRW_XLEN-1:0] rmw_result;
 
   // ---------------------------------------------------------------- RMW state
   // The AMO read uses the macro edge at the end of t. In t+1 the crossbar
   // grants nothing here, and the ALU result is written at the end of t+1.
   reg                    rmw_active_q;
-  reg [CRW_ROW_W-1:0]    rmw_row_q;
+  reg [   CRW_ROW_W-1:0] rmw_row_q;
   reg [CRW_AMO_FN_W-1:0] rmw_func_q;
-  reg [CRW_XLEN-1:0]     rmw_operand_q;
+  reg [    CRW_XLEN-1:0] rmw_operand_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,13 +68,13 @@ module crw_bank (
   end
 
   // ---------------------------------------------------------------- macro inputs
-  wire                ram_en;
-  wire                ram_we;
+  wire                 ram_en;
+  wire                 ram_we;
   wire [CRW_ROW_W-1:0] ram_addr;
-  wire [CRW_XLEN-1:0] ram_wdata;
-  wire [CRW_XLEN-1:0] ram_bmask;
-  wire [CRW_XLEN-1:0] byte_bmask;
-  wire [CRW_XLEN-1:0] macro_rdata;
+  wire [ CRW_XLEN-1:0] ram_wdata;
+  wire [ CRW_XLEN-1:0] ram_bmask;
+  wire [ CRW_XLEN-1:0] byte_bmask;
+  wire [ CRW_XLEN-1:0] macro_rdata;
 
   genvar lane;
   generate

@@ -50,67 +50,67 @@ module crw_bxb (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- hart load lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]              ld_valid;
-  input  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0]  ld_waddr;
-  output wire [CRW_NUM_HARTS*2-1:0]              ld_gnt;
-  output wire [CRW_NUM_HARTS*2-1:0]              ld_rvalid;
-  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]     ld_rdata;
+  input wire [CRW_NUM_HARTS*2-1:0] ld_valid;
+  input wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
+  output wire [CRW_NUM_HARTS*2-1:0] ld_gnt;
+  output wire [CRW_NUM_HARTS*2-1:0] ld_rvalid;
+  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
 
   // ---------------------------------------------------------------- hart store lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]              st_valid;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   st_dwaddr;
-  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]     st_wdata;
-  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]   st_wmask;
-  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]     st_kind;
-  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]   st_func;
-  input  wire [CRW_NUM_HARTS-1:0]                st_full;
-  output wire [CRW_NUM_HARTS*2-1:0]              st_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                st_held;
-  output wire [CRW_NUM_HARTS-1:0]                st_rvalid;
-  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]       st_rdata;
+  input wire [CRW_NUM_HARTS*2-1:0] st_valid;
+  input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
+  input wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
+  input wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
+  input wire [CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
+  input wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
+  input wire [CRW_NUM_HARTS-1:0] st_full;
+  output wire [CRW_NUM_HARTS*2-1:0] st_gnt;
+  output wire [CRW_NUM_HARTS-1:0] st_held;
+  output wire [CRW_NUM_HARTS-1:0] st_rvalid;
+  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
 
   // ---------------------------------------------------------------- DMA lane
-  input  wire [1:0]                              dma_valid;
-  input  wire                                    dma_we;
-  input  wire [CRW_DWADDR_W-1:0]                 dma_dwaddr;
-  input  wire [2*CRW_XLEN-1:0]                   dma_wdata;
-  input  wire [CRW_DW_BYTES-1:0]                 dma_wstrb;
-  output wire [1:0]                              dma_gnt;
-  output wire [1:0]                              dma_rvalid;
-  output wire [2*CRW_XLEN-1:0]                   dma_rdata;
+  input wire [1:0] dma_valid;
+  input wire dma_we;
+  input wire [CRW_DWADDR_W-1:0] dma_dwaddr;
+  input wire [2*CRW_XLEN-1:0] dma_wdata;
+  input wire [CRW_DW_BYTES-1:0] dma_wstrb;
+  output wire [1:0] dma_gnt;
+  output wire [1:0] dma_rvalid;
+  output wire [2*CRW_XLEN-1:0] dma_rdata;
 
   // ---------------------------------------------------------------- reservations and guards
-  input  wire [CRW_NUM_HARTS-1:0]                sc_ok;
-  input  wire [CRW_NUM_HARTS-1:0]                guard_valid;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   guard_dwaddr;
-  output wire [CRW_NUM_HARTS-1:0]                lr_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                sc_gnt;
-  output wire [CRW_NUM_AGENTS-1:0]               wr_valid;
-  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]  wr_dwaddr;
-  output wire [CRW_NUM_AGENTS-1:0]               wr_gnt;
+  input wire [CRW_NUM_HARTS-1:0] sc_ok;
+  input wire [CRW_NUM_HARTS-1:0] guard_valid;
+  input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0] lr_gnt;
+  output wire [CRW_NUM_HARTS-1:0] sc_gnt;
+  output wire [CRW_NUM_AGENTS-1:0] wr_valid;
+  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  output wire [CRW_NUM_AGENTS-1:0] wr_gnt;
 
   // ---------------------------------------------------------------- banks
-  output wire [CRW_NUM_BANKS-1:0]                bank_req;
-  output wire [CRW_NUM_BANKS-1:0]                bank_we;
-  output wire [CRW_NUM_BANKS-1:0]                bank_rmw;
-  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]      bank_row;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_wdata;
+  output wire [CRW_NUM_BANKS-1:0] bank_req;
+  output wire [CRW_NUM_BANKS-1:0] bank_we;
+  output wire [CRW_NUM_BANKS-1:0] bank_rmw;
+  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
   output wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   bank_func;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_rdata;
+  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
+  input wire [CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
 
   // ---------------------------------------------------------------- return codes
-  localparam integer RET_W       = 3;
-  localparam [RET_W-1:0] RET_LD  = 3'd0;  // 0..3: hart h load word w at h*2+w
-  localparam [RET_W-1:0] RET_ST  = 3'd4;  // 4..5: hart h atomic read
+  localparam integer RET_W = 3;
+  localparam [RET_W-1:0] RET_LD = 3'd0;  // 0..3: hart h load word w at h*2+w
+  localparam [RET_W-1:0] RET_ST = 3'd4;  // 4..5: hart h atomic read
   localparam [RET_W-1:0] RET_DMA = 3'd6;  // 6..7: DMA half e
 
-  localparam integer HALF_BYTES  = CRW_WORD_BYTES;
-  localparam [1:0]   LAST_AGENT  = 2'd2;
+  localparam integer HALF_BYTES = CRW_WORD_BYTES;
+  localparam [1:0] LAST_AGENT = 2'd2;
 
   // ---------------------------------------------------------------- store-lane kind decode
   reg [CRW_NUM_HARTS-1:0] st_write;
@@ -154,14 +154,14 @@ module crw_bxb (
   // At most one request per agent and bank. A hart offers its load word ahead
   // of its own store-lane half, unless the store buffer is full or that half
   // has already given way once at this bank.
-  reg [CRW_NUM_BANKS-1:0]                ld_hit     [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0]                ld_word    [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0]                st_hit     [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0]                st_first   [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0]                dma_hit;
-  reg [CRW_NUM_BANKS-1:0]                gave_way_q [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0]                rmw_busy_q;
-  reg [CRW_NUM_AGENTS-1:0]               agent_req  [0:CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_hit     [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_word    [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_hit     [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_first   [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] dma_hit;
+  reg [ CRW_NUM_BANKS-1:0] gave_way_q [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] rmw_busy_q;
+  reg [CRW_NUM_AGENTS-1:0] agent_req  [0:CRW_NUM_BANKS-1];
 
   always @* begin : p_offer
     integer h;
@@ -186,8 +186,7 @@ module crw_bxb (
     end
 
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-      dma_hit[b] = dma_valid[b%2] & ~dma_hold &
-                   (dma_dwaddr[CRW_BANK_W-2:0] == b[CRW_BANK_W-1:1]);
+      dma_hit[b] = dma_valid[b%2] & ~dma_hold & (dma_dwaddr[CRW_BANK_W-2:0] == b[CRW_BANK_W-1:1]);
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
         agent_req[b][h] = (ld_hit[h][b] | st_hit[h][b]) & ~rmw_busy_q[b];
       end
@@ -198,9 +197,9 @@ module crw_bxb (
   // ---------------------------------------------------------------- round-robin
   // The pointer names the agent with the highest priority and moves past the
   // agent granted. A bank with no grant keeps its pointer.
-  reg [1:0]                  rr_ptr_q  [0:CRW_NUM_BANKS-1];
-  reg [CRW_NUM_AGENTS-1:0]   bank_gnt  [0:CRW_NUM_BANKS-1];
-  reg [1:0]                  rr_ptr_d  [0:CRW_NUM_BANKS-1];
+  reg [               1:0] rr_ptr_q[0:CRW_NUM_BANKS-1];
+  reg [CRW_NUM_AGENTS-1:0] bank_gnt[0:CRW_NUM_BANKS-1];
+  reg [               1:0] rr_ptr_d[0:CRW_NUM_BANKS-1];
 
   always @* begin : p_round_robin
     integer b;
@@ -223,18 +222,18 @@ module crw_bxb (
   end
 
   // ---------------------------------------------------------------- lane grants
-  reg [CRW_NUM_BANKS-1:0] ld_won [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0] st_won [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0] dma_won;
+  reg [  CRW_NUM_BANKS-1:0] ld_won    [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] st_won    [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] dma_won;
   reg [CRW_NUM_HARTS*2-1:0] ld_gnt_d;
   reg [CRW_NUM_HARTS*2-1:0] st_gnt_d;
-  reg [1:0]                 dma_gnt_d;
+  reg [                1:0] dma_gnt_d;
 
   always @* begin : p_lane_grant
     integer h;
     integer b;
-    ld_gnt_d  = {CRW_NUM_HARTS*2{1'b0}};
-    st_gnt_d  = {CRW_NUM_HARTS*2{1'b0}};
+    ld_gnt_d  = {CRW_NUM_HARTS * 2{1'b0}};
+    st_gnt_d  = {CRW_NUM_HARTS * 2{1'b0}};
     dma_gnt_d = 2'b00;
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
@@ -254,8 +253,8 @@ module crw_bxb (
     end
   end
 
-  assign ld_gnt  = ld_gnt_d;
-  assign st_gnt  = st_gnt_d;
+  assign ld_gnt = ld_gnt_d;
+  assign st_gnt = st_gnt_d;
   assign dma_gnt = dma_gnt_d;
 
   // ---------------------------------------------------------------- reservation interface
@@ -268,21 +267,21 @@ module crw_bxb (
   assign wr_valid[0] = (|st_valid[1:0]) & st_write[0];
   assign wr_valid[1] = (|st_valid[3:2]) & st_write[1];
   assign wr_valid[2] = (|dma_valid) & dma_we;
-  assign wr_dwaddr   = {dma_dwaddr, st_dwaddr};
-  assign wr_gnt[0]   = (|st_gnt_d[1:0]) & st_write[0] & (~st_sc[0] | sc_ok[0]);
-  assign wr_gnt[1]   = (|st_gnt_d[3:2]) & st_write[1] & (~st_sc[1] | sc_ok[1]);
-  assign wr_gnt[2]   = (|dma_gnt_d) & dma_we;
+  assign wr_dwaddr = {dma_dwaddr, st_dwaddr};
+  assign wr_gnt[0] = (|st_gnt_d[1:0]) & st_write[0] & (~st_sc[0] | sc_ok[0]);
+  assign wr_gnt[1] = (|st_gnt_d[3:2]) & st_write[1] & (~st_sc[1] | sc_ok[1]);
+  assign wr_gnt[2] = (|dma_gnt_d) & dma_we;
 
   // ---------------------------------------------------------------- bank requests
-  reg [CRW_NUM_BANKS-1:0]                bank_req_d;
-  reg [CRW_NUM_BANKS-1:0]                bank_we_d;
-  reg [CRW_NUM_BANKS-1:0]                bank_rmw_d;
-  reg [CRW_NUM_BANKS*CRW_ROW_W-1:0]      bank_row_d;
-  reg [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_wdata_d;
+  reg [               CRW_NUM_BANKS-1:0] bank_req_d;
+  reg [               CRW_NUM_BANKS-1:0] bank_we_d;
+  reg [               CRW_NUM_BANKS-1:0] bank_rmw_d;
+  reg [     CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row_d;
+  reg [      CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata_d;
   reg [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask_d;
-  reg [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   bank_func_d;
-  reg [CRW_NUM_BANKS-1:0]                ret_valid_d;
-  reg [CRW_NUM_BANKS*RET_W-1:0]          ret_code_d;
+  reg [  CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func_d;
+  reg [               CRW_NUM_BANKS-1:0] ret_valid_d;
+  reg [         CRW_NUM_BANKS*RET_W-1:0] ret_code_d;
 
   always @* begin : p_bank_request
     integer h;
@@ -311,11 +310,10 @@ module crw_bxb (
 
         // hart store-lane half
         if (st_won[h][b]) begin
-          bank_req_d[b]  = ~st_sc[h] | sc_ok[h];
-          bank_we_d[b]   = ~st_lr[h] & ~st_amo[h];
-          bank_rmw_d[b]  = st_amo[h];
-          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] =
-              st_dwaddr[h*CRW_DWADDR_W+CRW_BANK_W-1+:CRW_ROW_W];
+          bank_req_d[b] = ~st_sc[h] | sc_ok[h];
+          bank_we_d[b] = ~st_lr[h] & ~st_amo[h];
+          bank_rmw_d[b] = st_amo[h];
+          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+CRW_BANK_W-1+:CRW_ROW_W];
           bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = st_wdata[(h*2+b%2)*CRW_XLEN+:CRW_XLEN];
           bank_wmask_d[b*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
               st_wmask[h*CRW_DW_BYTES+(b%2)*HALF_BYTES+:HALF_BYTES];
@@ -328,7 +326,7 @@ module crw_bxb (
       // DMA half
       if (dma_won[b]) begin
         bank_req_d[b] = 1'b1;
-        bank_we_d[b]  = dma_we;
+        bank_we_d[b] = dma_we;
         bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = dma_dwaddr[CRW_BANK_W-1+:CRW_ROW_W];
         bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = dma_wdata[(b%2)*CRW_XLEN+:CRW_XLEN];
         bank_wmask_d[b*CRW_WORD_BYTES+:CRW_WORD_BYTES] = dma_wstrb[(b%2)*HALF_BYTES+:HALF_BYTES];
@@ -372,15 +370,15 @@ module crw_bxb (
   // ---------------------------------------------------------------- return pipeline
   // One stage follows the macro edge and one the output register, so the
   // record lines up with crw_bank.rdata two cycles after the grant.
-  reg [CRW_NUM_BANKS-1:0]       ret_valid_q  [0:1];
-  reg [CRW_NUM_BANKS*RET_W-1:0] ret_code_q   [0:1];
+  reg [      CRW_NUM_BANKS-1:0] ret_valid_q[0:1];
+  reg [CRW_NUM_BANKS*RET_W-1:0] ret_code_q [0:1];
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       ret_valid_q[0] <= {CRW_NUM_BANKS{1'b0}};
       ret_valid_q[1] <= {CRW_NUM_BANKS{1'b0}};
-      ret_code_q[0]  <= {CRW_NUM_BANKS*RET_W{1'b0}};
-      ret_code_q[1]  <= {CRW_NUM_BANKS*RET_W{1'b0}};
+      ret_code_q[0]  <= {CRW_NUM_BANKS * RET_W{1'b0}};
+      ret_code_q[1]  <= {CRW_NUM_BANKS * RET_W{1'b0}};
     end else begin
       ret_valid_q[0] <= ret_valid_d;
       ret_valid_q[1] <= ret_valid_q[0];
@@ -390,22 +388,22 @@ module crw_bxb (
   end
 
   // ---------------------------------------------------------------- return select
-  reg [CRW_NUM_HARTS*2-1:0]          ld_rvalid_d;
+  reg [         CRW_NUM_HARTS*2-1:0] ld_rvalid_d;
   reg [CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata_d;
-  reg [CRW_NUM_HARTS-1:0]            st_rvalid_d;
-  reg [CRW_NUM_HARTS*CRW_XLEN-1:0]   st_rdata_d;
-  reg [1:0]                          dma_rvalid_d;
-  reg [2*CRW_XLEN-1:0]               dma_rdata_d;
+  reg [           CRW_NUM_HARTS-1:0] st_rvalid_d;
+  reg [  CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata_d;
+  reg [                         1:0] dma_rvalid_d;
+  reg [              2*CRW_XLEN-1:0] dma_rdata_d;
 
   always @* begin : p_return_select
     integer b;
     integer d;
-    ld_rvalid_d  = {CRW_NUM_HARTS*2{1'b0}};
-    ld_rdata_d   = {CRW_NUM_HARTS*2*CRW_XLEN{1'b0}};
+    ld_rvalid_d  = {CRW_NUM_HARTS * 2{1'b0}};
+    ld_rdata_d   = {CRW_NUM_HARTS * 2 * CRW_XLEN{1'b0}};
     st_rvalid_d  = {CRW_NUM_HARTS{1'b0}};
-    st_rdata_d   = {CRW_NUM_HARTS*CRW_XLEN{1'b0}};
+    st_rdata_d   = {CRW_NUM_HARTS * CRW_XLEN{1'b0}};
     dma_rvalid_d = 2'b00;
-    dma_rdata_d  = {2*CRW_XLEN{1'b0}};
+    dma_rdata_d  = {2 * CRW_XLEN{1'b0}};
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       for (d = 0; d < CRW_NUM_HARTS * 2; d = d + 1) begin
         if (ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_LD + d[RET_W-1:0]) begin

@@ -53,144 +53,142 @@ module crw_ldq (
   `include "crw_ops.vh"
 
   // ---------------------------------------------------------------- entry state
-  localparam [2:0] ST_FREE   = 3'd0;
-  localparam [2:0] ST_WAIT   = 3'd1;
-  localparam [2:0] ST_READY  = 3'd2;
-  localparam [2:0] ST_RETRY  = 3'd3;
+  localparam [2:0] ST_FREE = 3'd0;
+  localparam [2:0] ST_WAIT = 3'd1;
+  localparam [2:0] ST_READY = 3'd2;
+  localparam [2:0] ST_RETRY = 3'd3;
   localparam [2:0] ST_FLIGHT = 3'd4;
 
   // ---------------------------------------------------------------- wait source
-  localparam [1:0] WAIT_STB  = 2'd0;
+  localparam [1:0] WAIT_STB = 2'd0;
   localparam [1:0] WAIT_LOAD = 2'd1;
-  localparam [1:0] WAIT_BAR  = 2'd2;
+  localparam [1:0] WAIT_BAR = 2'd2;
 
-  localparam integer N  = CRW_LDQ_DEPTH;
+  localparam integer N = CRW_LDQ_DEPTH;
   localparam integer IW = CRW_LDQ_IDX_W;
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- occupancy
-  output wire [N-1:0]                            ldq_valid;
-  output wire                                    ldq_free_avail;
-  output reg  [IW-1:0]                           ldq_free_idx;
+  output wire [N-1:0] ldq_valid;
+  output wire ldq_free_avail;
+  output reg [IW-1:0] ldq_free_idx;
 
   // ---------------------------------------------------------------- allocation
-  input  wire                                    alloc_valid_is;
-  input  wire [CRW_TAG_W-1:0]                    alloc_tag_is;
-  input  wire [CRW_XLEN-1:0]                     alloc_addr_is;
-  input  wire                                    alloc_priv_is;
-  input  wire [1:0]                              alloc_size_is;
-  input  wire                                    alloc_unsigned_is;
-  input  wire                                    alloc_two_is;
-  input  wire [CRW_STB_PTR_W-1:0]                alloc_tail_is;
+  input wire alloc_valid_is;
+  input wire [CRW_TAG_W-1:0] alloc_tag_is;
+  input wire [CRW_XLEN-1:0] alloc_addr_is;
+  input wire alloc_priv_is;
+  input wire [1:0] alloc_size_is;
+  input wire alloc_unsigned_is;
+  input wire alloc_two_is;
+  input wire [CRW_STB_PTR_W-1:0] alloc_tail_is;
 
   // ---------------------------------------------------------------- issue pass
-  input  wire                                    pass_valid_is;
-  input  wire [IW-1:0]                           pass_idx_is;
-  input  wire [1:0]                              pass_need_is;
-  input  wire [1:0]                              pass_gnt_is;
+  input wire pass_valid_is;
+  input wire [IW-1:0] pass_idx_is;
+  input wire [1:0] pass_need_is;
+  input wire [1:0] pass_gnt_is;
 
   // ---------------------------------------------------------------- slot candidate
-  output wire                                    sel_retry;
-  output wire                                    sel_ready;
-  output wire [IW-1:0]                           sel_idx;
-  output wire [CRW_TAG_W-1:0]                    sel_tag;
-  output wire [CRW_XLEN-1:0]                     sel_addr;
-  output wire                                    sel_priv;
-  output wire [1:0]                              sel_size;
-  output wire                                    sel_unsigned;
-  output wire                                    sel_two;
-  output wire [1:0]                              sel_need;
-  output wire [CRW_STB_PTR_W-1:0]                sel_tail;
+  output wire sel_retry;
+  output wire sel_ready;
+  output wire [IW-1:0] sel_idx;
+  output wire [CRW_TAG_W-1:0] sel_tag;
+  output wire [CRW_XLEN-1:0] sel_addr;
+  output wire sel_priv;
+  output wire [1:0] sel_size;
+  output wire sel_unsigned;
+  output wire sel_two;
+  output wire [1:0] sel_need;
+  output wire [CRW_STB_PTR_W-1:0] sel_tail;
 
   // ---------------------------------------------------------------- bank stage
-  input  wire                                    bk_valid;
-  input  wire [IW-1:0]                           bk_idx;
-  input  wire                                    bk_final;
-  input  wire                                    bk_fault;
-  input  wire                                    bk_fwd_wait;
-  input  wire [CRW_STB_IDX_W-1:0]                bk_fwd_wait_idx;
-  output wire                                    bk_hazard;
+  input wire bk_valid;
+  input wire [IW-1:0] bk_idx;
+  input wire bk_final;
+  input wire bk_fault;
+  input wire bk_fwd_wait;
+  input wire [CRW_STB_IDX_W-1:0] bk_fwd_wait_idx;
+  output wire bk_hazard;
 
   // ---------------------------------------------------------------- writeback
-  input  wire                                    wb_free_valid;
-  input  wire [IW-1:0]                           wb_free_idx;
-  input  wire [1:0]                              keep_we;
-  input  wire [2*CRW_XLEN-1:0]                   keep_wdata;
-  output wire [2*CRW_XLEN-1:0]                   keep_data;
+  input wire wb_free_valid;
+  input wire [IW-1:0] wb_free_idx;
+  input wire [1:0] keep_we;
+  input wire [2*CRW_XLEN-1:0] keep_wdata;
+  output wire [2*CRW_XLEN-1:0] keep_data;
 
   // ---------------------------------------------------------------- wake and squash
-  input  wire [CRW_STB_DEPTH-1:0]                stb_event;
-  input  wire [N-1:0]                            bar_block;
-  input  wire                                    sq_valid;
-  input  wire [CRW_TAG_W-1:0]                    sq_from;
+  input wire [CRW_STB_DEPTH-1:0] stb_event;
+  input wire [N-1:0] bar_block;
+  input wire sq_valid;
+  input wire [CRW_TAG_W-1:0] sq_from;
 
   // ==========================================================================
   // Entry storage
   // ==========================================================================
 
-  reg  [2:0]                                     state_q  [0:N-1];
-  reg  [CRW_TAG_W-1:0]                           tag_q    [0:N-1];
-  reg  [CRW_XLEN-1:0]                            addr_q   [0:N-1];
-  reg                                            priv_q   [0:N-1];
-  reg  [1:0]                                     size_q   [0:N-1];
-  reg                                            uns_q    [0:N-1];
-  reg                                            two_q    [0:N-1];
-  reg  [CRW_STB_PTR_W-1:0]                       tail_q   [0:N-1];
-  reg  [1:0]                                     need_q   [0:N-1];
-  reg  [1:0]                                     wkind_q  [0:N-1];
-  reg  [IW-1:0]                                  widx_q   [0:N-1];
+  reg     [              2:0] state_q      [0:N-1];
+  reg     [    CRW_TAG_W-1:0] tag_q        [0:N-1];
+  reg     [     CRW_XLEN-1:0] addr_q       [0:N-1];
+  reg                         priv_q       [0:N-1];
+  reg     [              1:0] size_q       [0:N-1];
+  reg                         uns_q        [0:N-1];
+  reg                         two_q        [0:N-1];
+  reg     [CRW_STB_PTR_W-1:0] tail_q       [0:N-1];
+  reg     [              1:0] need_q       [0:N-1];
+  reg     [              1:0] wkind_q      [0:N-1];
+  reg     [           IW-1:0] widx_q       [0:N-1];
   // age_q[i][j] set: entry i is older than entry j
-  reg  [N-1:0]                                   age_q    [0:N-1];
+  reg     [            N-1:0] age_q        [0:N-1];
 
-  reg  [N-1:0]                                   valid_vec;
-  reg  [N-1:0]                                   retry_vec;
-  reg  [N-1:0]                                   ready_vec;
-  reg  [N-1:0]                                   unperf_vec;
-  reg  [N-1:0]                                   wake_vec;
-  reg  [N-1:0]                                   sq_vec;
-  reg  [N-1:0]                                   older_vec;
-  reg  [N-1:0]                                   oldest_ready;
+  reg     [            N-1:0] valid_vec;
+  reg     [            N-1:0] retry_vec;
+  reg     [            N-1:0] ready_vec;
+  reg     [            N-1:0] unperf_vec;
+  reg     [            N-1:0] wake_vec;
+  reg     [            N-1:0] sq_vec;
+  reg     [            N-1:0] older_vec;
+  reg     [            N-1:0] oldest_ready;
 
-  wire [CRW_WADDR_W-1:0]                         bk_w0;
-  wire                                           bk_two;
-  wire                                           bk_older_hit;
-  reg  [IW-1:0]                                  bk_older_idx;
-  wire                                           bk_bar_hit;
-  wire                                           bk_done;
-  wire [1:0]                                     bk_wait_kind;
-  wire [IW-1:0]                                  bk_wait_idx;
-  wire                                           bk_wake_now;
+  wire    [  CRW_WADDR_W-1:0] bk_w0;
+  wire                        bk_two;
+  wire                        bk_older_hit;
+  reg     [           IW-1:0] bk_older_idx;
+  wire                        bk_bar_hit;
+  wire                        bk_done;
+  wire    [              1:0] bk_wait_kind;
+  wire    [           IW-1:0] bk_wait_idx;
+  wire                        bk_wake_now;
 
-  integer                                        i;
-  integer                                        j;
+  integer                     i;
+  integer                     j;
 
   // ==========================================================================
   // Per-entry status
   // ==========================================================================
 
-  assign bk_w0 = addr_q[bk_idx][CRW_TCM_AW-1:2];
+  assign bk_w0  = addr_q[bk_idx][CRW_TCM_AW-1:2];
   assign bk_two = two_q[bk_idx];
 
   always @(*) begin
     for (i = 0; i < N; i = i + 1) begin : status
-      reg [CRW_TAG_W-1:0]   sq_dist;
+      reg [  CRW_TAG_W-1:0] sq_dist;
       reg [CRW_WADDR_W-1:0] w0;
       reg                   overlap;
-      valid_vec[i]  = (state_q[i] != ST_FREE);
-      retry_vec[i]  = (state_q[i] == ST_RETRY);
-      ready_vec[i]  = (state_q[i] == ST_READY);
+      valid_vec[i] = (state_q[i] != ST_FREE);
+      retry_vec[i] = (state_q[i] == ST_RETRY);
+      ready_vec[i] = (state_q[i] == ST_READY);
       unperf_vec[i] = (state_q[i] == ST_WAIT) | (state_q[i] == ST_READY) | (state_q[i] == ST_RETRY);
-      sq_dist       = tag_q[i] - sq_from;
-      sq_vec[i]     = sq_valid & valid_vec[i] & ~sq_dist[CRW_TAG_W-1];
+      sq_dist = tag_q[i] - sq_from;
+      sq_vec[i] = sq_valid & valid_vec[i] & ~sq_dist[CRW_TAG_W-1];
 
       // same-word order check against the load in BK
-      w0            = addr_q[i][CRW_TCM_AW-1:2];
-      overlap       = (w0 == bk_w0) |
-                      (bk_two & (w0 == bk_w0 + 1'b1)) |
-                      (two_q[i] & (w0 + 1'b1 == bk_w0));
-      older_vec[i]  = unperf_vec[i] & age_q[i][bk_idx] & overlap;
+      w0 = addr_q[i][CRW_TCM_AW-1:2];
+      overlap = (w0 == bk_w0) | (bk_two & (w0 == bk_w0 + 1'b1)) | (two_q[i] & (w0 + 1'b1 == bk_w0));
+      older_vec[i] = unperf_vec[i] & age_q[i][bk_idx] & overlap;
     end
   end
 
@@ -340,9 +338,8 @@ module crw_ldq (
   // found and checks again when woken.
   assign bk_hazard    = bk_valid & ~bk_fault & (bk_fwd_wait | bk_older_hit | bk_bar_hit);
   assign bk_done      = bk_fault | (bk_final & ~bk_hazard);
-  assign bk_wait_kind = bk_fwd_wait  ? WAIT_STB  :
-                        bk_older_hit ? WAIT_LOAD : WAIT_BAR;
-  assign bk_wait_idx  = bk_fwd_wait  ? bk_fwd_wait_idx : bk_older_idx;
+  assign bk_wait_kind = bk_fwd_wait ? WAIT_STB : bk_older_hit ? WAIT_LOAD : WAIT_BAR;
+  assign bk_wait_idx  = bk_fwd_wait ? bk_fwd_wait_idx : bk_older_idx;
 
   // ==========================================================================
   // Kept word of a half-done load
@@ -353,9 +350,9 @@ module crw_ldq (
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      keep_q <= {2*CRW_XLEN{1'b0}};
+      keep_q <= {2 * CRW_XLEN{1'b0}};
     end else begin
-      if (keep_we[0]) keep_q[CRW_XLEN-1:0]          <= keep_wdata[CRW_XLEN-1:0];
+      if (keep_we[0]) keep_q[CRW_XLEN-1:0] <= keep_wdata[CRW_XLEN-1:0];
       if (keep_we[1]) keep_q[2*CRW_XLEN-1:CRW_XLEN] <= keep_wdata[2*CRW_XLEN-1:CRW_XLEN];
     end
   end

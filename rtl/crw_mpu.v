@@ -26,42 +26,42 @@ module crw_mpu (
   `include "crw_ops.vh"
   `include "crw_csr.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- CSR
-  input  wire                                    csr_req_valid;
-  input  wire                                    csr_req_write;
-  input  wire [11:0]                             csr_req_addr;
-  input  wire [CRW_XLEN-1:0]                     csr_req_wdata;
-  output wire                                    csr_rsp_valid;
-  output wire [CRW_XLEN-1:0]                     csr_rsp_rdata;
-  output wire                                    csr_rsp_error;
+  input wire csr_req_valid;
+  input wire csr_req_write;
+  input wire [11:0] csr_req_addr;
+  input wire [CRW_XLEN-1:0] csr_req_wdata;
+  output wire csr_rsp_valid;
+  output wire [CRW_XLEN-1:0] csr_rsp_rdata;
+  output wire csr_rsp_error;
 
   // ---------------------------------------------------------------- check
-  input  wire                                    chk_valid_bk;
-  input  wire                                    chk_priv_bk;
-  input  wire                                    chk_read_bk;
-  input  wire                                    chk_write_bk;
-  input  wire                                    chk_two_bk;
+  input wire chk_valid_bk;
+  input wire chk_priv_bk;
+  input wire chk_read_bk;
+  input wire chk_write_bk;
+  input wire chk_two_bk;
   // The byte offset is never checked because the grain is one word.
   // verilator lint_off UNUSEDSIGNAL
-  input  wire [CRW_XLEN-1:0]                     chk_addr_bk;
+  input wire [CRW_XLEN-1:0] chk_addr_bk;
   // verilator lint_on UNUSEDSIGNAL
-  output wire                                    chk_deny_bk;
-  output wire [1:0]                              chk_deny_word_bk;
+  output wire chk_deny_bk;
+  output wire [1:0] chk_deny_word_bk;
 
   // ---------------------------------------------------------------- local constants
-  localparam integer NUM_ENTRIES  = CRW_PMP_ENTRIES;
-  localparam integer CFG_W        = 8;
+  localparam integer NUM_ENTRIES = CRW_PMP_ENTRIES;
+  localparam integer CFG_W = 8;
 
   // Region bounds are kept as word addresses clipped to the TCM window. Every
   // word at or above the window top is denied anyway, so a 16-bit compare
   // gives the same answer as the full 32-bit one for every word that matters.
-  localparam integer WORD_AW      = CRW_TCM_AW - 2;
-  localparam integer BOUND_W      = WORD_AW + 1;
+  localparam integer WORD_AW = CRW_TCM_AW - 2;
+  localparam integer BOUND_W = WORD_AW + 1;
   localparam [BOUND_W-1:0] WINDOW_TOP = {1'b1, {WORD_AW{1'b0}}};
-  localparam [CRW_XLEN:0]  WINDOW_WORD = {{(CRW_XLEN + 1 - BOUND_W) {1'b0}}, WINDOW_TOP};
+  localparam [CRW_XLEN:0] WINDOW_WORD = {{(CRW_XLEN + 1 - BOUND_W) {1'b0}}, WINDOW_TOP};
 
   genvar e;
 
@@ -70,7 +70,7 @@ module crw_mpu (
   wire                     csr_is_addr;
   wire                     csr_hit;
   wire                     csr_write_ok;
-  wire [1:0]               csr_cfg_sel;
+  wire [              1:0] csr_cfg_sel;
   wire [CRW_PMP_IDX_W-1:0] csr_addr_sel;
 
   assign csr_is_cfg   = (csr_req_addr >= CRW_CSR_PMPCFG0) && (csr_req_addr <= CRW_CSR_PMPCFG3);
@@ -81,15 +81,15 @@ module crw_mpu (
   assign csr_addr_sel = csr_req_addr[CRW_PMP_IDX_W-1:0];
 
   // ================================================================ registers
-  reg  [CFG_W-1:0]    cfg_q     [0:NUM_ENTRIES-1];
-  reg  [CRW_XLEN-1:0] pmpaddr_q [0:NUM_ENTRIES-1];
-  reg  [BOUND_W-1:0]  base_q    [0:NUM_ENTRIES-1];
-  reg  [BOUND_W-1:0]  top_q     [0:NUM_ENTRIES-1];
+  reg  [   CFG_W-1:0] cfg_q    [0:NUM_ENTRIES-1];
+  reg  [CRW_XLEN-1:0] pmpaddr_q[0:NUM_ENTRIES-1];
+  reg  [ BOUND_W-1:0] base_q   [0:NUM_ENTRIES-1];
+  reg  [ BOUND_W-1:0] top_q    [0:NUM_ENTRIES-1];
 
-  wire [CFG_W-1:0]    cfg_d     [0:NUM_ENTRIES-1];
-  wire [CRW_XLEN-1:0] pmpaddr_d [0:NUM_ENTRIES-1];
-  wire [BOUND_W-1:0]  base_d    [0:NUM_ENTRIES-1];
-  wire [BOUND_W-1:0]  top_d     [0:NUM_ENTRIES-1];
+  wire [   CFG_W-1:0] cfg_d    [0:NUM_ENTRIES-1];
+  wire [CRW_XLEN-1:0] pmpaddr_d[0:NUM_ENTRIES-1];
+  wire [ BOUND_W-1:0] base_d   [0:NUM_ENTRIES-1];
+  wire [ BOUND_W-1:0] top_d    [0:NUM_ENTRIES-1];
 
   generate
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_entry
@@ -117,8 +117,8 @@ module crw_mpu (
       wire             cfg_write;
       wire             addr_write;
 
-      assign cfg_byte   = csr_req_wdata[(e%4)*CFG_W+:CFG_W];
-      assign cfg_write  = csr_write_ok && csr_is_cfg && (csr_cfg_sel == CFG_REG[1:0]) && !cfg_locked;
+      assign cfg_byte = csr_req_wdata[(e%4)*CFG_W+:CFG_W];
+      assign cfg_write = csr_write_ok && csr_is_cfg && (csr_cfg_sel == CFG_REG[1:0]) && !cfg_locked;
       assign addr_write = csr_write_ok && csr_is_addr && (csr_addr_sel == e) && !addr_locked;
 
       assign cfg_d[e] = cfg_write ? {cfg_byte[CRW_PMPCFG_L],
@@ -138,8 +138,8 @@ module crw_mpu (
       // after that, so it already sees the new regions.
       wire [CRW_XLEN-1:0] below;
       wire [CRW_XLEN-1:0] napot_span;
-      reg  [CRW_XLEN:0]   base_word;
-      reg  [CRW_XLEN:0]   top_word;
+      reg  [  CRW_XLEN:0] base_word;
+      reg  [  CRW_XLEN:0] top_word;
 
       if (e == 0) begin : g_first
         assign below = {CRW_XLEN{1'b0}};
@@ -244,8 +244,8 @@ module crw_mpu (
   // ================================================================ check
   // ---------------------------------------------------------------- word addresses
   wire [BOUND_W-1:0] word_addr   [0:1];
-  wire [1:0]         word_inside;
-  wire [1:0]         word_used;
+  wire [        1:0] word_inside;
+  wire [        1:0] word_used;
 
   assign word_addr[0]   = {1'b0, chk_addr_bk[CRW_TCM_AW-1:2]};
   assign word_addr[1]   = word_addr[0] + 1'b1;
@@ -254,7 +254,7 @@ module crw_mpu (
   assign word_used      = {chk_valid_bk && chk_two_bk, chk_valid_bk};
 
   // ---------------------------------------------------------------- region match
-  wire [NUM_ENTRIES-1:0] match [0:1];
+  wire [NUM_ENTRIES-1:0] match[0:1];
 
   generate
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_match

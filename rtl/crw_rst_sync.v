@@ -11,9 +11,9 @@ module crw_rst_sync (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
-  output wire                                    rst_no;
+  input wire clk;
+  input wire rst_ni;
+  output wire rst_no;
 
   // ---------------------------------------------------------------- two-flop synchronizer
   // Both edges of the reset are taken through the flops, with no asynchronous

@@ -58,143 +58,143 @@ module crw_stb (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- allocation
-  input  wire                                    alloc_valid_is;
-  input  wire                                    alloc_two_is;
-  input  wire [CRW_TAG_W-1:0]                    alloc_tag_is;
-  input  wire [CRW_KIND_W-1:0]                   alloc_kind_is;
-  input  wire [CRW_AMO_FN_W-1:0]                 alloc_func_is;
-  input  wire                                    alloc_aq_is;
-  input  wire                                    alloc_rl_is;
-  input  wire [CRW_DWADDR_W-1:0]                 alloc_dwaddr_is;
-  input  wire [CRW_DW_BYTES-1:0]                 alloc_mask0_is;
-  input  wire [CRW_DW_BYTES-1:0]                 alloc_mask1_is;
-  input  wire [1:0]                              alloc_off_is;
-  output wire [CRW_STB_IDX_W-1:0]                alloc_idx_is;
+  input wire alloc_valid_is;
+  input wire alloc_two_is;
+  input wire [CRW_TAG_W-1:0] alloc_tag_is;
+  input wire [CRW_KIND_W-1:0] alloc_kind_is;
+  input wire [CRW_AMO_FN_W-1:0] alloc_func_is;
+  input wire alloc_aq_is;
+  input wire alloc_rl_is;
+  input wire [CRW_DWADDR_W-1:0] alloc_dwaddr_is;
+  input wire [CRW_DW_BYTES-1:0] alloc_mask0_is;
+  input wire [CRW_DW_BYTES-1:0] alloc_mask1_is;
+  input wire [1:0] alloc_off_is;
+  output wire [CRW_STB_IDX_W-1:0] alloc_idx_is;
 
   // ---------------------------------------------------------------- occupancy
-  output wire [CRW_STB_PTR_W-1:0]                stb_head_ptr;
-  output wire [CRW_STB_PTR_W-1:0]                stb_tail_ptr;
-  output wire [1:0]                              stb_room;
-  output wire                                    stb_empty;
-  output wire [CRW_STB_DEPTH-1:0]                stb_event;
+  output wire [CRW_STB_PTR_W-1:0] stb_head_ptr;
+  output wire [CRW_STB_PTR_W-1:0] stb_tail_ptr;
+  output wire [1:0] stb_room;
+  output wire stb_empty;
+  output wire [CRW_STB_DEPTH-1:0] stb_event;
 
   // ---------------------------------------------------------------- store data
-  input  wire                                    sd_valid;
-  input  wire [CRW_TAG_W-1:0]                    sd_tag;
-  input  wire [CRW_XLEN-1:0]                     sd_data;
+  input wire sd_valid;
+  input wire [CRW_TAG_W-1:0] sd_tag;
+  input wire [CRW_XLEN-1:0] sd_data;
 
   // ---------------------------------------------------------------- check result
-  input  wire                                    kill_valid_bk;
-  input  wire [CRW_STB_IDX_W-1:0]                kill_idx_bk;
-  input  wire                                    kill_two_bk;
+  input wire kill_valid_bk;
+  input wire [CRW_STB_IDX_W-1:0] kill_idx_bk;
+  input wire kill_two_bk;
 
   // ---------------------------------------------------------------- commit and squash
-  input  wire                                    cmt_valid;
-  input  wire [CRW_TAG_W-1:0]                    cmt_tag;
-  input  wire                                    sq_valid;
-  input  wire [CRW_TAG_W-1:0]                    sq_from;
+  input wire cmt_valid;
+  input wire [CRW_TAG_W-1:0] cmt_tag;
+  input wire sq_valid;
+  input wire [CRW_TAG_W-1:0] sq_from;
 
   // ---------------------------------------------------------------- forwarding
-  input  wire                                    fwd_valid_bk;
-  input  wire [2*CRW_WADDR_W-1:0]                fwd_waddr_bk;
-  input  wire [2*CRW_WORD_BYTES-1:0]             fwd_bmask_bk;
-  input  wire [CRW_STB_PTR_W-1:0]                fwd_tail_bk;
-  output wire [2*CRW_WORD_BYTES-1:0]             fwd_hit_bk;
-  output wire [2*CRW_XLEN-1:0]                   fwd_data_bk;
-  output wire                                    fwd_wait_bk;
-  output wire [CRW_STB_IDX_W-1:0]                fwd_wait_idx_bk;
+  input wire fwd_valid_bk;
+  input wire [2*CRW_WADDR_W-1:0] fwd_waddr_bk;
+  input wire [2*CRW_WORD_BYTES-1:0] fwd_bmask_bk;
+  input wire [CRW_STB_PTR_W-1:0] fwd_tail_bk;
+  output wire [2*CRW_WORD_BYTES-1:0] fwd_hit_bk;
+  output wire [2*CRW_XLEN-1:0] fwd_data_bk;
+  output wire fwd_wait_bk;
+  output wire [CRW_STB_IDX_W-1:0] fwd_wait_idx_bk;
 
   // ---------------------------------------------------------------- atomic at head
-  output wire                                    atom_req;
-  output wire [CRW_TAG_W-1:0]                    atom_tag;
-  output wire [CRW_KIND_W-1:0]                   atom_kind;
-  input  wire                                    atom_slot_is;
+  output wire atom_req;
+  output wire [CRW_TAG_W-1:0] atom_tag;
+  output wire [CRW_KIND_W-1:0] atom_kind;
+  input wire atom_slot_is;
 
   // ---------------------------------------------------------------- store lane
-  output wire [1:0]                              st_valid_is;
-  output wire [CRW_DWADDR_W-1:0]                 st_dwaddr_is;
-  output wire [2*CRW_XLEN-1:0]                   st_wdata_is;
-  output wire [CRW_DW_BYTES-1:0]                 st_wmask_is;
-  output wire [CRW_KIND_W-1:0]                   st_kind_is;
-  output wire [CRW_AMO_FN_W-1:0]                 st_func_is;
-  output wire                                    st_full;
-  input  wire [1:0]                              st_gnt_is;
-  input  wire                                    st_held_is;
+  output wire [1:0] st_valid_is;
+  output wire [CRW_DWADDR_W-1:0] st_dwaddr_is;
+  output wire [2*CRW_XLEN-1:0] st_wdata_is;
+  output wire [CRW_DW_BYTES-1:0] st_wmask_is;
+  output wire [CRW_KIND_W-1:0] st_kind_is;
+  output wire [CRW_AMO_FN_W-1:0] st_func_is;
+  output wire st_full;
+  input wire [1:0] st_gnt_is;
+  input wire st_held_is;
 
 
-  localparam integer DEPTH      = CRW_STB_DEPTH;
-  localparam integer IDX_W      = CRW_STB_IDX_W;
-  localparam integer PTR_W      = CRW_STB_PTR_W;
-  localparam integer DW_BYTES   = CRW_DW_BYTES;
-  localparam integer DW_BITS    = 8 * CRW_DW_BYTES;
+  localparam integer DEPTH = CRW_STB_DEPTH;
+  localparam integer IDX_W = CRW_STB_IDX_W;
+  localparam integer PTR_W = CRW_STB_PTR_W;
+  localparam integer DW_BYTES = CRW_DW_BYTES;
+  localparam integer DW_BITS = 8 * CRW_DW_BYTES;
   localparam integer HALF_BYTES = CRW_DW_BYTES / 2;
-  localparam integer GAP_W      = 3;
+  localparam integer GAP_W = 3;
   localparam integer DEPTH_LESS = DEPTH - 1;
 
   localparam [GAP_W-1:0] AMO_GAP_MIN = CRW_AMO_SPACING[GAP_W-1:0];
-  localparam [PTR_W-1:0] FULL_COUNT  = DEPTH[PTR_W-1:0];
-  localparam [PTR_W-1:0] NEAR_FULL   = DEPTH_LESS[PTR_W-1:0];
+  localparam [PTR_W-1:0] FULL_COUNT = DEPTH[PTR_W-1:0];
+  localparam [PTR_W-1:0] NEAR_FULL = DEPTH_LESS[PTR_W-1:0];
 
   // ---------------------------------------------------------------- ordering bits
   // aq and rl act through the ordering unit. The buffer performs every atomic
   // in order at its head, so it has no use for them.
-  wire unused_order_bits = alloc_aq_is | alloc_rl_is;
+  wire                          unused_order_bits = alloc_aq_is | alloc_rl_is;
 
   // ============================================================================
   // State
   // ============================================================================
 
   // ---------------------------------------------------------------- pointers
-  reg  [PTR_W-1:0]             head_ptr_q;
-  reg  [PTR_W-1:0]             cmt_ptr_q;
-  reg  [PTR_W-1:0]             tail_ptr_q;
-  reg  [IDX_W-1:0]             last_idx_q;
-  reg                          last_valid_q;
-  reg  [GAP_W-1:0]             amo_gap_q;
-  reg  [DEPTH-1:0]             event_q;
+  reg  [             PTR_W-1:0] head_ptr_q;
+  reg  [             PTR_W-1:0] cmt_ptr_q;
+  reg  [             PTR_W-1:0] tail_ptr_q;
+  reg  [             IDX_W-1:0] last_idx_q;
+  reg                           last_valid_q;
+  reg  [             GAP_W-1:0] amo_gap_q;
+  reg  [             DEPTH-1:0] event_q;
 
   // ---------------------------------------------------------------- entry control
-  reg  [DEPTH-1:0]             valid_q;
-  reg  [DEPTH-1:0]             committed_q;
-  reg  [DEPTH-1:0]             dv_q;
-  reg  [DEPTH-1:0]             dead_q;
-  reg  [DEPTH-1:0]             empty_q;
-  reg  [2*DEPTH-1:0]           done_q;
+  reg  [             DEPTH-1:0] valid_q;
+  reg  [             DEPTH-1:0] committed_q;
+  reg  [             DEPTH-1:0] dv_q;
+  reg  [             DEPTH-1:0] dead_q;
+  reg  [             DEPTH-1:0] empty_q;
+  reg  [           2*DEPTH-1:0] done_q;
 
   // ---------------------------------------------------------------- entry fields
   reg  [DEPTH*CRW_DWADDR_W-1:0] dwaddr_q;
-  reg  [DEPTH*DW_BYTES-1:0]     mask_q;
-  reg  [DEPTH*CRW_TAG_W-1:0]    tag_q;
-  reg  [DEPTH*CRW_KIND_W-1:0]   kind_q;
+  reg  [    DEPTH*DW_BYTES-1:0] mask_q;
+  reg  [   DEPTH*CRW_TAG_W-1:0] tag_q;
+  reg  [  DEPTH*CRW_KIND_W-1:0] kind_q;
   reg  [DEPTH*CRW_AMO_FN_W-1:0] func_q;
-  reg  [DEPTH*2-1:0]            off_q;
-  reg  [DEPTH*DW_BITS-1:0]      data_q;
+  reg  [           DEPTH*2-1:0] off_q;
+  reg  [     DEPTH*DW_BITS-1:0] data_q;
 
   // ---------------------------------------------------------------- next state
-  reg  [PTR_W-1:0]             head_ptr_d;
-  reg  [PTR_W-1:0]             cmt_ptr_d;
-  reg  [PTR_W-1:0]             tail_ptr_d;
-  reg  [IDX_W-1:0]             last_idx_d;
-  reg                          last_valid_d;
-  reg  [GAP_W-1:0]             amo_gap_d;
-  reg  [DEPTH-1:0]             event_d;
-  reg  [DEPTH-1:0]             valid_d;
-  reg  [DEPTH-1:0]             committed_d;
-  reg  [DEPTH-1:0]             dv_d;
-  reg  [DEPTH-1:0]             dead_d;
-  reg  [DEPTH-1:0]             empty_d;
-  reg  [2*DEPTH-1:0]           done_d;
+  reg  [             PTR_W-1:0] head_ptr_d;
+  reg  [             PTR_W-1:0] cmt_ptr_d;
+  reg  [             PTR_W-1:0] tail_ptr_d;
+  reg  [             IDX_W-1:0] last_idx_d;
+  reg                           last_valid_d;
+  reg  [             GAP_W-1:0] amo_gap_d;
+  reg  [             DEPTH-1:0] event_d;
+  reg  [             DEPTH-1:0] valid_d;
+  reg  [             DEPTH-1:0] committed_d;
+  reg  [             DEPTH-1:0] dv_d;
+  reg  [             DEPTH-1:0] dead_d;
+  reg  [             DEPTH-1:0] empty_d;
+  reg  [           2*DEPTH-1:0] done_d;
   reg  [DEPTH*CRW_DWADDR_W-1:0] dwaddr_d;
-  reg  [DEPTH*DW_BYTES-1:0]     mask_d;
-  reg  [DEPTH*CRW_TAG_W-1:0]    tag_d;
-  reg  [DEPTH*CRW_KIND_W-1:0]   kind_d;
+  reg  [    DEPTH*DW_BYTES-1:0] mask_d;
+  reg  [   DEPTH*CRW_TAG_W-1:0] tag_d;
+  reg  [  DEPTH*CRW_KIND_W-1:0] kind_d;
   reg  [DEPTH*CRW_AMO_FN_W-1:0] func_d;
-  reg  [DEPTH*2-1:0]            off_d;
-  reg  [DEPTH*DW_BITS-1:0]      data_d;
+  reg  [           DEPTH*2-1:0] off_d;
+  reg  [     DEPTH*DW_BITS-1:0] data_d;
 
   // ============================================================================
   // Helpers
@@ -203,8 +203,8 @@ module crw_stb (
   // ---------------------------------------------------------------- lane alignment
   function automatic [DW_BITS-1:0] lane_data;
     input [CRW_XLEN-1:0] value;
-    input [1:0]          offset;
-    reg   [CRW_XLEN-1:0] rotated;
+    input [1:0] offset;
+    reg [CRW_XLEN-1:0] rotated;
     begin
       case (offset)
         2'd0:    rotated = value;
@@ -220,7 +220,7 @@ module crw_stb (
   function automatic at_or_after;
     input [CRW_TAG_W-1:0] tag;
     input [CRW_TAG_W-1:0] from;
-    reg   [CRW_TAG_W-1:0] distance;
+    reg [CRW_TAG_W-1:0] distance;
     begin
       distance    = tag - from;
       at_or_after = ~distance[CRW_TAG_W-1];
@@ -239,9 +239,9 @@ module crw_stb (
   // Occupancy
   // ============================================================================
 
-  wire [IDX_W-1:0] head_idx   = head_ptr_q[IDX_W-1:0];
-  wire [IDX_W-1:0] cmt_idx    = cmt_ptr_q[IDX_W-1:0];
-  wire [IDX_W-1:0] tail_idx   = tail_ptr_q[IDX_W-1:0];
+  wire [IDX_W-1:0] head_idx = head_ptr_q[IDX_W-1:0];
+  wire [IDX_W-1:0] cmt_idx = cmt_ptr_q[IDX_W-1:0];
+  wire [IDX_W-1:0] tail_idx = tail_ptr_q[IDX_W-1:0];
   wire [PTR_W-1:0] used_count = tail_ptr_q - head_ptr_q;
 
   assign stb_head_ptr = head_ptr_q;
@@ -256,37 +256,33 @@ module crw_stb (
   // Head entry and store lane
   // ============================================================================
 
-  wire [CRW_KIND_W-1:0] head_kind  = kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W];
-  wire [1:0]            head_done  = done_q[head_idx*2+:2];
-  wire                  head_live  = valid_q[head_idx] & committed_q[head_idx]
-                                     & ~dead_q[head_idx];
-  wire                  head_empty = head_live & empty_q[head_idx];
-  wire                  head_store = head_live & ~empty_q[head_idx] & dv_q[head_idx]
-                                     & (head_kind == CRW_KIND_STORE);
-  wire                  head_atom  = head_live & dv_q[head_idx]
-                                     & (head_kind != CRW_KIND_STORE);
-  wire                  amo_spaced = (head_kind != CRW_KIND_AMO) | (amo_gap_q >= AMO_GAP_MIN);
-  wire                  head_held  = st_held_is & (head_kind != CRW_KIND_LR);
+  wire [CRW_KIND_W-1:0] head_kind = kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W];
+  wire [1:0] head_done = done_q[head_idx*2+:2];
+  wire head_live = valid_q[head_idx] & committed_q[head_idx] & ~dead_q[head_idx];
+  wire head_empty = head_live & empty_q[head_idx];
+  wire head_store = head_live & ~empty_q[head_idx] & dv_q[head_idx] & (head_kind == CRW_KIND_STORE);
+  wire head_atom = head_live & dv_q[head_idx] & (head_kind != CRW_KIND_STORE);
+  wire amo_spaced = (head_kind != CRW_KIND_AMO) | (amo_gap_q >= AMO_GAP_MIN);
+  wire head_held = st_held_is & (head_kind != CRW_KIND_LR);
 
-  assign atom_req  = head_atom & amo_spaced & ~head_held;
-  assign atom_tag  = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
+  assign atom_req = head_atom & amo_spaced & ~head_held;
+  assign atom_tag = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
   assign atom_kind = head_kind;
 
   // The lane fields follow the head entry in every cycle, valid or not, so the
   // crossbar can find a guard hold without looking at st_valid_is.
-  assign st_valid_is  = ~head_done
-                        & {2{head_store | (head_atom & amo_spaced & atom_slot_is)}};
+  assign st_valid_is = ~head_done & {2{head_store | (head_atom & amo_spaced & atom_slot_is)}};
   assign st_dwaddr_is = dwaddr_q[head_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
-  assign st_wdata_is  = data_q[head_idx*DW_BITS+:DW_BITS];
-  assign st_wmask_is  = mask_q[head_idx*DW_BYTES+:DW_BYTES];
-  assign st_kind_is   = head_kind;
-  assign st_func_is   = func_q[head_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+  assign st_wdata_is = data_q[head_idx*DW_BITS+:DW_BITS];
+  assign st_wmask_is = mask_q[head_idx*DW_BYTES+:DW_BYTES];
+  assign st_kind_is = head_kind;
+  assign st_func_is = func_q[head_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W];
 
   // ---------------------------------------------------------------- head release
-  wire [1:0] lane_grant  = st_gnt_is & st_valid_is;
-  wire       drain_done  = head_store & (&(head_done | lane_grant));
-  wire       atom_done   = head_atom & (|lane_grant);
-  wire       head_leaves = head_empty | drain_done | atom_done;
+  wire [      1:0] lane_grant = st_gnt_is & st_valid_is;
+  wire             drain_done = head_store & (&(head_done | lane_grant));
+  wire             atom_done = head_atom & (|lane_grant);
+  wire             head_leaves = head_empty | drain_done | atom_done;
 
   // Merged slots that directly follow the head leave with it, so a coalesced
   // run costs no extra cycles at the head.
@@ -294,9 +290,9 @@ module crw_stb (
   reg  [PTR_W-1:0] head_step;
 
   always @(*) begin : head_run
-    integer k;
-    reg [IDX_W-1:0] slot;
-    reg             run;
+    integer             k;
+    reg     [IDX_W-1:0] slot;
+    reg                 run;
     leave_slots           = {DEPTH{1'b0}};
     leave_slots[head_idx] = 1'b1;
     head_step             = {{PTR_W - 1{1'b0}}, 1'b1};
@@ -316,7 +312,7 @@ module crw_stb (
   // ============================================================================
 
   // ---------------------------------------------------------------- store data
-  reg [DEPTH-1:0]         sd_match;
+  reg [        DEPTH-1:0] sd_match;
   reg [DEPTH*DW_BITS-1:0] data_with_sd;
 
   always @(*) begin : store_data
@@ -324,8 +320,8 @@ module crw_stb (
     for (i = 0; i < DEPTH; i = i + 1) begin
       sd_match[i] = sd_valid & valid_q[i] & ~committed_q[i] & ~dv_q[i]
                     & (tag_q[i*CRW_TAG_W+:CRW_TAG_W] == sd_tag);
-      data_with_sd[i*DW_BITS+:DW_BITS] = sd_match[i]
-          ? lane_data(sd_data, off_q[i*2+:2]) : data_q[i*DW_BITS+:DW_BITS];
+      data_with_sd[i*DW_BITS+:DW_BITS] = sd_match[i] ? lane_data(sd_data, off_q[i*2+:2]) :
+          data_q[i*DW_BITS+:DW_BITS];
     end
   end
 
@@ -352,9 +348,9 @@ module crw_stb (
   // The target is the youngest committed slot holding bytes. Only merged slots
   // lie between it and the committing entry, so no atomic is crossed. A target
   // with a half granted now or earlier would lose the new bytes.
-  wire [DW_BYTES-1:0] last_mask    = mask_q[last_idx_q*DW_BYTES+:DW_BYTES];
-  wire [1:0]          last_granted = done_q[last_idx_q*2+:2] & ~empty_halves(last_mask);
-  wire                last_busy    = (last_idx_q == head_idx) & (|lane_grant);
+  wire [DW_BYTES-1:0] last_mask = mask_q[last_idx_q*DW_BYTES+:DW_BYTES];
+  wire [1:0] last_granted = done_q[last_idx_q*2+:2] & ~empty_halves(last_mask);
+  wire last_busy = (last_idx_q == head_idx) & (|lane_grant);
   wire                merge        = cmt_first & last_valid_q
       & (kind_q[cmt_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
       & (kind_q[last_idx_q*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
@@ -363,10 +359,10 @@ module crw_stb (
       & ~|last_granted & ~last_busy;
 
   wire [DW_BYTES-1:0] merge_mask = mask_q[cmt_idx*DW_BYTES+:DW_BYTES];
-  wire [DW_BITS-1:0]  merge_data = data_with_sd[cmt_idx*DW_BITS+:DW_BITS];
+  wire [DW_BITS-1:0] merge_data = data_with_sd[cmt_idx*DW_BITS+:DW_BITS];
   wire [DW_BYTES-1:0] joined_mask = last_mask | merge_mask;
 
-  reg  [DW_BITS-1:0]  joined_data;
+  reg [DW_BITS-1:0] joined_data;
 
   always @(*) begin : merge_bytes
     integer b;
@@ -398,8 +394,8 @@ module crw_stb (
     committing[cmt_next_idx] = committing[cmt_next_idx] | cmt_second;
     squash_count             = {PTR_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
-      squashed[i] = sq_valid & valid_q[i] & ~committed_q[i] & ~committing[i]
-                    & at_or_after(tag_q[i*CRW_TAG_W+:CRW_TAG_W], sq_from);
+      squashed[i] = sq_valid & valid_q[i] & ~committed_q[i] & ~committing[i] &
+          at_or_after(tag_q[i*CRW_TAG_W+:CRW_TAG_W], sq_from);
       squash_count = squash_count + {{PTR_W - 1{1'b0}}, squashed[i]};
     end
     if (alloc_squashed) begin
@@ -436,8 +432,8 @@ module crw_stb (
     data_d       = data_with_sd;
 
     // store data
-    dv_d    = dv_q | sd_match;
-    event_d = event_d | sd_match;
+    dv_d         = dv_q | sd_match;
+    event_d      = event_d | sd_match;
 
     // kill after a failed check
     if (kill_valid_bk) begin
@@ -484,8 +480,8 @@ module crw_stb (
     if (head_leaves) begin
       valid_d     = valid_d & ~leave_slots;
       committed_d = committed_d & ~leave_slots;
-      event_d    = event_d | leave_slots;
-      head_ptr_d = head_ptr_q + head_step;
+      event_d     = event_d | leave_slots;
+      head_ptr_d  = head_ptr_q + head_step;
     end
 
     // AMO spacing
@@ -501,32 +497,32 @@ module crw_stb (
 
     // allocation
     if (alloc_valid_is) begin
-      valid_d[tail_idx]                       = ~alloc_squashed;
-      committed_d[tail_idx]                   = 1'b0;
-      dv_d[tail_idx]                          = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
-      dead_d[tail_idx]                        = 1'b0;
-      empty_d[tail_idx]                       = 1'b0;
-      done_d[tail_idx*2+:2]                   = empty_halves(alloc_mask0_is);
+      valid_d[tail_idx]                             = ~alloc_squashed;
+      committed_d[tail_idx]                         = 1'b0;
+      dv_d[tail_idx]                                = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
+      dead_d[tail_idx]                              = 1'b0;
+      empty_d[tail_idx]                             = 1'b0;
+      done_d[tail_idx*2+:2]                         = empty_halves(alloc_mask0_is);
       dwaddr_d[tail_idx*CRW_DWADDR_W+:CRW_DWADDR_W] = alloc_dwaddr_is;
-      mask_d[tail_idx*DW_BYTES+:DW_BYTES]     = alloc_mask0_is;
-      tag_d[tail_idx*CRW_TAG_W+:CRW_TAG_W]    = alloc_tag_is;
-      kind_d[tail_idx*CRW_KIND_W+:CRW_KIND_W] = alloc_kind_is;
-      func_d[tail_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W] = alloc_func_is;
-      off_d[tail_idx*2+:2]                    = alloc_off_is;
-      data_d[tail_idx*DW_BITS+:DW_BITS]       = lane_data(sd_data, alloc_off_is);
+      mask_d[tail_idx*DW_BYTES+:DW_BYTES]           = alloc_mask0_is;
+      tag_d[tail_idx*CRW_TAG_W+:CRW_TAG_W]          = alloc_tag_is;
+      kind_d[tail_idx*CRW_KIND_W+:CRW_KIND_W]       = alloc_kind_is;
+      func_d[tail_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W]   = alloc_func_is;
+      off_d[tail_idx*2+:2]                          = alloc_off_is;
+      data_d[tail_idx*DW_BITS+:DW_BITS]             = lane_data(sd_data, alloc_off_is);
       if (alloc_two_is) begin
-        valid_d[alloc_next_idx]               = ~alloc_squashed;
-        committed_d[alloc_next_idx]           = 1'b0;
-        dv_d[alloc_next_idx]                  = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
-        dead_d[alloc_next_idx]                = 1'b0;
-        empty_d[alloc_next_idx]               = 1'b0;
-        done_d[alloc_next_idx*2+:2]           = empty_halves(alloc_mask1_is);
+        valid_d[alloc_next_idx] = ~alloc_squashed;
+        committed_d[alloc_next_idx] = 1'b0;
+        dv_d[alloc_next_idx] = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
+        dead_d[alloc_next_idx] = 1'b0;
+        empty_d[alloc_next_idx] = 1'b0;
+        done_d[alloc_next_idx*2+:2] = empty_halves(alloc_mask1_is);
         dwaddr_d[alloc_next_idx*CRW_DWADDR_W+:CRW_DWADDR_W] = alloc_dwaddr_is + 1'b1;
         mask_d[alloc_next_idx*DW_BYTES+:DW_BYTES] = alloc_mask1_is;
         tag_d[alloc_next_idx*CRW_TAG_W+:CRW_TAG_W] = alloc_tag_is;
         kind_d[alloc_next_idx*CRW_KIND_W+:CRW_KIND_W] = alloc_kind_is;
         func_d[alloc_next_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W] = alloc_func_is;
-        off_d[alloc_next_idx*2+:2]            = alloc_off_is;
+        off_d[alloc_next_idx*2+:2] = alloc_off_is;
         data_d[alloc_next_idx*DW_BITS+:DW_BITS] = lane_data(sd_data, alloc_off_is);
       end
     end
@@ -587,16 +583,16 @@ module crw_stb (
   // Forwarding
   // ============================================================================
 
-  reg [DEPTH-1:0]          ent_fwd;
-  reg [DEPTH-1:0]          ent_wait;
+  reg [         DEPTH-1:0] ent_fwd;
+  reg [         DEPTH-1:0] ent_wait;
   reg [DEPTH*DW_BYTES-1:0] ent_view;
 
   always @(*) begin : forward_sources
     integer i;
     reg is_store;
     for (i = 0; i < DEPTH; i = i + 1) begin
-      is_store    = kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
-      ent_fwd[i]  = valid_q[i] & ~dead_q[i] & ~empty_q[i] & dv_q[i] & is_store;
+      is_store = kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
+      ent_fwd[i] = valid_q[i] & ~dead_q[i] & ~empty_q[i] & dv_q[i] & is_store;
       ent_wait[i] = valid_q[i] & ~dead_q[i] & ~empty_q[i] & (~dv_q[i] | ~is_store);
       ent_view[i*DW_BYTES+:DW_BYTES] = mask_q[i*DW_BYTES+:DW_BYTES]
           & {{HALF_BYTES{~done_q[i*2+1]}}, {HALF_BYTES{~done_q[i*2]}}};

@@ -22,40 +22,40 @@ module crw_stb_fwd (
 
   `include "crw_geometry.vh"
 
-  localparam integer DEPTH     = CRW_STB_DEPTH;
-  localparam integer IDX_W     = CRW_STB_IDX_W;
-  localparam integer PTR_W     = CRW_STB_PTR_W;
-  localparam integer DW_BYTES  = CRW_DW_BYTES;
-  localparam integer W_BYTES   = CRW_WORD_BYTES;
-  localparam integer LD_BYTES  = 2 * CRW_WORD_BYTES;
+  localparam integer DEPTH = CRW_STB_DEPTH;
+  localparam integer IDX_W = CRW_STB_IDX_W;
+  localparam integer PTR_W = CRW_STB_PTR_W;
+  localparam integer DW_BYTES = CRW_DW_BYTES;
+  localparam integer W_BYTES = CRW_WORD_BYTES;
+  localparam integer LD_BYTES = 2 * CRW_WORD_BYTES;
 
   // ---------------------------------------------------------------- buffer state
-  input  wire [PTR_W-1:0]                        head_ptr;
-  input  wire [DEPTH-1:0]                        ent_fwd;
-  input  wire [DEPTH-1:0]                        ent_wait;
-  input  wire [DEPTH*CRW_DWADDR_W-1:0]           ent_dwaddr;
-  input  wire [DEPTH*DW_BYTES-1:0]               ent_mask;
-  input  wire [DEPTH*DW_BYTES-1:0]               ent_view;
-  input  wire [DEPTH*8*DW_BYTES-1:0]             ent_data;
+  input wire [PTR_W-1:0] head_ptr;
+  input wire [DEPTH-1:0] ent_fwd;
+  input wire [DEPTH-1:0] ent_wait;
+  input wire [DEPTH*CRW_DWADDR_W-1:0] ent_dwaddr;
+  input wire [DEPTH*DW_BYTES-1:0] ent_mask;
+  input wire [DEPTH*DW_BYTES-1:0] ent_view;
+  input wire [DEPTH*8*DW_BYTES-1:0] ent_data;
 
   // ---------------------------------------------------------------- lookup
-  input  wire                                    fwd_valid_bk;
-  input  wire [2*CRW_WADDR_W-1:0]                fwd_waddr_bk;
-  input  wire [LD_BYTES-1:0]                     fwd_bmask_bk;
-  input  wire [PTR_W-1:0]                        fwd_tail_bk;
-  output reg  [LD_BYTES-1:0]                     fwd_hit_bk;
-  output reg  [2*CRW_XLEN-1:0]                   fwd_data_bk;
-  output wire                                    fwd_wait_bk;
-  output reg  [IDX_W-1:0]                        fwd_wait_idx_bk;
+  input wire fwd_valid_bk;
+  input wire [2*CRW_WADDR_W-1:0] fwd_waddr_bk;
+  input wire [LD_BYTES-1:0] fwd_bmask_bk;
+  input wire [PTR_W-1:0] fwd_tail_bk;
+  output reg [LD_BYTES-1:0] fwd_hit_bk;
+  output reg [2*CRW_XLEN-1:0] fwd_data_bk;
+  output wire fwd_wait_bk;
+  output reg [IDX_W-1:0] fwd_wait_idx_bk;
 
   // ---------------------------------------------------------------- age order
   // Every term here comes from registers. The older count is in 0..8 for any
   // live load because the head never passes an entry younger than a live load.
-  wire [IDX_W-1:0] head_idx    = head_ptr[IDX_W-1:0];
-  wire [PTR_W-1:0] older_count = fwd_tail_bk - head_ptr;
+  wire [      IDX_W-1:0] head_idx = head_ptr[IDX_W-1:0];
+  wire [      PTR_W-1:0] older_count = fwd_tail_bk - head_ptr;
 
-  reg  [IDX_W-1:0]       age           [0:DEPTH-1];
-  reg  [DEPTH-1:0]       older;
+  reg  [      IDX_W-1:0] age                                  [0:DEPTH-1];
+  reg  [      DEPTH-1:0] older;
   reg  [DEPTH*DEPTH-1:0] younger_than;
 
   always @(*) begin : age_order
@@ -115,8 +115,7 @@ module crw_stb_fwd (
               & ent_wait[i] & ent_mask[i*DW_BYTES+lane]);
         end
         for (i = 0; i < DEPTH; i = i + 1) begin
-          byte_select[i] = byte_match[i]
-              & ~|(byte_match & younger_than[i*DEPTH+:DEPTH]);
+          byte_select[i] = byte_match[i] & ~|(byte_match & younger_than[i*DEPTH+:DEPTH]);
           if (byte_select[i]) begin
             fwd_data_bk[(w*W_BYTES+k)*8+:8] = fwd_data_bk[(w*W_BYTES+k)*8+:8]
                 | ent_data[(i*DW_BYTES+lane)*8+:8];

@@ -108,129 +108,129 @@ module crw_top (
 
   parameter integer AXI_ID_W = 4;
 
-  input   wire                            clk;
-  input   wire                            rst_ni;
+  input wire clk;
+  input wire rst_ni;
 
   // ---------------------------------------------------------------- hart 0 request
-  input   wire                            h0_req_valid;
-  output  wire                            h0_req_ready;
-  input   wire [CRW_OP_W-1:0]             h0_req_op;
-  input   wire [CRW_TAG_W-1:0]            h0_req_tag;
-  input   wire [CRW_XLEN-1:0]             h0_req_addr;
-  input   wire                            h0_req_priv;
-  input   wire                            h0_req_aq;
-  input   wire                            h0_req_rl;
-  input   wire [3:0]                      h0_req_pred;
-  input   wire [3:0]                      h0_req_succ;
+  input wire h0_req_valid;
+  output wire h0_req_ready;
+  input wire [CRW_OP_W-1:0] h0_req_op;
+  input wire [CRW_TAG_W-1:0] h0_req_tag;
+  input wire [CRW_XLEN-1:0] h0_req_addr;
+  input wire h0_req_priv;
+  input wire h0_req_aq;
+  input wire h0_req_rl;
+  input wire [3:0] h0_req_pred;
+  input wire [3:0] h0_req_succ;
 
   // ---------------------------------------------------------------- hart 0 store data, commit, squash
-  input   wire                            h0_sd_valid;
-  input   wire [CRW_TAG_W-1:0]            h0_sd_tag;
-  input   wire [CRW_XLEN-1:0]             h0_sd_data;
-  input   wire                            h0_cmt_valid;
-  input   wire [CRW_TAG_W-1:0]            h0_cmt_tag;
-  input   wire                            h0_sq_valid;
-  input   wire [CRW_TAG_W-1:0]            h0_sq_from;
+  input wire h0_sd_valid;
+  input wire [CRW_TAG_W-1:0] h0_sd_tag;
+  input wire [CRW_XLEN-1:0] h0_sd_data;
+  input wire h0_cmt_valid;
+  input wire [CRW_TAG_W-1:0] h0_cmt_tag;
+  input wire h0_sq_valid;
+  input wire [CRW_TAG_W-1:0] h0_sq_from;
 
   // ---------------------------------------------------------------- hart 0 response
-  output  wire                            h0_rsp_valid;
-  output  wire [CRW_TAG_W-1:0]            h0_rsp_tag;
-  output  wire [CRW_XLEN-1:0]             h0_rsp_data;
-  output  wire                            h0_rsp_fault;
-  output  wire [CRW_CAUSE_W-1:0]          h0_rsp_cause;
+  output wire h0_rsp_valid;
+  output wire [CRW_TAG_W-1:0] h0_rsp_tag;
+  output wire [CRW_XLEN-1:0] h0_rsp_data;
+  output wire h0_rsp_fault;
+  output wire [CRW_CAUSE_W-1:0] h0_rsp_cause;
 
   // ---------------------------------------------------------------- hart 0 PMP CSR
-  input   wire                            h0_csr_req_valid;
-  output  wire                            h0_csr_req_ready;
-  input   wire                            h0_csr_req_write;
-  input   wire [11:0]                     h0_csr_req_addr;
-  input   wire [CRW_XLEN-1:0]             h0_csr_req_wdata;
-  output  wire                            h0_csr_rsp_valid;
-  output  wire [CRW_XLEN-1:0]             h0_csr_rsp_rdata;
-  output  wire                            h0_csr_rsp_error;
+  input wire h0_csr_req_valid;
+  output wire h0_csr_req_ready;
+  input wire h0_csr_req_write;
+  input wire [11:0] h0_csr_req_addr;
+  input wire [CRW_XLEN-1:0] h0_csr_req_wdata;
+  output wire h0_csr_rsp_valid;
+  output wire [CRW_XLEN-1:0] h0_csr_rsp_rdata;
+  output wire h0_csr_rsp_error;
 
   // ---------------------------------------------------------------- hart 1 request
-  input   wire                            h1_req_valid;
-  output  wire                            h1_req_ready;
-  input   wire [CRW_OP_W-1:0]             h1_req_op;
-  input   wire [CRW_TAG_W-1:0]            h1_req_tag;
-  input   wire [CRW_XLEN-1:0]             h1_req_addr;
-  input   wire                            h1_req_priv;
-  input   wire                            h1_req_aq;
-  input   wire                            h1_req_rl;
-  input   wire [3:0]                      h1_req_pred;
-  input   wire [3:0]                      h1_req_succ;
+  input wire h1_req_valid;
+  output wire h1_req_ready;
+  input wire [CRW_OP_W-1:0] h1_req_op;
+  input wire [CRW_TAG_W-1:0] h1_req_tag;
+  input wire [CRW_XLEN-1:0] h1_req_addr;
+  input wire h1_req_priv;
+  input wire h1_req_aq;
+  input wire h1_req_rl;
+  input wire [3:0] h1_req_pred;
+  input wire [3:0] h1_req_succ;
 
   // ---------------------------------------------------------------- hart 1 store data, commit, squash
-  input   wire                            h1_sd_valid;
-  input   wire [CRW_TAG_W-1:0]            h1_sd_tag;
-  input   wire [CRW_XLEN-1:0]             h1_sd_data;
-  input   wire                            h1_cmt_valid;
-  input   wire [CRW_TAG_W-1:0]            h1_cmt_tag;
-  input   wire                            h1_sq_valid;
-  input   wire [CRW_TAG_W-1:0]            h1_sq_from;
+  input wire h1_sd_valid;
+  input wire [CRW_TAG_W-1:0] h1_sd_tag;
+  input wire [CRW_XLEN-1:0] h1_sd_data;
+  input wire h1_cmt_valid;
+  input wire [CRW_TAG_W-1:0] h1_cmt_tag;
+  input wire h1_sq_valid;
+  input wire [CRW_TAG_W-1:0] h1_sq_from;
 
   // ---------------------------------------------------------------- hart 1 response
-  output  wire                            h1_rsp_valid;
-  output  wire [CRW_TAG_W-1:0]            h1_rsp_tag;
-  output  wire [CRW_XLEN-1:0]             h1_rsp_data;
-  output  wire                            h1_rsp_fault;
-  output  wire [CRW_CAUSE_W-1:0]          h1_rsp_cause;
+  output wire h1_rsp_valid;
+  output wire [CRW_TAG_W-1:0] h1_rsp_tag;
+  output wire [CRW_XLEN-1:0] h1_rsp_data;
+  output wire h1_rsp_fault;
+  output wire [CRW_CAUSE_W-1:0] h1_rsp_cause;
 
   // ---------------------------------------------------------------- hart 1 PMP CSR
-  input   wire                            h1_csr_req_valid;
-  output  wire                            h1_csr_req_ready;
-  input   wire                            h1_csr_req_write;
-  input   wire [11:0]                     h1_csr_req_addr;
-  input   wire [CRW_XLEN-1:0]             h1_csr_req_wdata;
-  output  wire                            h1_csr_rsp_valid;
-  output  wire [CRW_XLEN-1:0]             h1_csr_rsp_rdata;
-  output  wire                            h1_csr_rsp_error;
+  input wire h1_csr_req_valid;
+  output wire h1_csr_req_ready;
+  input wire h1_csr_req_write;
+  input wire [11:0] h1_csr_req_addr;
+  input wire [CRW_XLEN-1:0] h1_csr_req_wdata;
+  output wire h1_csr_rsp_valid;
+  output wire [CRW_XLEN-1:0] h1_csr_rsp_rdata;
+  output wire h1_csr_rsp_error;
 
   // ---------------------------------------------------------------- AXI4 write address
-  input   wire [AXI_ID_W-1:0]             s_axi_awid;
-  input   wire [CRW_AXI_AW-1:0]           s_axi_awaddr;
-  input   wire [CRW_AXI_LEN_W-1:0]        s_axi_awlen;
-  input   wire [2:0]                      s_axi_awsize;
-  input   wire [1:0]                      s_axi_awburst;
-  input   wire                            s_axi_awlock;
-  input   wire [3:0]                      s_axi_awcache;
-  input   wire [2:0]                      s_axi_awprot;
-  input   wire                            s_axi_awvalid;
-  output  wire                            s_axi_awready;
+  input wire [AXI_ID_W-1:0] s_axi_awid;
+  input wire [CRW_AXI_AW-1:0] s_axi_awaddr;
+  input wire [CRW_AXI_LEN_W-1:0] s_axi_awlen;
+  input wire [2:0] s_axi_awsize;
+  input wire [1:0] s_axi_awburst;
+  input wire s_axi_awlock;
+  input wire [3:0] s_axi_awcache;
+  input wire [2:0] s_axi_awprot;
+  input wire s_axi_awvalid;
+  output wire s_axi_awready;
 
   // ---------------------------------------------------------------- AXI4 write data
-  input   wire [CRW_AXI_DW-1:0]           s_axi_wdata;
-  input   wire [CRW_AXI_STRB_W-1:0]       s_axi_wstrb;
-  input   wire                            s_axi_wlast;
-  input   wire                            s_axi_wvalid;
-  output  wire                            s_axi_wready;
+  input wire [CRW_AXI_DW-1:0] s_axi_wdata;
+  input wire [CRW_AXI_STRB_W-1:0] s_axi_wstrb;
+  input wire s_axi_wlast;
+  input wire s_axi_wvalid;
+  output wire s_axi_wready;
 
   // ---------------------------------------------------------------- AXI4 write response
-  output  wire [AXI_ID_W-1:0]             s_axi_bid;
-  output  wire [1:0]                      s_axi_bresp;
-  output  wire                            s_axi_bvalid;
-  input   wire                            s_axi_bready;
+  output wire [AXI_ID_W-1:0] s_axi_bid;
+  output wire [1:0] s_axi_bresp;
+  output wire s_axi_bvalid;
+  input wire s_axi_bready;
 
   // ---------------------------------------------------------------- AXI4 read address
-  input   wire [AXI_ID_W-1:0]             s_axi_arid;
-  input   wire [CRW_AXI_AW-1:0]           s_axi_araddr;
-  input   wire [CRW_AXI_LEN_W-1:0]        s_axi_arlen;
-  input   wire [2:0]                      s_axi_arsize;
-  input   wire [1:0]                      s_axi_arburst;
-  input   wire                            s_axi_arlock;
-  input   wire [3:0]                      s_axi_arcache;
-  input   wire [2:0]                      s_axi_arprot;
-  input   wire                            s_axi_arvalid;
-  output  wire                            s_axi_arready;
+  input wire [AXI_ID_W-1:0] s_axi_arid;
+  input wire [CRW_AXI_AW-1:0] s_axi_araddr;
+  input wire [CRW_AXI_LEN_W-1:0] s_axi_arlen;
+  input wire [2:0] s_axi_arsize;
+  input wire [1:0] s_axi_arburst;
+  input wire s_axi_arlock;
+  input wire [3:0] s_axi_arcache;
+  input wire [2:0] s_axi_arprot;
+  input wire s_axi_arvalid;
+  output wire s_axi_arready;
 
   // ---------------------------------------------------------------- AXI4 read data
-  output  wire [AXI_ID_W-1:0]             s_axi_rid;
-  output  wire [CRW_AXI_DW-1:0]           s_axi_rdata;
-  output  wire [1:0]                      s_axi_rresp;
-  output  wire                            s_axi_rlast;
-  output  wire                            s_axi_rvalid;
-  input   wire                            s_axi_rready;
+  output wire [AXI_ID_W-1:0] s_axi_rid;
+  output wire [CRW_AXI_DW-1:0] s_axi_rdata;
+  output wire [1:0] s_axi_rresp;
+  output wire s_axi_rlast;
+  output wire s_axi_rvalid;
+  input wire s_axi_rready;
 
   // ---------------------------------------------------------------- reset
   wire rst_sync_n;
@@ -253,77 +253,77 @@ module crw_top (
   assign port_open = rst_ni & rst_sync_n;
 
   // ---------------------------------------------------------------- load and store lanes
-  wire [CRW_NUM_HARTS*2-1:0]             ld_valid;
-  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
-  wire [CRW_NUM_HARTS*2-1:0]             ld_gnt;
-  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]    ld_rdata;
-  wire [CRW_NUM_HARTS*2-1:0]             st_valid;
-  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  st_dwaddr;
-  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]    st_wdata;
-  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]  st_wmask;
-  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]    st_kind;
-  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  st_func;
-  wire [CRW_NUM_HARTS-1:0]               st_full;
-  wire [CRW_NUM_HARTS*2-1:0]             st_gnt;
-  wire [CRW_NUM_HARTS-1:0]               st_held;
-  wire [CRW_NUM_HARTS*CRW_XLEN-1:0]      st_rdata;
+  wire [             CRW_NUM_HARTS*2-1:0] ld_valid;
+  wire [ CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
+  wire [             CRW_NUM_HARTS*2-1:0] ld_gnt;
+  wire [    CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
+  wire [             CRW_NUM_HARTS*2-1:0] st_valid;
+  wire [  CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
+  wire [    CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
+  wire [  CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
+  wire [    CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
+  wire [  CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
+  wire [               CRW_NUM_HARTS-1:0] st_full;
+  wire [             CRW_NUM_HARTS*2-1:0] st_gnt;
+  wire [               CRW_NUM_HARTS-1:0] st_held;
+  wire [      CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
 
   // The harts pipeline their own grants, so the return valids of the load and
   // store lanes feed only the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CRW_NUM_HARTS*2-1:0] ld_rvalid;
-  wire [CRW_NUM_HARTS-1:0]   st_rvalid;
+  wire [             CRW_NUM_HARTS*2-1:0] ld_rvalid;
+  wire [               CRW_NUM_HARTS-1:0] st_rvalid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------- DMA lane
-  wire [1:0]              dma_valid;
-  wire                    dma_we;
-  wire [CRW_DWADDR_W-1:0] dma_dwaddr;
-  wire [2*CRW_XLEN-1:0]   dma_wdata;
-  wire [CRW_DW_BYTES-1:0] dma_wstrb;
-  wire [1:0]              dma_gnt;
-  wire [1:0]              dma_rvalid;
-  wire [2*CRW_XLEN-1:0]   dma_rdata;
+  wire [                             1:0] dma_valid;
+  wire                                    dma_we;
+  wire [                CRW_DWADDR_W-1:0] dma_dwaddr;
+  wire [                  2*CRW_XLEN-1:0] dma_wdata;
+  wire [                CRW_DW_BYTES-1:0] dma_wstrb;
+  wire [                             1:0] dma_gnt;
+  wire [                             1:0] dma_rvalid;
+  wire [                  2*CRW_XLEN-1:0] dma_rdata;
 
   // ---------------------------------------------------------------- reservations and guards
-  wire [CRW_NUM_HARTS-1:0]               sc_ok;
-  wire [CRW_NUM_HARTS-1:0]               guard_valid;
-  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  guard_dwaddr;
-  wire [CRW_NUM_HARTS-1:0]               lr_gnt;
-  wire [CRW_NUM_HARTS-1:0]               sc_gnt;
-  wire [CRW_NUM_AGENTS-1:0]              wr_valid;
-  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
-  wire [CRW_NUM_AGENTS-1:0]              wr_gnt;
+  wire [               CRW_NUM_HARTS-1:0] sc_ok;
+  wire [               CRW_NUM_HARTS-1:0] guard_valid;
+  wire [  CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
+  wire [               CRW_NUM_HARTS-1:0] lr_gnt;
+  wire [               CRW_NUM_HARTS-1:0] sc_gnt;
+  wire [              CRW_NUM_AGENTS-1:0] wr_valid;
+  wire [ CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  wire [              CRW_NUM_AGENTS-1:0] wr_gnt;
 
   // ---------------------------------------------------------------- bank ports
-  wire [CRW_NUM_BANKS-1:0]                bank_req;
-  wire [CRW_NUM_BANKS-1:0]                bank_we;
-  wire [CRW_NUM_BANKS-1:0]                bank_rmw;
-  wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]      bank_row;
-  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_wdata;
+  wire [               CRW_NUM_BANKS-1:0] bank_req;
+  wire [               CRW_NUM_BANKS-1:0] bank_we;
+  wire [               CRW_NUM_BANKS-1:0] bank_rmw;
+  wire [     CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
+  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
   wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   bank_func;
-  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_rdata;
-  wire [CRW_NUM_BANKS-1:0]                rmw_active;
-  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   rmw_func;
-  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_operand;
-  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       ram_rdata;
-  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       rmw_result;
+  wire [  CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
+  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
+  wire [               CRW_NUM_BANKS-1:0] rmw_active;
+  wire [  CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] rmw_func;
+  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_operand;
+  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] ram_rdata;
+  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_result;
 
   // ---------------------------------------------------------------- unit ready and valid
-  wire hart0_req_ready;
-  wire hart0_rsp_valid;
-  wire hart0_csr_req_ready;
-  wire hart0_csr_rsp_valid;
-  wire hart1_req_ready;
-  wire hart1_rsp_valid;
-  wire hart1_csr_req_ready;
-  wire hart1_csr_rsp_valid;
-  wire axs_awready;
-  wire axs_wready;
-  wire axs_bvalid;
-  wire axs_arready;
-  wire axs_rvalid;
+  wire                                    hart0_req_ready;
+  wire                                    hart0_rsp_valid;
+  wire                                    hart0_csr_req_ready;
+  wire                                    hart0_csr_rsp_valid;
+  wire                                    hart1_req_ready;
+  wire                                    hart1_rsp_valid;
+  wire                                    hart1_csr_req_ready;
+  wire                                    hart1_csr_rsp_valid;
+  wire                                    axs_awready;
+  wire                                    axs_wready;
+  wire                                    axs_bvalid;
+  wire                                    axs_arready;
+  wire                                    axs_rvalid;
 
   // ---------------------------------------------------------------- harts
   crw_hart u_hart0 (
@@ -571,18 +571,18 @@ module crw_top (
 
   // ---------------------------------------------------------------- handshake outputs
 
-  assign h0_req_ready         = hart0_req_ready & port_open;
-  assign h0_rsp_valid         = hart0_rsp_valid & port_open;
-  assign h0_csr_req_ready     = hart0_csr_req_ready & port_open;
-  assign h0_csr_rsp_valid     = hart0_csr_rsp_valid & port_open;
-  assign h1_req_ready         = hart1_req_ready & port_open;
-  assign h1_rsp_valid         = hart1_rsp_valid & port_open;
-  assign h1_csr_req_ready     = hart1_csr_req_ready & port_open;
-  assign h1_csr_rsp_valid     = hart1_csr_rsp_valid & port_open;
-  assign s_axi_awready        = axs_awready & port_open;
-  assign s_axi_wready         = axs_wready & port_open;
-  assign s_axi_bvalid         = axs_bvalid & port_open;
-  assign s_axi_arready        = axs_arready & port_open;
-  assign s_axi_rvalid         = axs_rvalid & port_open;
+  assign h0_req_ready     = hart0_req_ready & port_open;
+  assign h0_rsp_valid     = hart0_rsp_valid & port_open;
+  assign h0_csr_req_ready = hart0_csr_req_ready & port_open;
+  assign h0_csr_rsp_valid = hart0_csr_rsp_valid & port_open;
+  assign h1_req_ready     = hart1_req_ready & port_open;
+  assign h1_rsp_valid     = hart1_rsp_valid & port_open;
+  assign h1_csr_req_ready = hart1_csr_req_ready & port_open;
+  assign h1_csr_rsp_valid = hart1_csr_rsp_valid & port_open;
+  assign s_axi_awready    = axs_awready & port_open;
+  assign s_axi_wready     = axs_wready & port_open;
+  assign s_axi_bvalid     = axs_bvalid & port_open;
+  assign s_axi_arready    = axs_arready & port_open;
+  assign s_axi_rvalid     = axs_rvalid & port_open;
 
 endmodule

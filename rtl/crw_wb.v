@@ -32,38 +32,38 @@ module crw_wb (
 
 
   // ---------------------------------------------------------------- stage
-  input  wire                                    wb_valid;
-  input  wire [CRW_TAG_W-1:0]                    wb_tag;
-  input  wire [1:0]                              wb_class;
-  input  wire                                    wb_fault;
-  input  wire [CRW_CAUSE_W-1:0]                  wb_cause;
-  input  wire [1:0]                              wb_size;
-  input  wire                                    wb_unsigned;
-  input  wire [1:0]                              wb_off;
-  input  wire                                    wb_two;
-  input  wire [1:0]                              wb_from_bank;
-  input  wire [2*CRW_XLEN-1:0]                   wb_keep_data;
-  input  wire [2*CRW_WORD_BYTES-1:0]             wb_fwd_hit;
-  input  wire [2*CRW_XLEN-1:0]                   wb_fwd_data;
-  input  wire                                    wb_sc_ok;
+  input wire wb_valid;
+  input wire [CRW_TAG_W-1:0] wb_tag;
+  input wire [1:0] wb_class;
+  input wire wb_fault;
+  input wire [CRW_CAUSE_W-1:0] wb_cause;
+  input wire [1:0] wb_size;
+  input wire wb_unsigned;
+  input wire [1:0] wb_off;
+  input wire wb_two;
+  input wire [1:0] wb_from_bank;
+  input wire [2*CRW_XLEN-1:0] wb_keep_data;
+  input wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
+  input wire [2*CRW_XLEN-1:0] wb_fwd_data;
+  input wire wb_sc_ok;
 
   // ---------------------------------------------------------------- returned data
-  input  wire [2*CRW_XLEN-1:0]                   ld_rdata_wb;
-  input  wire [CRW_XLEN-1:0]                     st_rdata_wb;
-  output wire [2*CRW_XLEN-1:0]                   wb_merged;
+  input wire [2*CRW_XLEN-1:0] ld_rdata_wb;
+  input wire [CRW_XLEN-1:0] st_rdata_wb;
+  output wire [2*CRW_XLEN-1:0] wb_merged;
 
   // ---------------------------------------------------------------- response
-  output wire                                    rsp_valid;
-  output wire [CRW_TAG_W-1:0]                    rsp_tag;
-  output wire [CRW_XLEN-1:0]                     rsp_data;
-  output wire                                    rsp_fault;
-  output wire [CRW_CAUSE_W-1:0]                  rsp_cause;
+  output wire rsp_valid;
+  output wire [CRW_TAG_W-1:0] rsp_tag;
+  output wire [CRW_XLEN-1:0] rsp_data;
+  output wire rsp_fault;
+  output wire [CRW_CAUSE_W-1:0] rsp_cause;
 
   // ---------------------------------------------------------------- local constants
-  localparam [1:0] CLASS_LOAD   = 2'd0;
-  localparam [1:0] CLASS_ACK    = 2'd1;
+  localparam [1:0] CLASS_LOAD = 2'd0;
+  localparam [1:0] CLASS_ACK = 2'd1;
   localparam [1:0] CLASS_ATOMIC = 2'd2;
-  localparam [1:0] CLASS_SC     = 2'd3;
+  localparam [1:0] CLASS_SC = 2'd3;
 
   // ---------------------------------------------------------------- forwarding merge
   wire [2*CRW_XLEN-1:0] merged;
@@ -86,10 +86,10 @@ module crw_wb (
   // The upper word takes part only for a two-word access, so a one-word load
   // never depends on data of a word it did not read.
   wire [2*CRW_XLEN-1:0] joined;
-  wire [CRW_XLEN-1:0]   lanes;
+  wire [  CRW_XLEN-1:0] lanes;
 
   assign joined = {wb_two ? merged[2*CRW_XLEN-1:CRW_XLEN] : {CRW_XLEN{1'b0}}, merged[CRW_XLEN-1:0]};
-  assign lanes  = joined[{1'b0, wb_off, 3'b000}+:CRW_XLEN];
+  assign lanes = joined[{1'b0, wb_off, 3'b000}+:CRW_XLEN];
 
   // ---------------------------------------------------------------- extension
   reg [CRW_XLEN-1:0] load_value;
