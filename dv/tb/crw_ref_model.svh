@@ -26,6 +26,7 @@ class crw_obs;
   crw_write rec;
   longint   seq;
   longint   own_seq;
+  longint   own_last;
 endclass
 
 class crw_fence_rec;
@@ -46,6 +47,8 @@ class crw_ref_model;
   crw_op        loads[2][$];
   crw_op        acquires[2][$];
   crw_obs       obs[2][bit [31:0]];
+  crw_obs       unretired[2][bit [31:0]][$];
+  longint       retired_seq[2] = '{-1, -1};
   crw_write     init_rec;
 
   bit           resv_valid[2];
@@ -253,6 +256,7 @@ class crw_ref_model;
         if (w.agent == who && w.aseq <= prior.own_seq) ok = 0;
         if (w == init_rec) ok = 0;
       end
+      if (ok && who < 2 && !younger_allows(who, seq, addr, w)) ok = 0;
       if (ok) cand.push_back(w);
     end
 
@@ -283,13 +287,33 @@ class crw_ref_model;
         o.rec     = hit[0];
         o.seq     = seq;
         o.own_seq = (own != null && hit[0] != own) ? own.aseq : -1;
+        o.own_last = (own == null) ? -1 : own.aseq;
         if (!obs[who].exists(addr) || obs[who][addr].seq < seq) obs[who][addr] = o;
+        if (seq > retired_seq[who]) unretired[who][addr].push_back(o);
         if (hit[0] == own) forwarded++;
       end else begin
         ambiguous++;
       end
     end
     if (hit.size() == 1 && hit[0].agent != who) tighten(hit[0], rmax - 1);
+    return 1;
+  endfunction
+
+  // A load that answers after a younger load of its hart to the same byte
+  // must not return a write that comes after the one the younger load
+  // returned. An own store between the two loads lifts the rule.
+  function bit younger_allows(int who, longint seq, bit [31:0] addr, crw_write w);
+    if (!unretired[who].exists(addr)) return 1;
+    for (int j = unretired[who][addr].size() - 1; j >= 0; j--) begin
+      crw_obs n = unretired[who][addr][j];
+      if (n.seq <= retired_seq[who]) begin
+        unretired[who][addr].delete(j);
+        continue;
+      end
+      if (n.seq <= seq || n.own_last > seq || w == n.rec) continue;
+      if (n.rec.agent < 3 && w.agent == n.rec.agent && w.aseq > n.rec.aseq) return 0;
+      if (!w.maybe && !n.rec.maybe && w.tmin > n.rec.tmax) return 0;
+    end
     return 1;
   endfunction
 
@@ -354,8 +378,13 @@ class crw_ref_model;
     // gone for good.
     begin
       bit [31:0] stale[$];
+      bit [31:0] addr;
       foreach (obs[hart][a]) if (obs[hart][a].seq >= from_seq) stale.push_back(a);
       foreach (stale[i]) obs[hart].delete(stale[i]);
+      if (unretired[hart].first(addr)) do begin
+        for (int j = unretired[hart][addr].size() - 1; j >= 0; j--)
+          if (unretired[hart][addr][j].seq >= from_seq) unretired[hart][addr].delete(j);
+      end while (unretired[hart].next(addr));
     end
   endfunction
 
@@ -383,6 +412,7 @@ class crw_ref_model;
   endfunction
 
   function void retire_load(int hart, crw_op o);
+    if (o.seq > retired_seq[hart]) retired_seq[hart] = o.seq;
     for (int i = 0; i < loads[hart].size(); i++) begin
       if (loads[hart][i] == o) begin
         loads[hart].delete(i);
@@ -552,6 +582,7 @@ class crw_ref_model;
       acquires[h].delete();
       loads[h].delete();
       resv_valid[h] = 0;
+      unretired[h].delete();
       pmp[h].reset();
     end
     for (int a = 0; a < 3; a++) begin

@@ -67,6 +67,7 @@ package crw_tb_pkg;
       "latency_amo":        begin crw_test_latency t = new(env, 1);         return t; end
       "throughput":         begin crw_test_throughput t = new(env);         return t; end
       "fault_busy_bank":    begin crw_test_fault_busy_bank t = new(env);    return t; end
+      "corr_split_load":    begin crw_test_corr_split_load t = new(env);    return t; end
       "model_litmus":       begin crw_test_model_litmus t = new(env);       return t; end
       "r2_fence_w":         begin crw_test_fence_w t = new(env);            return t; end
       "r2_dead_slot":       begin crw_test_dead_slot t = new(env, 0);       return t; end

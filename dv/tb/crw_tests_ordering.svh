@@ -1,5 +1,5 @@
 // ============================================================================
-// crw_tests_ordering.svh : PMP, fence and atomic tests
+// crw_tests_ordering.svh : PMP, fence, atomic and load order tests
 // ============================================================================
 
 // ---------------------------------------------------------------- PMP faults
@@ -566,5 +566,108 @@ class crw_test_fault_busy_bank extends crw_test;
       end
     join
     wait_quiet();
+  endtask
+endclass
+
+// ---------------------------------------------------------------- CoRR with a split younger load
+// Hart 0 issues a byte store whose data is held back, an older word load
+// that overlaps it and so waits for the data, and a split word load that
+// shares one halfword with the older load but not the stored byte. Hart 1
+// rewrites that halfword while the older load waits. The write time is swept
+// and the shared halfword is taken from the upper and from the lower word of
+// the split load.
+class crw_test_corr_split_load extends crw_test;
+  localparam int        DATA_HOLD  = 20;
+  localparam int        LAST_DELAY = 18;
+  localparam bit [31:0] BASE       = CRW_TB_SHARED + 32'h600;
+
+  int in_window[2];
+  int newer_seen[2];
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  task automatic round(int n, bit upper, int delay);
+    bit [31:0] lower_word = BASE + 64 * n + 4 * (n % 8);
+    bit [31:0] upper_word = lower_word + 4;
+    bit [31:0] shared     = upper ? upper_word : lower_word + 2;
+    bit [31:0] old_lower  = $urandom();
+    bit [31:0] old_upper  = $urandom();
+    bit [15:0] old_half   = upper ? old_upper[15:0] : old_lower[31:16];
+    bit [15:0] new_half   = ~old_half;
+    bit [15:0] older_half;
+    bit [15:0] younger_half;
+    crw_op     st;
+    crw_op     older;
+    crw_op     younger;
+    crw_op     write;
+
+    // known old values, written by hart 1 and performed
+    h[1].push(mk(CRW_OP_SW, lower_word, old_lower));
+    h[1].push(mk(CRW_OP_SW, upper_word, old_upper));
+    h[1].push(fence(4'b0011, 4'b0011));
+    wait_quiet();
+
+    // the stored byte lies in the older load only
+    st      = mk(CRW_OP_SB, upper ? upper_word + 3 : lower_word, $urandom_range(0, 255));
+    older   = mk(CRW_OP_LW, upper ? upper_word : lower_word);
+    younger = mk(CRW_OP_LW, upper_word - 2);
+    write   = mk(CRW_OP_SH, shared, new_half);
+    st.data_delay      = DATA_HOLD;
+    st.commit_delay    = 0;
+    write.data_delay   = 0;
+    write.commit_delay = 0;
+
+    h[0].push(st);
+    h[0].push(older);
+    h[0].push(younger);
+    repeat (delay) h[1].push(nop());
+    h[1].push(write);
+    wait_quiet();
+
+    // the older load waits for the store data
+    expect_true(older.t_rsp >= st.t_data, "load answered before the data of an older overlapping store", 0,
+                older.addr, $sformatf("at or after cycle %0d", st.t_data), $sformatf("cycle %0d", older.t_rsp));
+
+    // shared halfword: old or new in each load, never newer in the older one
+    older_half   = upper ? older.rdata[15:0] : older.rdata[31:16];
+    younger_half = upper ? younger.rdata[31:16] : younger.rdata[15:0];
+    expect_true(older_half inside {old_half, new_half}, "older load value", 0, shared,
+                $sformatf("0x%04h or 0x%04h", old_half, new_half), $sformatf("0x%04h", older_half));
+    expect_true(younger_half inside {old_half, new_half}, "younger split load value", 0, shared,
+                $sformatf("0x%04h or 0x%04h", old_half, new_half), $sformatf("0x%04h", younger_half));
+    crw_log::checks++;
+    if (older_half == new_half && younger_half == old_half)
+      crw_log::fail("younger split load returned an older write than the older load", 0, younger.tag,
+                    younger.name(), younger.addr, $sformatf("0x%04h at 0x%08h", new_half, shared),
+                    $sformatf("0x%04h", younger_half));
+
+    // The write is granted after its commit. A younger load free to pass
+    // the older one would have read its bank by then.
+    if (write.t_commit > younger.t_issue + 2) begin
+      in_window[upper]++;
+      if (older_half == new_half) newer_seen[upper]++;
+    end
+  endtask
+
+  virtual task body();
+    int n = 0;
+    h[0].gap_pct = 0;
+    h[1].gap_pct = 0;
+    for (int upper = 1; upper >= 0; upper--) begin
+      for (int delay = 0; delay <= LAST_DELAY; delay++) begin
+        round(n, upper, delay);
+        n++;
+      end
+    end
+
+    // the sweep must put the write between the two reads at least once
+    for (int upper = 0; upper < 2; upper++) begin
+      crw_log::note($sformatf("%s word shared: %0d rounds with the write after C2 of the split load, %0d of them newer in the older load",
+                              upper ? "upper" : "lower", in_window[upper], newer_seen[upper]));
+      expect_true(newer_seen[upper] > 0, "no round put the write between the two loads", 0, BASE,
+                  "at least one", "none");
+    end
   endtask
 endclass
