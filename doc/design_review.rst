@@ -14,8 +14,9 @@ document and the interface specification.
 
 The findings are listed below with their severity, their fix and the test or
 run that covers them. Tests are top-level tests of ``make test``, and model
-runs are those of ``make model``. A test named here exists in the test list.
-This table does not record whether it passes.
+runs are those of ``make model``. Every test named here is in the test list
+and passed in the last run of ``make test``, and both models passed in the
+last run of ``make model``.
 
 .. list-table:: Design-review findings
    :header-rows: 1
@@ -119,8 +120,7 @@ This table does not record whether it passes.
        accesses per cycle.
      - Missed target
      - Halves with no bytes are never presented and are done at allocation.
-     - Test ``throughput`` with 30% stores; a store-only mix is not yet
-       covered
+     - Test ``throughput`` with 30% stores and with stores only
    * - R2-1
      - A FENCE with W in its predecessor set is answered in its WB cycle while
        older stores still wait in the store buffer. A write of the hart
@@ -167,3 +167,15 @@ This table does not record whether it passes.
        more cycles after its previous AMO was granted, so at most one falls
        in the window of another load.
      - Tests ``r2_amo_window`` and ``latency_amo``
+   * - M-1
+     - Found by the protocol model and by the test ``lrsc_steady``. Hart 1
+       stores to the other word of a granule every cycle while hart 0 runs an
+       LR/SC loop on it. The store is granted at its own bank in the cycle
+       of every LR, is ordered after the LR and clears the new reservation,
+       so every SC fails although the guard holds all later stores.
+     - Hang
+     - A write granted in the same cycle as an LR to its granule is ordered
+       before the LR and leaves the reservation valid. Such a write always
+       goes to the other word, because the LR holds its own bank.
+     - Tests ``lrsc_steady``, ``lrsc_steady_both`` and ``r2_guard_steady``;
+       crw_protocol model, ``make model``

@@ -273,6 +273,7 @@ class crw_test_throughput extends crw_test;
     join_none
     one_mix("loads", 0);
     one_mix("stores30", 30);
+    one_mix("stores100", 100);
     stop = 1;
     env.axi.wait_idle();
   endtask

@@ -43,6 +43,7 @@ run of `dv/tests/tests.list`).
 | Worst-case load latency with AMOs of the other hart | 8 cycles | 8 cycles | latency_amo |
 | Accesses per cycle per hart, loads | 0.85 | 0.892 / 0.894 | throughput |
 | Accesses per cycle per hart, 30% stores | 0.85 | 0.922 / 0.924 | throughput |
+| Accesses per cycle per hart, stores only | 0.85 | 0.897 / 0.897 | throughput |
 
 Synthesis figures are in `doc/synthesis.rst` (`make synth`).
 
