@@ -85,7 +85,7 @@ The top-level tests are listed below with the seed they run at.
    random_shared           38    The same at another seed
    latency                 39    Worst-case load latency over 100,000 loads
    latency_amo             40    The same with AMOs of the other hart (DR-7)
-   throughput              41    Accesses per cycle, loads and 30% stores (DR-10)
+   throughput              41    Accesses per cycle: loads, 30% stores, stores only (DR-10)
    r2_fence_w              51    FENCE W,W, W,O and TSO wait for the store buffer, later reads
                                  see the stores, also against an LR guard
    r2_dead_slot            52    Store, SC and AMO failing their BK check leave dead slots that
@@ -101,6 +101,9 @@ The top-level tests are listed below with the seed they run at.
    isa_ldst                58    Replay of the instruction-set simulator's load/store trace
    isa_amo                 59    Replay of the AMO trace
    isa_lrsc                60    Replay of the LR/SC trace
+   corr_split_load         62    A split load behind an older load to one of its words, with
+                                 another hart writing those bytes in between (CoRR)
+   corr_split_load         63    The same at another seed
    ======================= ===== ===============================================================
 
 2.2 Unit tests
@@ -277,7 +280,7 @@ The ordering features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    F-27  Byte-wise forwarding from the youngest older   fwd_two_stores, dr1_drain       crw_stb_tb --               crw_protocol
          store (5.1)
-   F-28  Overlapping loads of one hart in program order random_*                        --         --               crw_protocol
+   F-28  Overlapping loads of one hart in program order random_*, corr_split_load       --         --               crw_protocol
          (5.1)
    F-29  Stores visible after commit, in program order  fence, dr4_mailbox              crw_stb_tb crw_stb          crw_protocol
          (5.1)
