@@ -89,9 +89,16 @@ module crw_agu_chk (
   input logic                              op_fence;
   input logic                              fence_after_w;
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   // ---------------------------------------------------------------- derived
   function automatic logic at_or_after(input logic [CRW_TAG_W-1:0] tag,
                                        input logic [CRW_TAG_W-1:0] from);
+
     logic [CRW_TAG_W-1:0] distance;
     distance = tag - from;
     return ~distance[CRW_TAG_W-1];
@@ -128,7 +135,7 @@ module crw_agu_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   // ---------------------------------------------------------------- request port
   // A request may be withdrawn by a squash, or when the port is reset, which

@@ -56,7 +56,7 @@ module crw_amo_chk (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   function automatic logic [DW-1:0] st_addr(input int h);
     return st_dwaddr[h*DW+:DW];
@@ -70,8 +70,15 @@ module crw_amo_chk (
   // ALU results
   // ==========================================================================
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   function automatic logic [XW-1:0] amo_ref(input logic [3:0] fn, input logic [XW-1:0] old,
                                             input logic [XW-1:0] opd);
+
     case (fn)
       CRW_AMO_SWAP: return opd;
       CRW_AMO_ADD:  return old + opd;

@@ -93,13 +93,19 @@ module crw_axs_chk #(
   input logic [1:0]                    dma_rvalid;
   input logic [2:0]                    rb_count_q;
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   // The reset disables the properties and also clears the order queues, which
   // the linter reports as a mixed use of one net.
   /* verilator lint_off SYNCASYNCNET */
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   wire ar_hs = s_axi_arvalid && s_axi_arready;
   wire aw_hs = s_axi_awvalid && s_axi_awready;

@@ -17,12 +17,18 @@ module crw_bank_chk (
     input logic [31:0] rmw_result
 );
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
 
   // The reset is sampled here only to disable the assertions.
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
 
   // ---------------------------------------------------------------- request rules

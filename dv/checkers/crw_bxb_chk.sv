@@ -33,6 +33,12 @@ module crw_bxb_chk (
     input logic [7:0]   bank_rmw
 );
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   localparam logic [1:0] KIND_LR  = 2'd1;
   localparam logic [1:0] KIND_SC  = 2'd2;
   localparam logic [1:0] KIND_AMO = 2'd3;
@@ -42,7 +48,7 @@ module crw_bxb_chk (
 
   // The reset is sampled here only to disable the assertions.
   /* verilator lint_off SYNCASYNCNET */
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
   /* verilator lint_on SYNCASYNCNET */
 
   // ---------------------------------------------------------------- requests and grants by bank

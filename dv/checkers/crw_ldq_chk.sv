@@ -78,6 +78,12 @@ module crw_ldq_chk (
   input logic [N-1:0]                      retry_vec;
   input logic [N-1:0]                      ready_vec;
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   // ---------------------------------------------------------------- derived
   logic age_ok;
   logic tags_unique;
@@ -117,7 +123,7 @@ module crw_ldq_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   // ---------------------------------------------------------------- entry states
   a_state_legal: assert property (

@@ -21,6 +21,12 @@ module crw_mpu_chk (
     input logic [1:0]  chk_deny_word_bk
 );
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
   `include "crw_csr.vh"
@@ -50,99 +56,99 @@ module crw_mpu_chk (
 
   // ---------------------------------------------------------------- CSR response
   a_rsp_follows_req: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       csr_rsp_valid == $past(csr_req_valid) || $past(!rst_ni))
     else $error("CSR response not exactly one cycle after its request");
 
   a_rsp_error: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       csr_req_valid |=> csr_rsp_error == $past(!csr_hit))
     else $error("CSR error flag does not match the CSR number");
 
   a_error_no_data: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       csr_rsp_valid && csr_rsp_error |-> csr_rsp_rdata == '0)
     else $error("CSR error response carries data");
 
   a_cfg_reserved_zero: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       csr_req_valid && csr_is_cfg |=> (csr_rsp_rdata & 32'h6060_6060) == '0)
     else $error("pmpcfg bits 6:5 read as nonzero");
 
   for (genvar e = 0; e < 4; e++) begin : g_cfg_byte
     a_cfg_no_write_only: assert property (
-        @(posedge clk) disable iff (rst_ni !== 1'b1)
+        @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
         csr_req_valid && csr_is_cfg |=> csr_rsp_rdata[e*8+:2] != 2'b10)
       else $error("pmpcfg byte %0d holds the reserved R=0,W=1 combination", e);
   end
 
   a_reset_regs_zero: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       pristine_q && csr_req_valid |=> csr_rsp_rdata == '0)
     else $error("PMP register nonzero before any write");
 
   // ---------------------------------------------------------------- check outputs
   a_deny_is_or: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_deny_bk == |chk_deny_word_bk)
     else $error("chk_deny_bk differs from the OR of the word denials");
 
   a_idle_no_deny: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       !chk_valid_bk |-> chk_deny_word_bk == 2'b00)
     else $error("deny without a check");
 
   a_one_word: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && !chk_two_bk |-> !chk_deny_word_bk[1])
     else $error("upper word denied for a one-word access");
 
   a_known: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && !$isunknown({chk_addr_bk, chk_priv_bk, chk_read_bk, chk_write_bk, chk_two_bk})
       |-> !$isunknown(chk_deny_word_bk))
     else $error("unknown deny for a known check");
 
   a_window_lower: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && !word_inside[0] |-> chk_deny_word_bk[0])
     else $error("word 0 outside the TCM window not denied");
 
   a_window_upper: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && chk_two_bk && !word_inside[1] |-> chk_deny_word_bk[1])
     else $error("word 1 outside the TCM window not denied");
 
   a_reset_m_allowed: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && pristine_q && chk_priv_bk == CRW_PRIV_M && word_inside[0]
       |-> !chk_deny_word_bk[0])
     else $error("M access denied with every entry OFF");
 
   a_reset_u_denied: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && pristine_q && chk_priv_bk == CRW_PRIV_U |-> chk_deny_word_bk[0])
     else $error("U access allowed with every entry OFF");
 
   // ---------------------------------------------------------------- cover points
   c_upper_only: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && chk_two_bk && word_inside[1] && chk_deny_word_bk == 2'b10);
 
   c_lower_only: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && chk_two_bk && chk_deny_word_bk == 2'b01);
 
   c_m_denied_inside: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && chk_priv_bk == CRW_PRIV_M && word_inside[0] && chk_deny_word_bk[0]);
 
   c_u_allowed: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       chk_valid_bk && chk_priv_bk == CRW_PRIV_U && !chk_deny_bk);
 
   c_csr_error: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       csr_rsp_valid && csr_rsp_error);
 
 endmodule

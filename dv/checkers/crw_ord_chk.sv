@@ -51,6 +51,12 @@ module crw_ord_chk (
   input logic [N-1:0]                      loads_q;
   input logic [N-1:0]                      young_q;
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   int unsigned active_q;
 
   always_ff @(posedge clk or negedge rst_ni) begin
@@ -64,7 +70,7 @@ module crw_ord_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   // ---------------------------------------------------------------- barrier
   a_set_idle: assert property (

@@ -96,9 +96,16 @@ module crw_stb_chk (
   input logic [DEPTH*CRW_KIND_W-1:0]       kind_q;
   input logic                              merge;
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   // ---------------------------------------------------------------- derived
   function automatic logic [DEPTH-1:0] span(input logic [PTR_W-1:0] from,
                                             input logic [PTR_W-1:0] upto);
+
     logic [PTR_W-1:0] count;
     logic [IDX_W-1:0] age;
     count = upto - from;
@@ -147,7 +154,7 @@ module crw_stb_chk (
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (rst_ni !== 1'b1);
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   // ---------------------------------------------------------------- pointers
   a_ptr_order: assert property (

@@ -28,6 +28,12 @@ module crw_wb_chk (
     input logic [3:0]  rsp_cause
 );
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   `include "crw_ops.vh"
 
   localparam logic [1:0] CLASS_LOAD   = 2'd0;
@@ -37,51 +43,51 @@ module crw_wb_chk (
 
   // ---------------------------------------------------------------- pass-through
   a_valid: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       rsp_valid == wb_valid)
     else $error("rsp_valid differs from wb_valid");
 
   a_tag: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid |-> rsp_tag == wb_tag)
     else $error("response tag differs from the WB tag");
 
   // ---------------------------------------------------------------- faults
   a_fault: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && wb_fault |-> rsp_fault && rsp_cause == wb_cause && rsp_data == '0)
     else $error("fault response with data or a wrong cause");
 
   a_no_fault: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && !wb_fault |-> !rsp_fault)
     else $error("fault flag without a fault");
 
   // ---------------------------------------------------------------- classes
   a_ack_zero: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && wb_class == CLASS_ACK |-> rsp_data == '0)
     else $error("acknowledge carries data");
 
   a_sc_result: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && !wb_fault && wb_class == CLASS_SC |-> rsp_data == {31'd0, !wb_sc_ok})
     else $error("SC result is not 0 on success and 1 on failure");
 
   a_atomic_data: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && !wb_fault && wb_class == CLASS_ATOMIC |-> rsp_data == st_rdata_wb)
     else $error("atomic response is not the store-lane read data");
 
   // ---------------------------------------------------------------- extension
   a_byte_extend: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && !wb_fault && wb_class == CLASS_LOAD && wb_size == CRW_SIZE_B
       |-> rsp_data[31:8] == (wb_unsigned ? 24'd0 : {24{rsp_data[7]}}))
     else $error("byte load badly extended");
 
   a_half_extend: assert property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && !wb_fault && wb_class == CLASS_LOAD && wb_size == CRW_SIZE_H
       |-> rsp_data[31:16] == (wb_unsigned ? 16'd0 : {16{rsp_data[15]}}))
     else $error("halfword load badly extended");
@@ -89,7 +95,7 @@ module crw_wb_chk (
   // ---------------------------------------------------------------- merge
   for (genvar b = 0; b < 8; b++) begin : g_merge
     a_merge_byte: assert property (
-        @(posedge clk) disable iff (rst_ni !== 1'b1)
+        @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
         wb_merged[b*8+:8] === (wb_fwd_hit[b] ? wb_fwd_data[b*8+:8]
             : wb_from_bank[b/4] ? ld_rdata_wb[b*8+:8] : wb_keep_data[b*8+:8]))
       else $error("merged byte %0d from the wrong source", b);
@@ -97,11 +103,11 @@ module crw_wb_chk (
 
   // ---------------------------------------------------------------- cover points
   c_two_word_load: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && !wb_fault && wb_class == CLASS_LOAD && wb_two);
 
   c_split_sources: cover property (
-      @(posedge clk) disable iff (rst_ni !== 1'b1)
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && wb_class == CLASS_LOAD && wb_two && wb_from_bank == 2'b10 && wb_fwd_hit != '0);
 
 endmodule

@@ -1,5 +1,6 @@
 -f rtl/crw_rtl.f
 -f dv/checkers/crw_checkers.f
+-f formal/crw_props.f
 +incdir+dv/tb
 dv/tb/crw_hart_if.sv
 dv/tb/crw_axi_if.sv
