@@ -1,0 +1,183 @@
+// ============================================================================
+// crw_amo_formal.sv : Proof harness for reservations and guards
+// ============================================================================
+
+module crw_amo_formal (
+    input logic         clk,
+    input logic [3:0]   st_valid,
+    input logic [3:0]   st_kind,
+    input logic [27:0]  st_dwaddr,
+    input logic [1:0]   lr_gnt,
+    input logic [1:0]   sc_gnt,
+    input logic [2:0]   wr_valid,
+    input logic [13:0]  dma_dwaddr,
+    input logic [2:0]   wr_gnt
+);
+
+  localparam logic [1:0] KIND_LR = 2'd1;
+  localparam logic [1:0] KIND_SC = 2'd2;
+
+  // ---------------------------------------------------------------- reset
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  wire rst_ni = started;
+
+  // ---------------------------------------------------------------- design
+  // The crossbar presents the store-lane address of each hart as its write
+  // address, so the harness does the same.
+  wire [41:0] wr_dwaddr = {dma_dwaddr, st_dwaddr};
+  logic [1:0]  sc_ok;
+  logic [1:0]  guard_valid;
+  logic [27:0] guard_dwaddr;
+
+  crw_amo dut (
+      .clk         (clk),
+      .rst_ni      (rst_ni),
+      .rmw_active  (8'h00),
+      .rmw_func    (32'h0),
+      .rmw_operand (256'h0),
+      .ram_rdata   (256'h0),
+      .rmw_result  (),
+      .st_valid    (st_valid),
+      .st_kind     (st_kind),
+      .st_dwaddr   (st_dwaddr),
+      .sc_ok       (sc_ok),
+      .lr_gnt      (lr_gnt),
+      .sc_gnt      (sc_gnt),
+      .wr_valid    (wr_valid),
+      .wr_dwaddr   (wr_dwaddr),
+      .wr_gnt      (wr_gnt),
+      .guard_valid (guard_valid),
+      .guard_dwaddr(guard_dwaddr)
+  );
+
+  // ==========================================================================
+  // Crossbar behaviour assumed
+  // ==========================================================================
+
+  logic [1:0] lane_busy;
+  logic [1:0] lane_lr;
+  logic [1:0] lane_sc;
+  logic [2:0] wr_held;
+  logic [2:0] wrote;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      lane_busy[h] = |st_valid[h*2+:2];
+      lane_lr[h]   = st_kind[h*2+:2] == KIND_LR;
+      lane_sc[h]   = st_kind[h*2+:2] == KIND_SC;
+    end
+    for (int a = 0; a < 3; a++) begin
+      wr_held[a] = 1'b0;
+      for (int g = 0; g < 2; g++) begin
+        if (g != a && guard_valid[g] && guard_dwaddr[g*14+:14] == wr_dwaddr[a*14+:14]) begin
+          wr_held[a] = 1'b1;
+        end
+      end
+    end
+    // a failed SC is granted its slot but writes nothing
+    wrote = wr_gnt;
+    for (int h = 0; h < 2; h++) begin
+      wrote[h] = wr_gnt[h] && !(lane_sc[h] && !sc_ok[h]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int h = 0; h < 2; h++) begin
+        assume (!lr_gnt[h] || (lane_busy[h] && lane_lr[h]));
+        assume (!sc_gnt[h] || (lane_busy[h] && lane_sc[h]));
+        assume (wr_valid[h] == (lane_busy[h] && !lane_lr[h]));
+        assume (!(wr_gnt[h] && (lr_gnt[h] || (sc_gnt[h] && !sc_ok[h]))));
+        assume (!(sc_gnt[h] && sc_ok[h]) || wr_gnt[h]);
+        // an atomic uses one half of the lane
+        assume (!(lane_busy[h] && !(lane_sc[h] || lane_lr[h]) && st_kind[h*2+:2] != 2'd0 &&
+                  st_valid[h*2+:2] == 2'b11));
+      end
+      for (int a = 0; a < 3; a++) begin
+        assume (!wr_gnt[a] || (wr_valid[a] && !wr_held[a]));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference reservations and guard age
+  // ==========================================================================
+
+  logic [1:0]  resv_valid_q;
+  logic [27:0] resv_dwaddr_q;
+  logic [6:0]  guard_age_q [0:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      resv_valid_q  <= '0;
+      resv_dwaddr_q <= '0;
+      guard_age_q[0] <= '0;
+      guard_age_q[1] <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        logic        valid;
+        logic [13:0] dwaddr;
+        valid  = resv_valid_q[h];
+        dwaddr = resv_dwaddr_q[h*14+:14];
+        // a write performed with the LR is ordered before it
+        for (int a = 0; a < 3; a++) begin
+          if (a != h && wrote[a] && wr_dwaddr[a*14+:14] == dwaddr) begin
+            valid = 1'b0;
+          end
+        end
+        if (lr_gnt[h]) begin
+          valid  = 1'b1;
+          dwaddr = st_dwaddr[h*14+:14];
+        end
+        if (sc_gnt[h]) begin
+          valid = 1'b0;
+        end
+        resv_valid_q[h]          <= valid;
+        resv_dwaddr_q[h*14+:14]  <= dwaddr;
+
+        if (lr_gnt[h] || !guard_valid[h]) begin
+          guard_age_q[h] <= 7'd0;
+        end else if (guard_age_q[h] != 7'd127) begin
+          guard_age_q[h] <= guard_age_q[h] + 7'd1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_ni) begin
+      // ---------------------------------------------------------------- one guard per granule
+      a_one_guard: assert (!(guard_valid == 2'b11 && guard_dwaddr[13:0] == guard_dwaddr[27:14]));
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_hart
+    always_comb begin
+      if (rst_ni) begin
+        // ---------------------------------------------------------------- guard length
+        a_guard_ends: assert (!guard_valid[h] || guard_age_q[h] <= 7'd63);
+
+        // ---------------------------------------------------------------- SC success
+        a_sc_reserved: assert (!sc_ok[h] ||
+                               (resv_valid_q[h] &&
+                                resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]));
+        a_sc_exact:    assert (sc_ok[h] ==
+                               (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
+                                resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]));
+
+        // ---------------------------------------------------------------- induction helpers
+        a_resv_state:  assert (resv_valid_q[h] == dut.resv_valid_q[h] &&
+                               (!resv_valid_q[h] ||
+                                resv_dwaddr_q[h*14+:14] == dut.resv_dwaddr_q[h*14+:14]));
+        a_guard_count: assert (!guard_valid[h] ||
+                               guard_age_q[h] + dut.guard_count_q[h*7+:7] == 7'd63);
+      end
+    end
+  end
+
+endmodule

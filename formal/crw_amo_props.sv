@@ -1,0 +1,123 @@
+// ============================================================================
+// crw_amo_props.sv : Proved reservation and guard properties for simulation
+// ============================================================================
+
+module crw_amo_props (
+    input logic        clk,
+    input logic        rst_ni,
+    input logic [3:0]  st_valid,
+    input logic [3:0]  st_kind,
+    input logic [27:0] st_dwaddr,
+    input logic [1:0]  sc_ok,
+    input logic [1:0]  lr_gnt,
+    input logic [1:0]  sc_gnt,
+    input logic [41:0] wr_dwaddr,
+    input logic [2:0]  wr_gnt,
+    input logic [1:0]  guard_valid,
+    input logic [27:0] guard_dwaddr
+);
+
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
+  localparam logic [1:0] KIND_SC = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  /* verilator lint_off SYNCASYNCNET */
+  // The synchronized reset is unknown until the clock has run, so only a
+  // released reset enables the assertions.
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
+  /* verilator lint_on SYNCASYNCNET */
+
+  // ---------------------------------------------------------------- writes that change memory
+  logic [1:0] lane_busy;
+  logic [1:0] lane_sc;
+  logic [2:0] wrote;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      lane_busy[h] = |st_valid[h*2+:2];
+      lane_sc[h]   = st_kind[h*2+:2] == KIND_SC;
+    end
+    wrote = wr_gnt;
+    for (int h = 0; h < 2; h++) begin
+      wrote[h] = wr_gnt[h] && !(lane_sc[h] && !sc_ok[h]);
+    end
+  end
+
+  // ---------------------------------------------------------------- reference reservations
+  // A write performed in the cycle of an LR to the granule is ordered before
+  // the LR.
+  logic [1:0]  resv_valid_q;
+  logic [27:0] resv_dwaddr_q;
+  logic [6:0]  guard_age_q [0:1];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_valid_q   <= '0;
+      resv_dwaddr_q  <= '0;
+      guard_age_q[0] <= '0;
+      guard_age_q[1] <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        logic        valid;
+        logic [13:0] dwaddr;
+        valid  = resv_valid_q[h];
+        dwaddr = resv_dwaddr_q[h*14+:14];
+        for (int a = 0; a < 3; a++) begin
+          if (a != h && wrote[a] && wr_dwaddr[a*14+:14] == dwaddr) begin
+            valid = 1'b0;
+          end
+        end
+        if (lr_gnt[h]) begin
+          valid  = 1'b1;
+          dwaddr = st_dwaddr[h*14+:14];
+        end
+        if (sc_gnt[h]) begin
+          valid = 1'b0;
+        end
+        resv_valid_q[h]         <= valid;
+        resv_dwaddr_q[h*14+:14] <= dwaddr;
+
+        if (lr_gnt[h] || !guard_valid[h]) begin
+          guard_age_q[h] <= 7'd0;
+        end else if (guard_age_q[h] != 7'd127) begin
+          guard_age_q[h] <= guard_age_q[h] + 7'd1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- properties
+  p_one_guard: assert property (!(guard_valid == 2'b11 &&
+                                  guard_dwaddr[13:0] == guard_dwaddr[27:14]));
+
+  for (genvar h = 0; h < 2; h++) begin : g_hart
+    p_guard_ends:  assert property (guard_valid[h] |-> guard_age_q[h] <= 7'd63);
+    p_sc_reserved: assert property (sc_ok[h] |-> resv_valid_q[h] &&
+                                    resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]);
+    p_sc_exact:    assert property (sc_ok[h] == (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
+                                                 resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]));
+  end
+
+endmodule
+
+bind crw_amo crw_amo_props u_amo_props (
+    .clk         (clk),
+    .rst_ni      (rst_ni),
+    .st_valid    (st_valid),
+    .st_kind     (st_kind),
+    .st_dwaddr   (st_dwaddr),
+    .sc_ok       (sc_ok),
+    .lr_gnt      (lr_gnt),
+    .sc_gnt      (sc_gnt),
+    .wr_dwaddr   (wr_dwaddr),
+    .wr_gnt      (wr_gnt),
+    .guard_valid (guard_valid),
+    .guard_dwaddr(guard_dwaddr)
+);

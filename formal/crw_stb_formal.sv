@@ -1,0 +1,566 @@
+// ============================================================================
+// crw_stb_formal.sv : Proof harness for the store buffer
+// ============================================================================
+
+module crw_stb_formal (
+    input logic        clk,
+    input logic        alloc_valid_is,
+    input logic        alloc_two_is,
+    input logic [5:0]  alloc_tag_is,
+    input logic [1:0]  alloc_kind_is,
+    input logic [3:0]  alloc_func_is,
+    input logic [13:0] alloc_dwaddr_is,
+    input logic [7:0]  alloc_mask0_is,
+    input logic [7:0]  alloc_mask1_is,
+    input logic [1:0]  alloc_off_is,
+    input logic        tag_skip,
+    input logic        sd_valid,
+    input logic [5:0]  sd_tag,
+    input logic [31:0] sd_data,
+    input logic        kill_valid_bk,
+    input logic        cmt_valid,
+    input logic [5:0]  cmt_tag,
+    input logic        sq_valid,
+    input logic [5:0]  sq_from,
+    input logic        atom_slot_is,
+    input logic [1:0]  st_gnt_is,
+    input logic        st_held_is,
+    input logic [13:0] watch_dwaddr0,
+    input logic [2:0]  watch_byte0,
+    input logic [13:0] watch_dwaddr1,
+    input logic [2:0]  watch_byte1
+);
+
+  localparam logic [1:0] KIND_STORE = 2'd0;
+  localparam logic [1:0] KIND_LR    = 2'd1;
+
+  // ---------------------------------------------------------------- reset
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+  wire rst_ni = started;
+
+  // ---------------------------------------------------------------- kill follows allocation by one cycle
+  logic       alloc_valid_q;
+  logic [2:0] alloc_idx_q;
+  logic       alloc_two_q;
+
+  // ---------------------------------------------------------------- design
+  logic [2:0]  alloc_idx_is;
+  logic [3:0]  stb_head_ptr;
+  logic [3:0]  stb_tail_ptr;
+  logic [1:0]  stb_room;
+  logic        stb_empty;
+  logic        atom_req;
+  logic [1:0]  st_valid_is;
+  logic [13:0] st_dwaddr_is;
+  logic [63:0] st_wdata_is;
+  logic [7:0]  st_wmask_is;
+  logic [1:0]  st_kind_is;
+  logic        st_full;
+
+  crw_stb dut (
+      .clk            (clk),
+      .rst_ni         (rst_ni),
+      .alloc_valid_is (alloc_valid_is),
+      .alloc_two_is   (alloc_two_is),
+      .alloc_tag_is   (alloc_tag_is),
+      .alloc_kind_is  (alloc_kind_is),
+      .alloc_func_is  (alloc_func_is),
+      .alloc_aq_is    (1'b0),
+      .alloc_rl_is    (1'b0),
+      .alloc_dwaddr_is(alloc_dwaddr_is),
+      .alloc_mask0_is (alloc_mask0_is),
+      .alloc_mask1_is (alloc_mask1_is),
+      .alloc_off_is   (alloc_off_is),
+      .alloc_idx_is   (alloc_idx_is),
+      .stb_head_ptr   (stb_head_ptr),
+      .stb_tail_ptr   (stb_tail_ptr),
+      .stb_room       (stb_room),
+      .stb_empty      (stb_empty),
+      .stb_event      (),
+      .sd_valid       (sd_valid),
+      .sd_tag         (sd_tag),
+      .sd_data        (sd_data),
+      .kill_valid_bk  (kill_valid_bk),
+      .kill_idx_bk    (alloc_idx_q),
+      .kill_two_bk    (alloc_two_q),
+      .cmt_valid      (cmt_valid),
+      .cmt_tag        (cmt_tag),
+      .sq_valid       (sq_valid),
+      .sq_from        (sq_from),
+      .fwd_valid_bk   (1'b0),
+      .fwd_waddr_bk   (30'h0),
+      .fwd_bmask_bk   (8'h00),
+      .fwd_tail_bk    (4'h0),
+      .fwd_hit_bk     (),
+      .fwd_data_bk    (),
+      .fwd_wait_bk    (),
+      .fwd_wait_idx_bk(),
+      .atom_req       (atom_req),
+      .atom_tag       (),
+      .atom_kind      (),
+      .atom_slot_is   (atom_slot_is),
+      .st_valid_is    (st_valid_is),
+      .st_dwaddr_is   (st_dwaddr_is),
+      .st_wdata_is    (st_wdata_is),
+      .st_wmask_is    (st_wmask_is),
+      .st_kind_is     (st_kind_is),
+      .st_func_is     (),
+      .st_full        (st_full),
+      .st_gnt_is      (st_gnt_is),
+      .st_held_is     (st_held_is)
+  );
+
+  function automatic logic at_or_after(input logic [5:0] tag, input logic [5:0] from);
+    logic [5:0] distance;
+    distance = tag - from;
+    return !distance[5];
+  endfunction
+
+  // ==========================================================================
+  // Reference buffer
+  // ==========================================================================
+
+  // One record per slot, kept from the hart's calls alone. A committed record
+  // stays until its slot is allocated again. The head pointer of the design
+  // says which committed slots have left, and is checked against the commit
+  // pointer kept here.
+  logic [3:0] tail_q;
+  logic [3:0] cmt_q;
+  logic [5:0] next_tag_q;
+
+  logic [7:0] slot_valid_q;
+  logic [7:0] slot_cmt_q;
+  logic [7:0] slot_dead_q;
+  logic [7:0] slot_dv_q;
+  logic [7:0] slot_store_q;
+  logic [7:0] slot_aged_q;
+  logic [7:0] slot_watch_q;
+  logic [7:0] slot_which_q;
+  logic [5:0] slot_tag_q   [0:7];
+  logic [1:0] slot_off_q   [0:7];
+  logic [7:0] slot_byte_q  [0:7];
+  logic [7:0] slot_stamp_q [0:7];
+  logic [7:0] stamp_q;
+  logic [1:0] alloc_hit0;
+  logic [1:0] alloc_hit1;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      logic [13:0] dwaddr;
+      logic [7:0]  mask;
+      dwaddr        = alloc_dwaddr_is + 14'(e);
+      mask          = e ? alloc_mask1_is : alloc_mask0_is;
+      alloc_hit0[e] = (e == 0 || alloc_two_is) && dwaddr == watch_dwaddr0 && mask[watch_byte0];
+      alloc_hit1[e] = (e == 0 || alloc_two_is) && dwaddr == watch_dwaddr1 && mask[watch_byte1];
+    end
+  end
+
+  // ---------------------------------------------------------------- committed bytes awaiting the lane
+  logic [3:0] queue_count_q;
+  logic [7:0] queue_which_q;
+  logic [7:0] queue_byte_q [0:7];
+
+  // ---------------------------------------------------------------- watched byte of a value
+  function automatic logic [7:0] value_byte(input logic [31:0] value, input logic [1:0] off,
+                                            input logic [2:0] position);
+    logic [1:0] lane;
+    lane = position[1:0] - off;
+    return value[lane*8+:8];
+  endfunction
+
+  logic [2:0] cmt_idx;
+  logic [2:0] cmt_next;
+  logic       cmt_first;
+  logic       cmt_second;
+  logic [7:0] killing;
+  logic [3:0] used;
+  logic [7:0] waiting;
+
+  always_comb begin
+    cmt_idx  = cmt_q[2:0];
+    cmt_next = cmt_idx + 3'd1;
+    killing  = '0;
+    if (kill_valid_bk) begin
+      killing[alloc_idx_q] = 1'b1;
+      if (alloc_two_q) killing[alloc_idx_q+3'd1] = 1'b1;
+    end
+    cmt_first  = cmt_valid && cmt_q != tail_q && slot_valid_q[cmt_idx] && !slot_cmt_q[cmt_idx] &&
+                 !slot_dead_q[cmt_idx] && !killing[cmt_idx] && slot_tag_q[cmt_idx] == cmt_tag;
+    cmt_second = cmt_first && 4'(cmt_q + 4'd1) != tail_q && slot_valid_q[cmt_next] &&
+                 !slot_cmt_q[cmt_next] && slot_tag_q[cmt_next] == cmt_tag;
+    used       = tail_q - stb_head_ptr;
+    waiting    = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < 4'(cmt_q - stb_head_ptr)) waiting[stb_head_ptr[2:0]+3'(k)] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------- lane observations
+  logic [1:0] seen;
+  logic [7:0] seen_byte [0:1];
+  logic [1:0] seen_ok;
+  logic [3:0] seen_pop  [0:1];
+
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      logic [13:0] watch_dwaddr;
+      logic [2:0]  watch_byte;
+      logic        found;
+      logic        blocked;
+      watch_dwaddr = j ? watch_dwaddr1 : watch_dwaddr0;
+      watch_byte   = j ? watch_byte1 : watch_byte0;
+      seen[j]      = st_kind_is == KIND_STORE && st_dwaddr_is == watch_dwaddr &&
+                     st_wmask_is[watch_byte] && st_valid_is[watch_byte[2]] &&
+                     st_gnt_is[watch_byte[2]];
+      seen_byte[j] = st_wdata_is[watch_byte*8+:8];
+
+      // The value drained must be the oldest queued value of this byte, or a
+      // younger one when the older ones were merged away. No other byte may
+      // be passed over.
+      found       = 1'b0;
+      blocked     = 1'b0;
+      seen_pop[j] = 4'd0;
+      for (int m = 0; m < 8; m++) begin
+        if (4'(m) < queue_count_q && !found && !blocked) begin
+          if (queue_which_q[m] != 1'(j)) begin
+            blocked = 1'b1;
+          end else if (queue_byte_q[m] == seen_byte[j]) begin
+            found       = 1'b1;
+            seen_pop[j] = 4'(m + 1);
+          end
+        end
+      end
+      seen_ok[j] = found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      alloc_valid_q <= 1'b0;
+      alloc_idx_q   <= '0;
+      alloc_two_q   <= 1'b0;
+      tail_q        <= '0;
+      cmt_q         <= '0;
+      next_tag_q    <= '0;
+      stamp_q       <= '0;
+      slot_valid_q  <= '0;
+      slot_cmt_q    <= '0;
+      slot_dead_q   <= '0;
+      slot_dv_q     <= '0;
+      slot_store_q  <= '0;
+      slot_aged_q   <= '0;
+      slot_watch_q  <= '0;
+      slot_which_q  <= '0;
+      queue_count_q <= '0;
+      queue_which_q <= '0;
+    end else begin
+      logic [7:0] valid;
+      logic [7:0] cmt;
+      logic [7:0] dead;
+      logic [7:0] dv;
+      logic [3:0] squashed;
+      logic       alloc_squashed;
+      logic [3:0] count;
+      logic [7:0] which;
+      logic [7:0] bytes [0:7];
+
+      alloc_valid_q <= alloc_valid_is;
+      alloc_idx_q   <= alloc_idx_is;
+      alloc_two_q   <= alloc_two_is;
+
+      valid = slot_valid_q;
+      cmt   = slot_cmt_q;
+      dead  = slot_dead_q | (killing & slot_valid_q & ~slot_cmt_q);
+      dv    = slot_dv_q;
+
+      // store data
+      for (int i = 0; i < 8; i++) begin
+        if (sd_valid && slot_valid_q[i] && !slot_cmt_q[i] && !slot_dv_q[i] &&
+            slot_tag_q[i] == sd_tag) begin
+          dv[i] = 1'b1;
+          slot_byte_q[i] <= value_byte(sd_data, slot_off_q[i],
+                                       slot_which_q[i] ? watch_byte1 : watch_byte0);
+        end
+      end
+
+      // commit, with the committed watched bytes queued in program order
+      count = queue_count_q;
+      which = queue_which_q;
+      for (int m = 0; m < 8; m++) bytes[m] = queue_byte_q[m];
+      if (cmt_first) begin
+        cmt[cmt_idx] = 1'b1;
+        if (slot_store_q[cmt_idx] && slot_watch_q[cmt_idx]) begin
+          which[count[2:0]] = slot_which_q[cmt_idx];
+          bytes[count[2:0]] = slot_byte_q[cmt_idx];
+          count             = count + 4'd1;
+        end
+      end
+      if (cmt_second) begin
+        cmt[cmt_next] = 1'b1;
+        if (slot_store_q[cmt_next] && slot_watch_q[cmt_next]) begin
+          which[count[2:0]] = slot_which_q[cmt_next];
+          bytes[count[2:0]] = slot_byte_q[cmt_next];
+          count             = count + 4'd1;
+        end
+      end
+      cmt_q <= cmt_q + 4'(cmt_first) + 4'(cmt_second);
+
+      // drained bytes leave the queue
+      for (int j = 0; j < 2; j++) begin
+        if (seen[j] && seen_ok[j]) begin
+          for (int m = 0; m < 8; m++) begin
+            if (m + seen_pop[j] < 8) begin
+              which[m] = which[m+seen_pop[j]];
+              bytes[m] = bytes[m+seen_pop[j]];
+            end
+          end
+          count = count - seen_pop[j];
+        end
+      end
+      queue_count_q <= count;
+      queue_which_q <= which;
+      for (int m = 0; m < 8; m++) queue_byte_q[m] <= bytes[m];
+
+      // squash of the uncommitted young end
+      squashed = '0;
+      for (int i = 0; i < 8; i++) begin
+        if (sq_valid && valid[i] && !cmt[i] && at_or_after(slot_tag_q[i], sq_from)) begin
+          valid[i] = 1'b0;
+          squashed = squashed + 4'd1;
+        end
+      end
+      alloc_squashed = sq_valid && at_or_after(alloc_tag_is, sq_from);
+
+      // allocation
+      if (alloc_valid_is) begin
+        for (int e = 0; e < 2; e++) begin
+          if (e == 0 || alloc_two_is) begin
+            logic [2:0]  idx;
+            logic [13:0] dwaddr;
+            logic [7:0]  mask;
+            logic        hit0;
+            logic        hit1;
+            idx    = alloc_idx_is + 3'(e);
+            dwaddr = alloc_dwaddr_is + 14'(e);
+            mask   = e ? alloc_mask1_is : alloc_mask0_is;
+            hit0   = dwaddr == watch_dwaddr0 && mask[watch_byte0];
+            hit1   = dwaddr == watch_dwaddr1 && mask[watch_byte1];
+            valid[idx] = !alloc_squashed;
+            cmt[idx]   = 1'b0;
+            dead[idx]  = 1'b0;
+            dv[idx]    = alloc_kind_is == KIND_LR ||
+                         (sd_valid && sd_tag == alloc_tag_is && alloc_kind_is != KIND_LR);
+            slot_store_q[idx] <= alloc_kind_is == KIND_STORE;
+            slot_aged_q[idx]  <= 1'b0;
+            slot_watch_q[idx] <= hit0 || hit1;
+            slot_which_q[idx] <= hit1;
+            slot_tag_q[idx]   <= alloc_tag_is;
+            slot_off_q[idx]   <= alloc_off_is;
+            slot_byte_q[idx]  <= value_byte(sd_data, alloc_off_is, hit1 ? watch_byte1 : watch_byte0);
+            slot_stamp_q[idx] <= stamp_q;
+          end
+        end
+      end
+      for (int i = 0; i < 8; i++) begin
+        if (!(alloc_valid_is && (3'(i) == alloc_idx_is ||
+                                 (alloc_two_is && 3'(i) == alloc_idx_is + 3'd1)))) begin
+          slot_aged_q[i] <= 1'b1;
+        end
+      end
+      stamp_q <= stamp_q + 8'(alloc_valid_is);
+      tail_q <= tail_q + (alloc_valid_is && !alloc_squashed ? (alloc_two_is ? 4'd2 : 4'd1) : 4'd0)
+                - squashed;
+
+      slot_valid_q <= valid;
+      slot_cmt_q   <= cmt;
+      slot_dead_q  <= dead;
+      slot_dv_q    <= dv;
+
+      // tags of the hart, restarting at the squash point
+      if (sq_valid) begin
+        next_tag_q <= sq_from;
+      end else begin
+        next_tag_q <= next_tag_q + 6'(alloc_valid_is) + 6'(tag_skip);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Hart behaviour assumed
+  // ==========================================================================
+
+  logic [13:0] watch_dwaddr0_q;
+  logic [2:0]  watch_byte0_q;
+  logic [13:0] watch_dwaddr1_q;
+  logic [2:0]  watch_byte1_q;
+
+  always_ff @(posedge clk) begin
+    watch_dwaddr0_q <= watch_dwaddr0;
+    watch_byte0_q   <= watch_byte0;
+    watch_dwaddr1_q <= watch_dwaddr1;
+    watch_byte1_q   <= watch_byte1;
+  end
+
+  logic       sd_known;
+  logic [5:0] oldest_tag;
+
+  always_comb begin
+    sd_known = sd_valid && alloc_valid_is && sd_tag == alloc_tag_is && alloc_kind_is != KIND_LR;
+    for (int i = 0; i < 8; i++) begin
+      if (slot_valid_q[i] && !slot_cmt_q[i] && !slot_dv_q[i] && slot_tag_q[i] == sd_tag) begin
+        sd_known = 1'b1;
+      end
+    end
+    oldest_tag = (cmt_q != tail_q) ? slot_tag_q[cmt_q[2:0]] : next_tag_q;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // watched bytes are fixed, in two different words of a small address range
+      assume (watch_dwaddr0 == watch_dwaddr0_q && watch_byte0 == watch_byte0_q);
+      assume (watch_dwaddr1 == watch_dwaddr1_q && watch_byte1 == watch_byte1_q);
+      assume (watch_dwaddr0 != watch_dwaddr1);
+      assume (alloc_dwaddr_is[13:2] == 12'd0);
+
+      // Every store writes its own stamp into all four bytes, so a value seen
+      // on the lane names the store it came from. Lane alignment is left to
+      // simulation.
+      if (alloc_valid_is && sd_valid && sd_tag == alloc_tag_is) begin
+        assume (sd_data == {4{stamp_q}});
+      end
+      for (int i = 0; i < 8; i++) begin
+        if (sd_valid && slot_valid_q[i] && !slot_cmt_q[i] && !slot_dv_q[i] &&
+            slot_tag_q[i] == sd_tag) begin
+          assume (sd_data == {4{slot_stamp_q[i]}});
+        end
+      end
+
+      // allocation within the room and the tag window
+`ifdef CRW_FORMAL_BYTES
+      // The byte check runs on plain stores without squash or failed checks,
+      // which the control proof covers, so that it reaches its depth.
+      assume (!sq_valid && !kill_valid_bk && alloc_kind_is == KIND_STORE);
+`endif
+
+      // one op a cycle takes a tag
+      assume (!(alloc_valid_is && tag_skip));
+      if (alloc_valid_is || tag_skip) begin
+        assume (6'(next_tag_q - oldest_tag) < 6'd24);
+      end
+      if (alloc_valid_is) begin
+        assume (alloc_tag_is == next_tag_q);
+        assume (used + (alloc_two_is ? 4'd2 : 4'd1) <= 4'd8);
+        assume (alloc_mask0_is != 8'h00);
+        if (alloc_two_is) begin
+          assume (alloc_kind_is == KIND_STORE && alloc_mask1_is != 8'h00);
+        end
+        if (alloc_kind_is != KIND_STORE) begin
+          assume (alloc_mask0_is == 8'h0f || alloc_mask0_is == 8'hf0);
+        end
+      end
+
+      // data only for live entries still waiting for it
+      if (sd_valid) assume (sd_known);
+
+      // commit of the oldest uncommitted entry in order, after its data and
+      // no earlier than its check
+      if (cmt_valid) begin
+        assume (cmt_q != tail_q && slot_valid_q[cmt_idx] && slot_dv_q[cmt_idx] &&
+                slot_aged_q[cmt_idx] && cmt_tag == slot_tag_q[cmt_idx]);
+      end
+
+      // squash within the tag window
+      if (sq_valid) begin
+        assume (6'(next_tag_q + 6'(alloc_valid_is) - sq_from) < 6'd32);
+      end
+
+      // the check result comes in the cycle after allocation
+      if (kill_valid_bk) assume (alloc_valid_q);
+
+      assume (!atom_slot_is || atom_req);
+      assume ((st_gnt_is & ~st_valid_is) == 2'b00);
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  logic [2:0] head_idx;
+  assign head_idx = stb_head_ptr[2:0];
+
+  always_comb begin
+    if (rst_ni) begin
+      // ---------------------------------------------------------------- pointers
+      a_tail:         assert (stb_tail_ptr == tail_q && alloc_idx_is == tail_q[2:0]);
+      a_order:        assert (4'(cmt_q - stb_head_ptr) <= 4'(tail_q - stb_head_ptr) &&
+                              4'(tail_q - stb_head_ptr) <= 4'd8);
+      a_commit_ptr:   assert (dut.cmt_ptr_q == cmt_q);
+      a_occupancy:    assert (stb_empty == (stb_tail_ptr == stb_head_ptr) &&
+                              st_full == (4'(stb_tail_ptr - stb_head_ptr) == 4'd8) &&
+                              stb_room[0] == (4'(stb_tail_ptr - stb_head_ptr) < 4'd8) &&
+                              stb_room[1] == (4'(stb_tail_ptr - stb_head_ptr) < 4'd7));
+
+      // ---------------------------------------------------------------- committed entries stay
+      a_committed_kept: assert ((waiting & ~(dut.valid_q & dut.committed_q)) == 8'h00);
+
+      // ---------------------------------------------------------------- store lane
+      a_lane_live:    assert (st_valid_is == 2'b00 ||
+                              (waiting[head_idx] && slot_valid_q[head_idx] &&
+                               !slot_dead_q[head_idx] && slot_dv_q[head_idx]));
+
+      // ---------------------------------------------------------------- committed bytes
+`ifdef CRW_FORMAL_BYTES
+      a_byte_order0:  assert (!seen[0] || seen_ok[0]);
+      a_byte_order1:  assert (!seen[1] || seen_ok[1]);
+      a_byte_kept:    assert (stb_head_ptr != cmt_q || queue_count_q == 4'd0);
+      a_queue_bound:  assert (queue_count_q <= 4'd8);
+`endif
+    end
+  end
+
+  // ---------------------------------------------------------------- induction helpers
+  // Every slot between head and tail matches its record, every other slot is
+  // free, and the uncommitted tags rise toward the next tag.
+  logic [7:0] live;
+  logic [5:0] distance [0:7];
+
+  always_comb begin
+    live = '0;
+    for (int k = 0; k < 8; k++) begin
+      if (4'(k) < 4'(tail_q - stb_head_ptr)) live[stb_head_ptr[2:0]+3'(k)] = 1'b1;
+    end
+    for (int i = 0; i < 8; i++) begin
+      distance[i] = next_tag_q - slot_tag_q[i];
+    end
+  end
+
+  for (genvar i = 0; i < 8; i++) begin : g_slot
+    always_comb begin
+      if (rst_ni) begin
+        a_slot_free:   assert (live[i] || (!dut.valid_q[i] && (!slot_valid_q[i] || slot_cmt_q[i])));
+        a_slot_record: assert (!live[i] ||
+                               (dut.valid_q[i] && dut.committed_q[i] == slot_cmt_q[i] &&
+                                slot_valid_q[i] && slot_cmt_q[i] == waiting[i] &&
+                                dut.tag_q[i*6+:6] == slot_tag_q[i] &&
+                                dut.dead_q[i] == slot_dead_q[i] &&
+                                dut.dv_q[i] == slot_dv_q[i] &&
+                                (dut.kind_q[i*2+:2] == KIND_STORE) == slot_store_q[i]));
+        a_slot_tag:    assert (!live[i] || slot_cmt_q[i] ||
+                               (distance[i] != 6'd0 && distance[i] <= 6'd24 &&
+                                ((i + 1) % 8 == int'(tail_q[2:0]) || !live[(i + 1) % 8] ||
+                                 distance[(i + 1) % 8] <= distance[i])));
+        a_slot_three:  assert (!live[i] || !live[(i + 1) % 8] || !live[(i + 2) % 8] ||
+                               (i + 1) % 8 == int'(tail_q[2:0]) ||
+                               (i + 2) % 8 == int'(tail_q[2:0]) || slot_cmt_q[i] ||
+                               distance[(i + 2) % 8] < distance[i]);
+        // the two entries of one store share their check result
+        a_slot_pair:   assert (!live[i] || !live[(i + 1) % 8] || (i + 1) % 8 == int'(tail_q[2:0]) ||
+                               slot_tag_q[i] != slot_tag_q[(i + 1) % 8] || slot_cmt_q[i] ||
+                               slot_dead_q[i] == slot_dead_q[(i + 1) % 8]);
+      end
+    end
+  end
+
+endmodule
