@@ -512,7 +512,8 @@ and valid output is low, so no port accepts or presents a transfer.
 
 Reset empties every queue, drops every operation in flight without a
 response, clears every PMP entry to OFF, clears reservations and guards, and
-drops AXI transactions in flight. The TCM contents are kept. A write that was
+drops AXI transactions in flight. The TCM contents are kept, except after
+power-up, when they are undefined. A write that was
 already granted at its bank completes, and a write that was not yet granted
 is dropped. After ``rst_ni`` rises, the first request is accepted in the third
 cycle at the latest, and any port may present a request in the first cycle.
