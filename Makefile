@@ -13,7 +13,7 @@ SLANG      ?= slang
 
 include tools/tools.mk
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model formal coverage mutants format clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab model formal coverage mutants isa format clean
 
 all: lint test elab
 
@@ -56,6 +56,10 @@ coverage:
 
 mutants:
 	$(RUN_MUTANTS) dv/mutants/enabled_units.txt
+
+# Regenerates the committed instruction-set traces (outside CI).
+isa:
+	dv/isa/run_isa.sh $(BUILD)/isa
 
 # ---------------------------------------------------------------- formatting
 format:
