@@ -176,6 +176,35 @@ if line_pct < limit or branch_pct < limit:
     sys.exit(1)
 EOF
 
+# ---------------------------------------------------------------- cover points
+# Every cover statement of the checkers is a cover point of the test plan and
+# must be hit at least once.
+python3 - "$out/merged.dat" <<'EOF' || failed=$((failed + 1))
+import re
+import sys
+
+points = {}
+for raw in open(sys.argv[1], 'rb'):
+    text = raw.decode('latin1').strip()
+    if '\x01t\x02user' not in text:
+        continue
+    match = re.match(r"C '(.*)' (\d+)$", text)
+    if not match:
+        print(f"coverage: unparsed line in {sys.argv[1]}")
+        sys.exit(1)
+    fields = dict(re.findall(r'\x01(\w+)\x02([^\x01]*)', match.group(1)))
+    key = f"{fields.get('f')}:{fields.get('o')}"
+    points[key] = points.get(key, 0) + int(match.group(2))
+if not points:
+    print("coverage: no cover points recorded")
+    sys.exit(1)
+missed = sorted(k for k, v in points.items() if v == 0)
+print(f"cover points hit     {len(points) - len(missed)}/{len(points)}")
+for key in missed:
+    print(f"coverage: cover point never hit: {key}")
+sys.exit(1 if missed else 0)
+EOF
+
 if [ "$failed" -eq 0 ]; then
   echo "1 passed, 0 failed"
 else

@@ -1,3 +1,4 @@
 +incdir+rtl/include
 rtl/crw_mpu.v
 dv/unit/crw_mpu_tb.sv
+dv/checkers/crw_mpu_chk.sv

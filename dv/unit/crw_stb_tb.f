@@ -2,3 +2,5 @@
 rtl/crw_stb_fwd.v
 rtl/crw_stb.v
 dv/unit/crw_stb_tb.sv
+dv/checkers/crw_stb_chk.sv
+formal/crw_stb_props.sv
