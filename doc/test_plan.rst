@@ -128,25 +128,29 @@ model and fails if a required case was never reached.
 2.3 Proofs
 ----------
 
-The proof harnesses are listed below with their mode and depth.
+The proof tasks of ``make formal`` are listed below with their mode and
+depth. A bounded task proves its properties for the stated number of cycles
+after reset only. The depths are those that finish within the time limit of
+the run.
 
 .. table:: Proofs
 
-   ========== ============ ====== ==================================================================
-   Unit       Mode         Depth  Properties
-   ========== ============ ====== ==================================================================
-   crw_amo    prove        4      a_one_guard, a_guard_ends, a_sc_reserved, a_sc_exact,
-                                  a_resv_state, a_guard_count
-   crw_axs    bounded      24     a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
-                                  a_r_in_burst, a_r_order, a_r_last, a_r_outst
-   crw_bxb    prove        8      a_ld_presented, a_st_presented, a_dma_presented, a_st_held0,
-                                  a_st_held1, a_dma_held, a_one_grant, a_rmw_quiet, a_fair_hart0,
-                                  a_fair_hart1, a_fair_dma, a_gave_way, a_load_first,
-                                  a_full_first, a_ld_bound, a_st_bound
-   crw_stb    bounded      20     a_tail, a_order, a_commit_ptr, a_occupancy, a_committed_kept,
-                                  a_lane_live, a_byte_order0, a_byte_order1, a_byte_kept,
-                                  a_queue_bound
-   ========== ============ ====== ==================================================================
+   ========== ======= ============== ====== ===========================================================
+   Unit       Task    Mode           Depth  Properties
+   ========== ======= ============== ====== ===========================================================
+   crw_amo    prove   k-induction    4      a_one_guard, a_guard_ends, a_sc_reserved, a_sc_exact,
+                                            a_resv_state, a_guard_count
+   crw_axs    write   bounded        18     a_w_in_burst, a_b_after_data, a_b_order, a_w_outst
+   crw_axs    read    bounded        16     a_r_in_burst, a_r_order, a_r_last, a_r_outst
+   crw_bxb    prove   unbounded      --     a_ld_presented, a_st_presented, a_dma_presented,
+                                            a_st_held0, a_st_held1, a_dma_held, a_one_grant,
+                                            a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
+                                            a_gave_way, a_load_first, a_full_first, a_ld_bound,
+                                            a_st_bound
+   crw_stb    ctrl    k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
+                                            a_committed_kept, a_lane_live
+   crw_stb    bytes   bounded        7      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound
+   ========== ======= ============== ====== ===========================================================
 
 2.4 Protocol models
 -------------------
