@@ -32,6 +32,8 @@ package crw_tb_pkg;
   `include "crw_tests_model.svh"
   `include "crw_tests_corner.svh"
   `include "crw_tests_isa.svh"
+  `include "crw_tests_axi.svh"
+  `include "crw_tests_gaps.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -80,7 +82,11 @@ package crw_tb_pkg;
       "isa_ldst":           begin crw_test_isa t = new(env, "ldst");        return t; end
       "isa_amo":            begin crw_test_isa t = new(env, "amo");         return t; end
       "isa_lrsc":           begin crw_test_isa t = new(env, "lrsc");        return t; end
-      default:              return null;
+      default: begin
+        crw_test t = crw_make_test_axi(name, env);
+        if (t == null) t = crw_make_test_gaps(name, env);
+        return t;
+      end
     endcase
   endfunction
 

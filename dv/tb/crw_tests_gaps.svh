@@ -1,0 +1,10 @@
+// ============================================================================
+// crw_tests_gaps.svh : tests of single specification rules
+// ============================================================================
+
+// ---------------------------------------------------------------- test selection
+function automatic crw_test crw_make_test_gaps(string name, crw_env env);
+  case (name)
+    default: return null;
+  endcase
+endfunction
