@@ -190,7 +190,7 @@ module crw_axs (
       arq_tail_q  <= 2'd0;
       arq_count_q <= 3'd0;
       rd_outst_q  <= 3'd0;
-      arready_q   <= 1'b0;
+      arready_q   <= 1'b1;
     end else begin
       if (ar_hs) begin
         arq_id[arq_tail_q]    <= s_axi_arid;
@@ -277,7 +277,7 @@ module crw_axs (
       awq_tail_q  <= 2'd0;
       awq_count_q <= 3'd0;
       wr_outst_q  <= 3'd0;
-      awready_q   <= 1'b0;
+      awready_q   <= 1'b1;
     end else begin
       if (aw_hs) begin
         awq_id[awq_tail_q]    <= s_axi_awid;

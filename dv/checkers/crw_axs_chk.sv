@@ -138,8 +138,10 @@ module crw_axs_chk #(
   a_b_exok  : assert property (s_axi_bvalid |-> s_axi_bresp != CRW_AXI_EXOKAY);
 
   // ---------------------------------------------------------------- reset
+  // The address channels are ready in reset so that the first request after
+  // it is taken at once. The top level closes the ports while reset is low.
   a_reset : assert property (@(posedge clk) disable iff (1'b0)
-      (!rst_ni ##1 !rst_ni) |-> !s_axi_arready && !s_axi_awready && !s_axi_wready
+      (!rst_ni ##1 !rst_ni) |-> !s_axi_wready
                   && !s_axi_rvalid && !s_axi_bvalid && dma_valid == 2'b00);
 
   // ==========================================================================
