@@ -9,6 +9,7 @@
 // One burst as it travels through the master. len is the AXI length field
 // (beats minus one). Data and strobes are whole 64-bit bus beats with every
 // byte on its own lane, exactly as they appear on WDATA, WSTRB and RDATA.
+// A wlast queue with one entry per beat replaces the normal WLAST.
 class crw_axi_burst;
   int unsigned serial;
   bit          is_write;
@@ -22,6 +23,8 @@ class crw_axi_burst;
   bit [2:0]    prot;
   bit [63:0]   data[$];
   bit [7:0]    strb[$];
+  bit          wlast[$];
+  int          w_taken;
   bit [1:0]    resp;
   bit [1:0]    rresp[$];
   bit          addr_done;
@@ -68,15 +71,20 @@ class crw_axi_master;
   int          ar_gap_pct    = 0;
   int          ar_gap_max    = 3;
 
-  // backpressure, percent of cycles with the ready high
+  // backpressure, percent of cycles with the ready high, or held low
   int          rready_pct    = 100;
   int          bready_pct    = 100;
+  bit          rready_hold;
+  bit          bready_hold;
 
   // limits and ordering
   int          max_reads     = 4;
   int          max_writes    = 8;
   bit          w_after_aw    = 0;
   bit          strict_read_order = 0;
+  bit          strict_write_order = 0;
+  bit          lock_next;
+  int          reads_peak;
   int          id_min        = 0;
   int          id_max        = -1;
 
@@ -117,9 +125,10 @@ class crw_axi_master;
     observers.push_back(obs);
   endfunction
 
-  function void error(string msg);
+  // Protocol faults fail the test through the common log
+  function void error(string msg, string expected = "AXI protocol kept");
     errors++;
-    if (errors <= 50) $display("ERROR: axi master: cycle %0d: %s", cycle, msg);
+    crw_log::fail("AXI protocol", CRW_DMA, 0, "axi", 0, expected, msg);
   endfunction
 
   function bit busy();
@@ -142,13 +151,14 @@ class crw_axi_master;
     b.len      = len;
     b.size     = size;
     b.burst    = burst;
+    b.lock     = lock_next;
     return b;
   endfunction
 
   task queue_burst(crw_axi_burst b);
     if (b.is_write && (b.data.size() != b.len + 1 || b.strb.size() != b.len + 1))
       error($sformatf("%s has %0d data and %0d strobe beats", b.describe(),
-                      b.data.size(), b.strb.size()));
+                      b.data.size(), b.strb.size()), "one data and strobe per beat");
     b.queue_cycle = cycle;
     if (b.is_write) begin
       aw_queue.push_back(b);
@@ -304,6 +314,7 @@ class crw_axi_master;
   function void take_w();
     crw_axi_burst b = w_queue[0];
     w_beat++;
+    b.w_taken = w_beat;
     if (w_beat == b.len + 1) begin
       void'(w_queue.pop_front());
       b.data_done = 1;
@@ -315,16 +326,19 @@ class crw_axi_master;
 
   function void take_b();
     int hit = -1;
-    if ($isunknown({vif.s_axi_bid, vif.s_axi_bresp})) error("B with unknown bits");
+    if ($isunknown({vif.s_axi_bid, vif.s_axi_bresp})) error("B with unknown bits", "known BID and BRESP");
     foreach (b_queue[i])
       if (hit < 0 && b_queue[i].id == 8'(vif.s_axi_bid)) hit = i;
     if (hit < 0) begin
-      error($sformatf("B id=%0d matches no outstanding write", vif.s_axi_bid));
+      error($sformatf("B id=%0d matches no outstanding write", vif.s_axi_bid), "B of an outstanding write");
       return;
     end
+    if (strict_write_order && hit != 0)
+      error($sformatf("B id=%0d returned ahead of older %s", vif.s_axi_bid,
+                      b_queue[0].describe()), "B in write order");
     begin
       crw_axi_burst b = b_queue[hit];
-      if (!b.data_done) error($sformatf("B before the last W beat of %s", b.describe()));
+      if (!b.data_done) error($sformatf("B before the last W beat of %s", b.describe()), "B after the last W beat");
       b_queue.delete(hit);
       b.resp       = vif.s_axi_bresp;
       b.done       = 1;
@@ -347,22 +361,22 @@ class crw_axi_master;
     int hit = -1;
     crw_axi_burst b;
     if ($isunknown({vif.s_axi_rid, vif.s_axi_rresp, vif.s_axi_rlast}))
-      error("R with unknown control bits");
+      error("R with unknown control bits", "known RID, RRESP and RLAST");
     foreach (r_queue[i])
       if (hit < 0 && r_queue[i].id == 8'(vif.s_axi_rid)) hit = i;
     if (hit < 0) begin
-      error($sformatf("R id=%0d matches no outstanding read", vif.s_axi_rid));
+      error($sformatf("R id=%0d matches no outstanding read", vif.s_axi_rid), "R of an outstanding read");
       return;
     end
     if (strict_read_order && hit != 0)
       error($sformatf("R id=%0d returned ahead of older %s", vif.s_axi_rid,
-                      r_queue[0].describe()));
+                      r_queue[0].describe()), "R in read order");
     b = r_queue[hit];
     b.data.push_back(vif.s_axi_rdata);
     b.rresp.push_back(vif.s_axi_rresp);
     if (vif.s_axi_rlast != (b.data.size() == b.len + 1))
       error($sformatf("RLAST=%0d on beat %0d of %s", vif.s_axi_rlast, b.data.size() - 1,
-                      b.describe()));
+                      b.describe()), "RLAST on the last beat only");
     if (vif.s_axi_rlast || b.data.size() == b.len + 1) begin
       r_queue.delete(hit);
       b.done       = 1;
@@ -404,7 +418,7 @@ class crw_axi_master;
       vif.s_axi_wvalid <= 1'b1;
       vif.s_axi_wdata  <= b.data[w_beat];
       vif.s_axi_wstrb  <= b.strb[w_beat];
-      vif.s_axi_wlast  <= (w_beat == b.len);
+      vif.s_axi_wlast  <= (b.wlast.size() == b.len + 1) ? b.wlast[w_beat] : (w_beat == b.len);
       w_busy = 1;
     end else begin
       vif.s_axi_wvalid <= 1'b0;
@@ -458,12 +472,13 @@ class crw_axi_master;
       if (vif.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
       if (vif.s_axi_arvalid && vif.s_axi_arready) take_ar();
       if (vif.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
+      if (r_queue.size() > reads_peak) reads_peak = r_queue.size();
 
       drive_aw();
       drive_w();
       drive_ar();
-      vif.s_axi_bready <= ($urandom_range(99) < bready_pct);
-      vif.s_axi_rready <= ($urandom_range(99) < rready_pct);
+      vif.s_axi_bready <= !bready_hold && ($urandom_range(99) < bready_pct);
+      vif.s_axi_rready <= !rready_hold && ($urandom_range(99) < rready_pct);
     end
   endtask
 endclass

@@ -6,10 +6,12 @@ class crw_dma_agent extends crw_axi_observer;
   crw_axi_master master;
   crw_ref_model  model;
   crw_write      made[int][$];
+  int            made_beat[int][$];
   longint        read_start[int];
   longint        writes_done;
   longint        reads_done;
   longint        beats_checked;
+  longint        beats_cut;
 
   function new(crw_axi_master master, crw_ref_model model);
     this.master = master;
@@ -64,28 +66,50 @@ class crw_dma_agent extends crw_axi_observer;
   // ------------------------------------------------------------- observer
   virtual function void write_issued(crw_axi_burst b);
     crw_write recs[$];
+    int       beat_of[$];
     if (!burst_error(b)) begin
       for (int n = 0; n <= b.len; n++) begin
         bit [31:0] a;
         bit [7:0]  l;
         beat_lanes(b, n, a, l);
         if (!beat_outside(a)) model.dma_write(a, b.strb[n] & l, b.data[n], crw_log::now - 1, recs);
+        while (beat_of.size() < recs.size()) beat_of.push_back(n);
       end
     end
-    made[b.serial] = recs;
+    made[b.serial]      = recs;
+    made_beat[b.serial] = beat_of;
+  endfunction
+
+  // Beats of a burst cut by reset that never crossed W cannot reach a bank,
+  // so their records leave the model. The others stay as possible writes.
+  function void write_cut(crw_axi_burst b);
+    if (!made.exists(b.serial)) return;
+    foreach (made[b.serial][i]) begin
+      if (made_beat[b.serial][i] >= b.w_taken) begin
+        model.remove_write(made[b.serial][i]);
+        beats_cut++;
+      end
+    end
+    made.delete(b.serial);
+    made_beat.delete(b.serial);
   endfunction
 
   virtual function void write_done(crw_axi_burst b);
     bit [1:0] expected;
-    if (b.aborted) return;
+    if (b.aborted) begin
+      write_cut(b);
+      return;
+    end
     writes_done++;
     expected = expected_bresp(b);
+    crw_log::checks++;
     if (b.resp !== expected)
       crw_log::fail("DMA write response", CRW_DMA, b.id, "axi-write", b.addr,
                     $sformatf("bresp %0d", expected), $sformatf("bresp %0d", b.resp));
     if (made.exists(b.serial)) begin
       model.dma_write_done(made[b.serial], CRW_AXI_OKAY, crw_log::now);
       made.delete(b.serial);
+      made_beat.delete(b.serial);
     end
   endfunction
 
