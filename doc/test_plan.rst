@@ -104,6 +104,35 @@ The top-level tests are listed below with the seed they run at.
    corr_split_load         62    A split load behind an older load to one of its words, with
                                  another hart writing those bytes in between (CoRR)
    corr_split_load         63    The same at another seed
+   axi_wrap                100   WRAP bursts of 2, 4, 8 and 16 beats at every size, started
+                                 inside the container, read back as WRAP and as INCR beats
+   axi_wrap                110   The same at another seed
+   axi_incr_4k             101   INCR bursts over a 4 KiB boundary at every size, aligned and
+                                 unaligned, carried out at the addresses they count to
+   axi_incr_4k             114   The same at another seed
+   axi_slverr              102   FIXED bursts, WRAP of a wrong length or unaligned and bursts
+                                 over 16 beats answer SLVERR, take all write data, return zero
+                                 data and leave the TCM alone, also outside the window
+   axi_slverr              118   The same at another seed
+   axi_decerr              103   Bursts that start outside the window or run past its end answer
+                                 DECERR with zero data for the outside beats and write no alias
+                                 inside
+   axi_decerr              122   The same at another seed
+   axi_exclusive           104   Exclusive reads and writes answer OKAY and are carried out,
+                                 also after a hart store to the same word
+   axi_exclusive           126   The same at another seed
+   axi_wlast               105   WLAST early, late, on every beat and on no beat, in bursts sent
+                                 back to back
+   axi_strobes             106   Narrow and full writes with sparse strobes and beats without
+                                 strobes, INCR from unaligned addresses and WRAP
+   axi_strobes             130   The same at another seed
+   axi_stall               107   Six reads offered with RREADY held low for long stretches and
+                                 BREADY low, at most four accepted, R and B in order, nothing
+                                 lost
+   axi_stall               134   The same at another seed
+   axi_reset               108   Reset inside write and read bursts, beats not yet transferred
+                                 never land, no B or R of a dropped burst after reset
+   axi_reset               138   The same at another seed
    ======================= ===== ===============================================================
 
 2.2 Unit tests
@@ -397,14 +426,16 @@ The AXI slave features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-63  INCR and WRAP bursts of 1 to 16 beats, sizes 1 random_*                        crw_axs_tb crw_axs          --
-         to 8 (8)
-   F-64  Narrow transfers and write strobes (8)         random_*, r2_guard_steady_dma   crw_axs_tb --               --
-   F-65  Four reads in order, writes in order, B after  random_*                        crw_axs_tb crw_axs          --
+   F-63  INCR and WRAP bursts of 1 to 16 beats, sizes 1 random_*, axi_wrap,             crw_axs_tb crw_axs          --
+         to 8, INCR over a 4 KiB boundary, WLAST unused axi_incr_4k, axi_wlast
+         (8)
+   F-64  Narrow transfers and write strobes (8)         random_*, r2_guard_steady_dma,  crw_axs_tb --               --
+                                                        axi_strobes, axi_wrap
+   F-65  Four reads in order, writes in order, B after  random_*, axi_stall             crw_axs_tb crw_axs          --
          the last beat (8)
-   F-66  RREADY and BREADY low without loss (8)         random_*                        crw_axs_tb --               --
-   F-67  SLVERR and DECERR cases, zero read data (8)    --                              crw_axs_tb --               --
-   F-68  Exclusive access answered OKAY (8)             --                              crw_axs_tb --               --
+   F-66  RREADY and BREADY low without loss (8)         random_*, axi_stall             crw_axs_tb --               --
+   F-67  SLVERR and DECERR cases, zero read data (8)    axi_slverr, axi_decerr          crw_axs_tb --               --
+   F-68  Exclusive access answered OKAY (8)             axi_exclusive                   crw_axs_tb --               --
    ===== ============================================== =============================== ========== ================ ============
 
 3.11 Reset
@@ -418,10 +449,10 @@ The reset features are listed below.
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
    F-69  Every ready and valid output low in reset (9)  every test                      crw_axs_tb --               --
-   F-70  Queues emptied, ops dropped without a response reset, reset_late               crw_stb_tb --               --
+   F-70  Queues emptied, ops dropped without a response reset, reset_late, axi_reset    crw_stb_tb --               --
          (9)
-   F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset           crw_axs_tb --               --
-         (9)
+   F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset,          crw_axs_tb --               --
+         (9)                                            axi_reset
    F-72  First request accepted by the third cycle, a   reset                           crw_axs_tb --               --
          request may come in the first cycle (9)
    F-73  Start from random register state (9)           rand_init                       --         --               --
@@ -529,8 +560,7 @@ test makes sure they happen.
    ===== =============================================================== ===========================================
    No.   Feature (specification section)                                 State
    ===== =============================================================== ===========================================
-   G-01  INCR burst over a 4 KiB boundary (8)                            No test, random bursts stay inside a page
-   G-02  WLAST not used to end a burst (8)                               No test drives a wrong WLAST
+   G-02  WLAST not used to end a burst (8)                               axi_wlast fails, a known issue
    G-03  Store over a 64-bit boundary performed lower half first (5.1)   No check of the order of the two writes
    G-04  Merged store seen by other agents as one event (5.1)            No check
    G-05  Ninth load refused with eight in the queue (4.2)                Cover point C-19 only
@@ -542,7 +572,6 @@ test makes sure they happen.
                                                                          lock_handoff
    G-10  Write granted at reset completes, ungranted write dropped (9)   r2_reset_write accepts either value of a
                                                                          word in flight
-   G-11  SLVERR, DECERR and exclusive accesses at the top level (8)      Unit test only
    G-12  Misaligned accesses in the instruction-set traces               The traces hold none
    G-13  Second barrier op waits at the request port (4.2, 5.5)          Reached by random traffic, not checked
    ===== =============================================================== ===========================================
