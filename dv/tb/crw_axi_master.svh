@@ -98,6 +98,9 @@ class crw_axi_master;
   int          errors;
   longint      cycle;
   bit          last_aborted;
+  bit          in_reset;
+  bit          offer_at_release;
+  longint      reset_cycle = -1;
   int unsigned serial_next;
   bit          running;
 
@@ -447,15 +450,35 @@ class crw_axi_master;
     end
   endfunction
 
+  // The interface specification lets any port present a request in the first
+  // cycle after reset, which AXI itself forbids, so this is optional.
+  task release_watch();
+    forever begin
+      @(posedge vif.rst_ni);
+      if (offer_at_release) begin
+        drive_aw();
+        drive_w();
+        drive_ar();
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------- cycle loop
   // Every step samples the values of the cycle that just ended at the rising
-  // edge, then drives the next cycle with nonblocking assignments.
+  // edge, then drives the next cycle with nonblocking assignments. Reset
+  // aborts what is open at its first edge. Bursts queued while it is held
+  // wait for its release, so they are offered in the first cycle they can be.
   task run();
+    fork
+      release_watch();
+    join_none
     forever begin
       @(posedge vif.clk);
       cycle++;
       if (!vif.rst_ni) begin
-        if (busy()) abort_all();
+        if (!in_reset && busy()) abort_all();
+        in_reset    = 1;
+        reset_cycle = cycle;
         vif.s_axi_awvalid <= 1'b0;
         vif.s_axi_wvalid  <= 1'b0;
         vif.s_axi_arvalid <= 1'b0;
@@ -466,6 +489,7 @@ class crw_axi_master;
         ar_gap = 0;
         continue;
       end
+      in_reset = 0;
 
       if (vif.s_axi_awvalid && vif.s_axi_awready) take_aw();
       if (vif.s_axi_wvalid && vif.s_axi_wready) take_w();

@@ -487,10 +487,15 @@ endclass
 // ---------------------------------------------------------------- reset inside a burst
 // Reset falls while a long write has taken part of its beats and reads are
 // returning data. Beats that crossed W may or may not land, the others must
-// not. Bursts after reset use other IDs, so a stale B or R is caught.
+// not. Bursts after reset use other IDs, so a stale B or R is caught. A read
+// queued in reset is offered in the first or second cycle after it, and with
+// first_check set it must be accepted by the third, counted as for the harts.
 class crw_test_axi_reset extends crw_test_axi;
-  function new(crw_env env);
+  bit first_check;
+
+  function new(crw_env env, bit first_check);
     super.new(env);
+    this.first_check = first_check;
   endfunction
 
   virtual task body();
@@ -498,6 +503,7 @@ class crw_test_axi_reset extends crw_test_axi;
     for (int round = 0; round < 4; round++) begin
       crw_axi_burst b;
       crw_axi_burst w;
+      crw_axi_burst first;
       int           wait_cycles = 0;
       env.axi.id_min    = 0;
       env.axi.id_max    = 7;
@@ -517,16 +523,28 @@ class crw_test_axi_reset extends crw_test_axi;
       harts_on = 0;
       h[0].prog.delete();
       h[1].prog.delete();
-      while (env.in_reset) env.cycles(1);
 
+      // the master aborts at the first reset edge, so wait one more
+      env.cycles(1);
       crw_log::checks++;
       if (env.axi.busy())
-        crw_log::fail("AXI bursts after reset", CRW_DMA, 0, "axi", 0, "every burst dropped", "bursts still open");
+        crw_log::fail("AXI bursts in reset", CRW_DMA, 0, "axi", 0, "every burst dropped", "bursts still open");
       env.axi.id_min     = 8;
       env.axi.id_max     = 15;
       env.axi.w_gap_pct  = 0;
       env.axi.rready_pct = 100;
-      env.cycles(2);
+      env.axi.offer_at_release = round % 2;
+      put_read(CRW_AXI_AREA + 32'h2000 + 128 * round, 15, 3, CRW_AXI_INCR, first);
+      while (env.in_reset) env.cycles(1);
+      env.axi.wait_burst(first);
+      expect_read(first, CRW_AXI_OKAY);
+      if (first_check) crw_log::checks++;
+      if (first_check && (first.aborted || first.addr_cycle - env.axi.reset_cycle > 3))
+        crw_log::fail("first AXI request after reset", CRW_DMA, first.id, "axi-read", first.addr,
+                      "accepted by the third cycle",
+                      first.aborted ? "aborted" : $sformatf("cycle %0d, offered from cycle %0d",
+                      first.addr_cycle - env.axi.reset_cycle, 2 - env.axi.offer_at_release));
+      env.axi.offer_at_release = 0;
       wait_quiet();
       start_harts();
       view(CRW_AXI_AREA + 128 * 3 * (round % 8), 3 * 128);
@@ -552,7 +570,8 @@ function automatic crw_test crw_make_test_axi(string name, crw_env env);
     "axi_wlast":     begin crw_test_axi_wlast t = new(env);     return t; end
     "axi_strobes":   begin crw_test_axi_strobes t = new(env);   return t; end
     "axi_stall":     begin crw_test_axi_stall t = new(env);     return t; end
-    "axi_reset":     begin crw_test_axi_reset t = new(env);     return t; end
+    "axi_reset":     begin crw_test_axi_reset t = new(env, 0);  return t; end
+    "axi_reset_first": begin crw_test_axi_reset t = new(env, 1); return t; end
     default: return null;
   endcase
 endfunction
