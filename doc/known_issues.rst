@@ -6,9 +6,9 @@ Crowthorne-LSU known issues
 =============
 
 The open items of the design and its verification are listed below, one line
-and a reason each. No test of ``dv/tests/tests.list`` or
-``dv/tests/unit.list`` fails at present. A failing test would also be named
-in ``dv/tests/known_issues.list``, so that ``make test`` reports it without
+and a reason each. Two tests of ``dv/tests/tests.list`` fail at present,
+items 13 and 14. A failing test is also named in
+``dv/tests/known_issues.list``, so that ``make test`` reports it without
 failing.
 
 .. table:: Known issues
@@ -32,4 +32,8 @@ failing.
    11   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
    12   Features without a targeted test                                  Listed in section 5 of the test plan
+   13   ``axi_wlast`` fails: the bound AXI slave checker refuses a WLAST  Section 8 of the interface specification leaves WLAST unused,
+        on a beat other than the last                                     so the checker and the specification disagree
+   14   ``axi_reset_first`` fails: the first AXI request after reset is   Section 9 of the interface specification asks for the third
+        accepted in the fourth cycle                                      cycle, which the hart ports meet
    ==== ================================================================= =================================================================

@@ -133,6 +133,8 @@ The top-level tests are listed below with the seed they run at.
    axi_reset               108   Reset inside write and read bursts, beats not yet transferred
                                  never land, no B or R of a dropped burst after reset
    axi_reset               138   The same at another seed
+   axi_reset_first         109   A read queued in reset and offered in the first or second cycle
+                                 after it is accepted by the third cycle
    ======================= ===== ===============================================================
 
 2.2 Unit tests
@@ -453,7 +455,7 @@ The reset features are listed below.
          (9)
    F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset,          crw_axs_tb --               --
          (9)                                            axi_reset
-   F-72  First request accepted by the third cycle, a   reset                           crw_axs_tb --               --
+   F-72  First request accepted by the third cycle, a   reset, axi_reset_first          crw_axs_tb --               --
          request may come in the first cycle (9)
    F-73  Start from random register state (9)           rand_init                       --         --               --
    ===== ============================================== =============================== ========== ================ ============
@@ -579,9 +581,22 @@ test makes sure they happen.
 6. Known failures
 =================
 
-No test of the lists fails. A failing test would be named in
+Two top-level tests fail and are listed below. Each is named in
 ``dv/tests/known_issues.list`` and in the known-issues document, and
-``make test`` would report it without failing.
+``make test`` reports it without failing.
+
+.. table:: Known failures
+
+   ================= ===== ===================================================================
+   Test              Seed  Failure
+   ================= ===== ===================================================================
+   axi_wlast         105   The AXI slave checker bound into the design refuses WLAST on a
+                           beat other than the last, which section 8 of the interface
+                           specification allows. Every response and every word read back
+                           is correct.
+   axi_reset_first   109   The first AXI request after reset is accepted in the fourth
+                           cycle, while the harts are accepted in the third.
+   ================= ===== ===================================================================
 
 7. Runs behind this plan
 ========================
@@ -590,6 +605,10 @@ The top-level list and the unit list were run at their listed seeds with
 ``make test``, and every test passed. The new top-level tests (the ``r2_``
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
-at further seeds. The proofs, the protocol
-models and the coverage run were not run for this plan, and the cover points
-were not counted.
+at further seeds. The AXI tests (``axi_``) were run at their listed seeds
+with ``make test`` and each took under ten seconds. The passing ones were
+also run at four further seeds each and passed. Every AXI test also runs in
+the Verilator build of the coverage run, where ``axi_stall`` reached cover
+point C-09 (read data stalled with the read buffer full). The proofs, the
+protocol models and the full coverage run were not run for this plan, and
+the cover points were not counted.
