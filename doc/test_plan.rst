@@ -135,7 +135,14 @@ The top-level tests are listed below with the seed they run at.
    axi_reset               138   The same at another seed
    axi_reset_first         109   A read queued in reset and offered in the first or second cycle
                                  after it is accepted by the third cycle
+   axi_mix                 148   Every AXI case at random, back to back, exclusive at random,
+                                 with random backpressure and long RREADY and BREADY stalls
+   axi_mix                 149   The same at another seed
    ======================= ===== ===============================================================
+
+The AXI tests keep both harts loading, storing and running atomics on the
+banks the DMA port uses. They expect R and B in the order in which the bursts
+were accepted and check every word they touched through the reference model.
 
 2.2 Unit tests
 --------------
@@ -433,10 +440,11 @@ The AXI slave features are listed below.
          (8)
    F-64  Narrow transfers and write strobes (8)         random_*, r2_guard_steady_dma,  crw_axs_tb --               --
                                                         axi_strobes, axi_wrap
-   F-65  Four reads in order, writes in order, B after  random_*, axi_stall             crw_axs_tb crw_axs          --
+   F-65  Four reads in order, writes in order, B after  random_*, axi_stall, axi_mix    crw_axs_tb crw_axs          --
          the last beat (8)
-   F-66  RREADY and BREADY low without loss (8)         random_*, axi_stall             crw_axs_tb --               --
-   F-67  SLVERR and DECERR cases, zero read data (8)    axi_slverr, axi_decerr          crw_axs_tb --               --
+   F-66  RREADY and BREADY low without loss (8)         random_*, axi_stall, axi_mix    crw_axs_tb --               --
+   F-67  SLVERR and DECERR cases, zero read data (8)    axi_slverr, axi_decerr,         crw_axs_tb --               --
+                                                        axi_mix
    F-68  Exclusive access answered OKAY (8)             axi_exclusive                   crw_axs_tb --               --
    ===== ============================================== =============================== ========== ================ ============
 

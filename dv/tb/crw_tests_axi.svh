@@ -559,6 +559,101 @@ class crw_test_axi_reset extends crw_test_axi;
   endtask
 endclass
 
+// ---------------------------------------------------------------- every case mixed
+// All the cases above drawn at random and sent back to back with random
+// backpressure and long RREADY and BREADY stalls, so error bursts sit between
+// good ones in the read buffer and the write path. The DMA agent expects the
+// responses and the model checks every good beat.
+class crw_test_axi_mix extends crw_test_axi;
+  int count = 400;
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  task automatic random_corner();
+    crw_axi_burst b;
+    int           size = $urandom_range(0, 3);
+    int           len  = $urandom_range(0, 15);
+    bit [1:0]     kind = CRW_AXI_INCR;
+    bit [31:0]    addr = (CRW_AXI_AREA + $urandom_range(0, 32'h2700)) & ~((1 << size) - 1);
+    bit           sparse = $urandom_range(0, 3) == 0;
+    case ($urandom_range(0, 11))
+      0, 1: begin
+        kind = CRW_AXI_WRAP;
+        len  = (1 << $urandom_range(1, 4)) - 1;
+      end
+      2: begin
+        len  = $urandom_range(1, 15);
+        addr = CRW_AXI_AREA + 32'h1000 * $urandom_range(1, 2) - (1 << size) * $urandom_range(1, len);
+      end
+      3: kind = CRW_AXI_FIXED;
+      4: begin
+        kind = CRW_AXI_WRAP;
+        len  = 2 * $urandom_range(0, 7);
+        if (size > 0 && $urandom_range(0, 1)) begin
+          len  = 3;
+          addr = addr + $urandom_range(1, (1 << size) - 1);
+        end
+      end
+      5: len = $urandom_range(16, 40);
+      6: addr = 32'h0002_0000 + ($urandom_range(0, 32'h3ff) & ~((1 << size) - 1));
+      7: begin
+        len  = $urandom_range(1, 15);
+        addr = CRW_TCM_SIZE - (1 << size) * $urandom_range(1, len);
+      end
+      default: if ($urandom_range(0, 1)) addr = addr + $urandom_range(0, (1 << size) - 1);
+    endcase
+    env.axi.lock_next = $urandom_range(0, 7) == 0;
+    if ($urandom_range(0, 1)) put_write(addr, len, size, kind, b, sparse);
+    else put_read(addr, len, size, kind, b);
+    env.axi.lock_next = 0;
+  endtask
+
+  task automatic stalls(ref bit stop);
+    while (!stop) begin
+      env.cycles($urandom_range(50, 300));
+      env.axi.rready_hold = $urandom_range(0, 1);
+      env.axi.bready_hold = $urandom_range(0, 1);
+      env.cycles($urandom_range(20, 300));
+      env.axi.rready_hold = 0;
+      env.axi.bready_hold = 0;
+    end
+  endtask
+
+  virtual task body();
+    bit stop;
+    setup();
+    env.axi.rready_pct = 70;
+    env.axi.bready_pct = 70;
+    env.axi.w_gap_pct  = 15;
+    env.axi.ar_gap_pct = 15;
+    env.axi.max_reads  = 6;
+    fork
+      stalls(stop);
+    join_none
+    for (int i = 0; i < count; i++) begin
+      while (dma.pending() >= 10) env.cycles(1);
+      random_corner();
+    end
+    stop = 1;
+    env.axi.rready_hold = 0;
+    env.axi.bready_hold = 0;
+    wait_all();
+    env.axi.rready_pct = 100;
+    env.axi.bready_pct = 100;
+    crw_log::checks++;
+    if (env.axi.reads_peak > CRW_AXI_RD_OUTST)
+      crw_log::fail("AXI reads accepted", CRW_DMA, 0, "axi-read", 0,
+                    $sformatf("at most %0d outstanding", CRW_AXI_RD_OUTST),
+                    $sformatf("%0d outstanding", env.axi.reads_peak));
+    view(CRW_AXI_AREA, CRW_AXI_SPAN);
+    view(CRW_AXI_LOW, CRW_AXI_EDGE);
+    view(CRW_AXI_TOP, CRW_AXI_EDGE);
+    close();
+  endtask
+endclass
+
 // ---------------------------------------------------------------- test selection
 function automatic crw_test crw_make_test_axi(string name, crw_env env);
   case (name)
@@ -572,6 +667,7 @@ function automatic crw_test crw_make_test_axi(string name, crw_env env);
     "axi_stall":     begin crw_test_axi_stall t = new(env);     return t; end
     "axi_reset":     begin crw_test_axi_reset t = new(env, 0);  return t; end
     "axi_reset_first": begin crw_test_axi_reset t = new(env, 1); return t; end
+    "axi_mix":       begin crw_test_axi_mix t = new(env);       return t; end
     default: return null;
   endcase
 endfunction
