@@ -57,6 +57,10 @@ class crw_axi_observer;
   endfunction
   virtual function void read_done(crw_axi_burst b);
   endfunction
+  // Returns 1 when the observer has reported the fault itself
+  virtual function bit protocol_error(string expected, string seen);
+    return 0;
+  endfunction
 endclass
 
 // ---------------------------------------------------------------- master
@@ -128,10 +132,13 @@ class crw_axi_master;
     observers.push_back(obs);
   endfunction
 
-  // Protocol faults fail the test through the common log
+  // A protocol fault goes to the observers, and without one that reports it
+  // the simulation error fails the run.
   function void error(string msg, string expected = "AXI protocol kept");
+    bit reported = 0;
     errors++;
-    crw_log::fail("AXI protocol", CRW_DMA, 0, "axi", 0, expected, msg);
+    foreach (observers[i]) if (observers[i].protocol_error(expected, msg)) reported = 1;
+    if (!reported) $error("axi master: cycle %0d: expected %s, seen %s", cycle, expected, msg);
   endfunction
 
   function bit busy();
@@ -450,8 +457,8 @@ class crw_axi_master;
     end
   endfunction
 
-  // The interface specification lets any port present a request in the first
-  // cycle after reset, which AXI itself forbids, so this is optional.
+  // Any port of the block may present a request in the first cycle after
+  // reset. AXI itself forbids that, so offering at the release is optional.
   task release_watch();
     forever begin
       @(posedge vif.rst_ni);

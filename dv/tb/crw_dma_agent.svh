@@ -113,6 +113,11 @@ class crw_dma_agent extends crw_axi_observer;
     end
   endfunction
 
+  virtual function bit protocol_error(string expected, string seen);
+    crw_log::fail("AXI protocol", CRW_DMA, 0, "axi", 0, expected, seen);
+    return 1;
+  endfunction
+
   virtual function void read_issued(crw_axi_burst b);
     read_start[b.serial] = crw_log::now - 1;
   endfunction
