@@ -610,13 +610,15 @@ Two top-level tests fail and are listed below. Each is named in
 ========================
 
 The top-level list and the unit list were run at their listed seeds with
-``make test``, and every test passed. The new top-level tests (the ``r2_``
+``make test``, and every test passed except the two of section 6. The new top-level tests (the ``r2_``
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
 at further seeds. The AXI tests (``axi_``) were run at their listed seeds
-with ``make test`` and each took under ten seconds. The passing ones were
-also run at four further seeds each and passed. Every AXI test also runs in
-the Verilator build of the coverage run, where ``axi_stall`` reached cover
-point C-09 (read data stalled with the read buffer full). The proofs, the
-protocol models and the full coverage run were not run for this plan, and
-the cover points were not counted.
+with ``make test``, and each run took under ten seconds. The passing ones
+were also run at three further seeds each, ``axi_reset`` and ``axi_mix`` at
+four, and passed. The AXI tests were also run at their listed seeds in the
+Verilator build of the coverage run with the same outcome, and there
+``axi_stall`` and ``axi_mix`` reached cover point C-09 (read data stalled
+with the read buffer full). The proofs, the protocol models and the full
+coverage run were not run for this plan, and the cover points were not
+counted.
