@@ -104,7 +104,45 @@ The top-level tests are listed below with the seed they run at.
    corr_split_load         62    A split load behind an older load to one of its words, with
                                  another hart writing those bytes in between (CoRR)
    corr_split_load         63    The same at another seed
+   axi_wrap                100   WRAP bursts of 2, 4, 8 and 16 beats at every size, started
+                                 inside the container, read back as WRAP and as INCR beats
+   axi_wrap                110   The same at another seed
+   axi_incr_4k             101   INCR bursts over a 4 KiB boundary at every size, aligned and
+                                 unaligned, carried out at the addresses they count to
+   axi_incr_4k             114   The same at another seed
+   axi_slverr              102   FIXED bursts, WRAP of a wrong length or unaligned and bursts
+                                 over 16 beats answer SLVERR, take all write data, return zero
+                                 data and leave the TCM alone, also outside the window
+   axi_slverr              118   The same at another seed
+   axi_decerr              103   Bursts that start outside the window or run past its end answer
+                                 DECERR with zero data for the outside beats and write no alias
+                                 inside
+   axi_decerr              122   The same at another seed
+   axi_exclusive           104   Exclusive reads and writes answer OKAY and are carried out,
+                                 also after a hart store to the same word
+   axi_exclusive           126   The same at another seed
+   axi_wlast               105   WLAST early, late, on every beat and on no beat, in bursts sent
+                                 back to back
+   axi_strobes             106   Narrow and full writes with sparse strobes and beats without
+                                 strobes, INCR from unaligned addresses and WRAP
+   axi_strobes             130   The same at another seed
+   axi_stall               107   Six reads offered with RREADY held low for long stretches and
+                                 BREADY low, at most four accepted, R and B in order, nothing
+                                 lost
+   axi_stall               134   The same at another seed
+   axi_reset               108   Reset inside write and read bursts, beats not yet transferred
+                                 never land, no B or R of a dropped burst after reset
+   axi_reset               138   The same at another seed
+   axi_reset_first         109   A read queued in reset and offered in the first or second cycle
+                                 after it is accepted by the third cycle
+   axi_mix                 148   Every AXI case at random, back to back, exclusive at random,
+                                 with random backpressure and long RREADY and BREADY stalls
+   axi_mix                 149   The same at another seed
    ======================= ===== ===============================================================
+
+The AXI tests keep both harts loading, storing and running atomics on the
+banks the DMA port uses. They expect R and B in the order in which the bursts
+were accepted and check every word they touched through the reference model.
 
 2.2 Unit tests
 --------------
@@ -397,14 +435,17 @@ The AXI slave features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-63  INCR and WRAP bursts of 1 to 16 beats, sizes 1 random_*                        crw_axs_tb crw_axs          --
-         to 8 (8)
-   F-64  Narrow transfers and write strobes (8)         random_*, r2_guard_steady_dma   crw_axs_tb --               --
-   F-65  Four reads in order, writes in order, B after  random_*                        crw_axs_tb crw_axs          --
+   F-63  INCR and WRAP bursts of 1 to 16 beats, sizes 1 random_*, axi_wrap,             crw_axs_tb crw_axs          --
+         to 8, INCR over a 4 KiB boundary, WLAST unused axi_incr_4k, axi_wlast
+         (8)
+   F-64  Narrow transfers and write strobes (8)         random_*, r2_guard_steady_dma,  crw_axs_tb --               --
+                                                        axi_strobes, axi_wrap
+   F-65  Four reads in order, writes in order, B after  random_*, axi_stall, axi_mix    crw_axs_tb crw_axs          --
          the last beat (8)
-   F-66  RREADY and BREADY low without loss (8)         random_*                        crw_axs_tb --               --
-   F-67  SLVERR and DECERR cases, zero read data (8)    --                              crw_axs_tb --               --
-   F-68  Exclusive access answered OKAY (8)             --                              crw_axs_tb --               --
+   F-66  RREADY and BREADY low without loss (8)         random_*, axi_stall, axi_mix    crw_axs_tb --               --
+   F-67  SLVERR and DECERR cases, zero read data (8)    axi_slverr, axi_decerr,         crw_axs_tb --               --
+                                                        axi_mix
+   F-68  Exclusive access answered OKAY (8)             axi_exclusive                   crw_axs_tb --               --
    ===== ============================================== =============================== ========== ================ ============
 
 3.11 Reset
@@ -418,11 +459,11 @@ The reset features are listed below.
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
    F-69  Every ready and valid output low in reset (9)  every test                      crw_axs_tb --               --
-   F-70  Queues emptied, ops dropped without a response reset, reset_late               crw_stb_tb --               --
+   F-70  Queues emptied, ops dropped without a response reset, reset_late, axi_reset    crw_stb_tb --               --
          (9)
-   F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset           crw_axs_tb --               --
-         (9)
-   F-72  First request accepted by the third cycle, a   reset                           crw_axs_tb --               --
+   F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset,          crw_axs_tb --               --
+         (9)                                            axi_reset
+   F-72  First request accepted by the third cycle, a   reset, axi_reset_first          crw_axs_tb --               --
          request may come in the first cycle (9)
    F-73  Start from random register state (9)           rand_init                       --         --               --
    ===== ============================================== =============================== ========== ================ ============
@@ -529,8 +570,7 @@ test makes sure they happen.
    ===== =============================================================== ===========================================
    No.   Feature (specification section)                                 State
    ===== =============================================================== ===========================================
-   G-01  INCR burst over a 4 KiB boundary (8)                            No test, random bursts stay inside a page
-   G-02  WLAST not used to end a burst (8)                               No test drives a wrong WLAST
+   G-02  WLAST not used to end a burst (8)                               axi_wlast fails, a known issue
    G-03  Store over a 64-bit boundary performed lower half first (5.1)   No check of the order of the two writes
    G-04  Merged store seen by other agents as one event (5.1)            No check
    G-05  Ninth load refused with eight in the queue (4.2)                Cover point C-19 only
@@ -542,7 +582,6 @@ test makes sure they happen.
                                                                          lock_handoff
    G-10  Write granted at reset completes, ungranted write dropped (9)   r2_reset_write accepts either value of a
                                                                          word in flight
-   G-11  SLVERR, DECERR and exclusive accesses at the top level (8)      Unit test only
    G-12  Misaligned accesses in the instruction-set traces               The traces hold none
    G-13  Second barrier op waits at the request port (4.2, 5.5)          Reached by random traffic, not checked
    ===== =============================================================== ===========================================
@@ -550,17 +589,36 @@ test makes sure they happen.
 6. Known failures
 =================
 
-No test of the lists fails. A failing test would be named in
+Two top-level tests fail and are listed below. Each is named in
 ``dv/tests/known_issues.list`` and in the known-issues document, and
-``make test`` would report it without failing.
+``make test`` reports it without failing.
+
+.. table:: Known failures
+
+   ================= ===== ===================================================================
+   Test              Seed  Failure
+   ================= ===== ===================================================================
+   axi_wlast         105   The AXI slave checker bound into the design refuses WLAST on a
+                           beat other than the last, which section 8 of the interface
+                           specification allows. Every response and every word read back
+                           is correct.
+   axi_reset_first   109   The first AXI request after reset is accepted in the fourth
+                           cycle, while the harts are accepted in the third.
+   ================= ===== ===================================================================
 
 7. Runs behind this plan
 ========================
 
 The top-level list and the unit list were run at their listed seeds with
-``make test``, and every test passed. The new top-level tests (the ``r2_``
+``make test``, and every test passed except the two of section 6. The new top-level tests (the ``r2_``
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
-at further seeds. The proofs, the protocol
-models and the coverage run were not run for this plan, and the cover points
-were not counted.
+at further seeds. The AXI tests (``axi_``) were run at their listed seeds
+with ``make test``, and each run took under ten seconds. The passing ones
+were also run at three further seeds each, ``axi_reset`` and ``axi_mix`` at
+four, and passed. The AXI tests were also run at their listed seeds in the
+Verilator build of the coverage run with the same outcome, and there
+``axi_stall`` and ``axi_mix`` reached cover point C-09 (read data stalled
+with the read buffer full). The proofs, the protocol models and the full
+coverage run were not run for this plan, and the cover points were not
+counted.
