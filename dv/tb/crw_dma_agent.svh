@@ -122,11 +122,27 @@ class crw_dma_agent extends crw_axi_observer;
   endfunction
 
   // ------------------------------------------------------------- traffic
+  // Beat data with fresh bytes from the model in the lanes the beat covers,
+  // so every DMA write carries a value of its own
+  function bit [63:0] fresh_beat(bit [31:0] addr, int len, int size, bit [1:0] kind, int n);
+    crw_axi_burst shape = new();
+    bit [31:0]    a;
+    bit [7:0]     l;
+    bit [63:0]    v = {$urandom(), $urandom()};
+    shape.addr  = addr;
+    shape.len   = len;
+    shape.size  = size;
+    shape.burst = kind;
+    beat_lanes(shape, n, a, l);
+    for (int i = 0; i < 8; i++) if (l[i]) v[8*i +: 8] = model.fresh_byte({a[31:3], 3'b000} + i);
+    return v;
+  endfunction
+
   task automatic write_words(bit [31:0] addr, int beats, int size = 3);
     bit [63:0] data[$];
     bit [7:0]  strb[$];
     for (int n = 0; n < beats; n++) begin
-      data.push_back({$urandom(), $urandom()});
+      data.push_back(fresh_beat(addr, beats - 1, size, CRW_AXI_INCR, n));
       strb.push_back(8'hff);
     end
     master.start_write(addr, beats - 1, size, CRW_AXI_INCR, data, strb);
@@ -155,7 +171,7 @@ class crw_dma_agent extends crw_axi_observer;
     if (kind == CRW_AXI_INCR && $urandom_range(0, 3) == 0) addr = addr + $urandom_range(0, (1 << size) - 1);
     if ($urandom_range(0, 1)) begin
       for (int n = 0; n <= len; n++) begin
-        data.push_back({$urandom(), $urandom()});
+        data.push_back(fresh_beat(addr, len, size, kind, n));
         strb.push_back(($urandom_range(0, 4) == 0) ? 8'($urandom()) : 8'hff);
       end
       master.start_write(addr, len, size, kind, data, strb);

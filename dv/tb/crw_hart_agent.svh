@@ -264,7 +264,7 @@ class crw_hart_agent;
         o.done   = 1;
         o.killed = 1;
       end else begin
-        if (o.fresh_data) o.sdata = $urandom();
+        if (o.fresh_data) o.sdata = crw_has_data(o.op) ? model.fresh_value(o.addr, crw_size(o.op)) : $urandom();
         prog.push_front(o);
       end
     end

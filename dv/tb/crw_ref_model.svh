@@ -17,6 +17,14 @@ class crw_write;
   bit        maybe;
   bit        any;
 
+  // coherence order of the word, as far as observed
+  crw_write  read_src[4];
+  crw_write  later[int];
+  int        later_why[int];
+  int        visit;
+  crw_write  via;
+  int        via_why;
+
   function bit [7:0] byte_at(bit [31:0] addr);
     return data[8*addr[1:0] +: 8];
   endfunction
@@ -27,6 +35,35 @@ class crw_obs;
   longint   seq;
   longint   own_seq;
   longint   own_last;
+endclass
+
+// One event in an agent's view of one byte: a write it read or made, known
+// to lie between low and high in the order of its word. Hart events are
+// keyed by program order, DMA events by their time span.
+class crw_seen;
+  longint   key;
+  longint   start;
+  longint   stop;
+  crw_write low;
+  crw_write high;
+endclass
+
+// Bytes of one read and the writes each came from, null where undecided
+class crw_read;
+  int        who;
+  bit [31:0] addr[$];
+  crw_write  low[$];
+  crw_write  high[$];
+  bit        narrowed;
+  bit        undecided;
+
+  function void add(bit [31:0] a, crw_write first, crw_write last);
+    addr.push_back(a);
+    low.push_back(first);
+    high.push_back(last);
+    if (first == null) undecided = 1;
+    else if (first != last) narrowed = 1;
+  endfunction
 endclass
 
 class crw_fence_rec;
@@ -61,11 +98,32 @@ class crw_ref_model;
   int           hist_cap = 64;
   bit           misaligned_first = 1;
 
+  // write order per word
+  crw_seen      hart_view[2][bit [31:0]][$];
+  crw_seen      dma_view[bit [31:0]][$];
+  crw_read      unretired_reads[2][longint];
+  crw_write     last_write[3][bit [31:0]];
+  int           view_cap = 12;
+  int           stamp;
+  bit           order_report = 1;
+  int           ctx_who;
+  int           ctx_tag;
+  string        ctx_op;
+
+  // unique write values
+  bit [7:0]     next_byte[bit [31:0]];
+  bit [7:0]     byte_step[bit [31:0]];
+
   // statistics
   int           loads_checked;
   int           forwarded;
   int           ambiguous;
   int           sc_exact;
+  int           reads_identified;
+  int           reads_narrowed;
+  int           reads_undecided;
+  int           order_checks;
+  int           order_errors;
 
   function new();
     pmp[0]   = new();
@@ -209,7 +267,8 @@ class crw_ref_model;
   // who is 0 or 1 for a hart, 5 for a DMA read. Returns 1 when the byte is
   // allowed and appends the allowed values to allowed.
   function bit check_byte(int who, longint seq, bit [31:0] addr, bit [7:0] seen, logic [7:0] seen4,
-                          longint rmin, longint rmax, output string allowed);
+                          longint rmin, longint rmax, output string allowed, output crw_write low,
+                          output crw_write high);
     crw_write q[$];
     crw_write own;
     crw_write cand[$];
@@ -221,6 +280,8 @@ class crw_ref_model;
     bit       any_hit;
     bit       dup[int];
 
+    low  = null;
+    high = null;
     if (hist.exists(addr)) q = hist[addr];
     q.push_back(init_rec);
     latest = '{-1, -1, -1};
@@ -280,6 +341,7 @@ class crw_ref_model;
       end
     end
     if (hit.size() == 0) return 0;
+    amo_run(hit, addr, low, high);
 
     if (who < 2) begin
       crw_obs o = new();
@@ -318,15 +380,261 @@ class crw_ref_model;
   endfunction
 
   function bit check_bytes(int who, longint seq, bit [31:0] addr, int size, logic [31:0] seen,
-                           longint rmin, longint rmax, output string expected);
+                           longint rmin, longint rmax, output string expected, input crw_read rd);
     bit ok = 1;
     expected = "";
+    rd.who = who;
     for (int i = size - 1; i >= 0; i--) begin
-      string s;
-      if (!check_byte(who, seq, addr + i, seen[8*i +: 8], seen[8*i +: 8], rmin, rmax, s)) ok = 0;
+      string    s;
+      crw_write low;
+      crw_write high;
+      if (!check_byte(who, seq, addr + i, seen[8*i +: 8], seen[8*i +: 8], rmin, rmax, s, low, high)) ok = 0;
       expected = {expected, "{", s, "}"};
+      rd.add(addr + i, low, high);
     end
     return ok;
+  endfunction
+
+  // ------------------------------------------------------------- unique write values
+  // Each byte address steps through all 256 values from a random start with
+  // an odd stride, so no two of its last 256 writes carry the same byte.
+  function bit [7:0] fresh_byte(bit [31:0] addr);
+    if (!next_byte.exists(addr)) begin
+      next_byte[addr] = 8'($urandom());
+      byte_step[addr] = 8'($urandom()) | 8'h01;
+    end
+    fresh_byte = next_byte[addr];
+    next_byte[addr] += byte_step[addr];
+  endfunction
+
+  // Register value of a store of size bytes at addr, low bytes first
+  function bit [31:0] fresh_value(bit [31:0] addr, int size);
+    bit [31:0] v = $urandom();
+    for (int i = 0; i < size; i++) v[8*i +: 8] = fresh_byte(addr + i);
+    return v;
+  endfunction
+
+  // ------------------------------------------------------------- write order
+  // With unique values a byte matches more than one write only where AMOs
+  // left the value they read. When the matches are such a run of AMOs over
+  // one write, the byte came from one of them, and they lie in order between
+  // the first and the last. Anything else stays undecided.
+  function void amo_run(crw_write hit[$], bit [31:0] addr, output crw_write low, output crw_write high);
+    crw_write cur;
+    low  = null;
+    high = null;
+    foreach (hit[k]) if (hit[k].maybe) return;
+    foreach (hit[k]) begin
+      bit follows = 0;
+      foreach (hit[j]) if (hit[k].read_src[addr[1:0]] == hit[j]) follows = 1;
+      if (!follows) begin
+        if (low != null) begin
+          low = null;
+          return;
+        end
+        low = hit[k];
+      end
+    end
+    if (low == null) return;
+    cur = low;
+    for (int n = 1; n < hit.size(); n++) begin
+      crw_write next = null;
+      foreach (hit[j]) if (hit[j].read_src[addr[1:0]] == cur) next = hit[j];
+      if (next == null) begin
+        low = null;
+        return;
+      end
+      cur = next;
+    end
+    high = cur;
+  endfunction
+
+  function string write_name(crw_write w);
+    string who;
+    if (w == init_rec) return "initial value";
+    case (w.agent)
+      0, 1:    who = $sformatf("h%0d seq", w.agent);
+      CRW_DMA: who = "dma beat";
+      default: who = "cut write";
+    endcase
+    return $sformatf("%s %0d 0x%08h/%b", who, w.aseq, w.data, w.mask);
+  endfunction
+
+  function string why_name(int why);
+    case (why)
+      0, 1:    return $sformatf("h%0d saw", why);
+      CRW_DMA: return "dma saw";
+      3, 4:    return $sformatf("h%0d wrote", why - 3);
+      default: return "dma wrote";
+    endcase
+  endfunction
+
+  function bit reaches(crw_write from, crw_write to);
+    crw_write stack[$];
+    stamp++;
+    from.visit = stamp;
+    from.via   = null;
+    stack.push_back(from);
+    while (stack.size() > 0) begin
+      crw_write x = stack.pop_back();
+      if (x == to) return 1;
+      foreach (x.later[id]) begin
+        crw_write y = x.later[id];
+        if (y.visit != stamp) begin
+          y.visit   = stamp;
+          y.via     = x;
+          y.via_why = x.later_why[id];
+          stack.push_back(y);
+        end
+      end
+    end
+    return 0;
+  endfunction
+
+  // The cycle is the path from v to u that reaches() left, closed by u -> v
+  function void order_fail(crw_write u, crw_write v, int why);
+    crw_write path[$];
+    int       label[$];
+    bit       observers[int];
+    string    seen;
+    string    what;
+    crw_write x = u;
+    path.push_front(x);
+    while (x != v) begin
+      label.push_front(x.via_why);
+      x = x.via;
+      path.push_front(x);
+    end
+    label.push_back(why);
+    seen = write_name(v);
+    foreach (label[i]) begin
+      if (label[i] < 3) observers[label[i]] = 1;
+      seen = {seen, " < (", why_name(label[i]), ") ", write_name(i + 1 < path.size() ? path[i + 1] : v)};
+    end
+    what = (observers.num() > 1) ? "write orders of agents cannot be joined" : "write order goes backwards";
+    order_errors++;
+    if (order_report)
+      crw_log::fail(what, ctx_who, ctx_tag, ctx_op, u.waddr, "one order of the writes to the word", seen);
+  endfunction
+
+  // u is before v in the coherence order of their word
+  function void order(crw_write u, crw_write v, int why);
+    if (u == null || v == null || u == v || u == init_rec) return;
+    if (v == init_rec) begin
+      order_errors++;
+      if (order_report)
+        crw_log::fail("write order goes backwards", ctx_who, ctx_tag, ctx_op, u.waddr,
+                      "one order of the writes to the word",
+                      $sformatf("%s < (%s) initial value", write_name(u), why_name(why)));
+      return;
+    end
+    if (u.later.exists(v.id)) return;
+    order_checks++;
+    if (reaches(v, u)) begin
+      order_fail(u, v, why);
+      return;
+    end
+    u.later[v.id]     = v;
+    u.later_why[v.id] = why;
+  endfunction
+
+  // Hart view of a byte, in program order
+  function void see_hart(int hart, bit [31:0] addr, longint key, crw_write low, crw_write high);
+    int      i;
+    crw_seen e = new();
+    if (!hart_view[hart].exists(addr)) hart_view[hart][addr] = {};
+    i      = hart_view[hart][addr].size();
+    e.key  = key;
+    e.low  = low;
+    e.high = high;
+    while (i > 0 && hart_view[hart][addr][i-1].key > key) i--;
+    if (i > 0) order(hart_view[hart][addr][i-1].low, high, hart);
+    if (i < hart_view[hart][addr].size()) order(low, hart_view[hart][addr][i].high, hart);
+    hart_view[hart][addr].insert(i, e);
+    if (hart_view[hart][addr].size() > view_cap) void'(hart_view[hart][addr].pop_front());
+  endfunction
+
+  // DMA view of a byte. Only events whose spans do not overlap are ordered,
+  // because a read and a write in flight to one address may go either way.
+  function void see_dma(bit [31:0] addr, crw_write low, crw_write high, longint start, longint stop);
+    crw_seen e = new();
+    e.start = start;
+    e.stop  = stop;
+    e.low   = low;
+    e.high  = high;
+    if (!dma_view.exists(addr)) dma_view[addr] = {};
+    for (int k = 0; k < dma_view[addr].size(); k++)
+      if (dma_view[addr][k].stop < start) order(dma_view[addr][k].low, high, CRW_DMA);
+    dma_view[addr].push_back(e);
+    if (dma_view[addr].size() > view_cap) void'(dma_view[addr].pop_front());
+  endfunction
+
+  // Bytes of one word come from one bank read, so a write seen in one byte
+  // is at or before the write seen in every other byte it covers. Bytes
+  // that may have been forwarded from the reader's own stores are left out.
+  function void same_read(crw_read rd, int why);
+    foreach (rd.addr[i]) begin
+      crw_write u = rd.low[i];
+      crw_write w = rd.high[i];
+      if (u == null || u == init_rec || u.agent == rd.who || w.agent == rd.who) continue;
+      foreach (rd.addr[j]) begin
+        crw_write v = rd.high[j];
+        bit [1:0] b = rd.addr[j][1:0];
+        if (j == i || v == null || v.agent == rd.who || rd.low[j].agent == rd.who) continue;
+        if (rd.addr[j][31:2] == rd.addr[i][31:2] && u.mask[b] && w.mask[b]) order(u, v, why);
+      end
+    end
+  endfunction
+
+  function void count_read(crw_read rd);
+    if (rd.undecided) reads_undecided++;
+    else if (rd.narrowed) reads_narrowed++;
+    else reads_identified++;
+  endfunction
+
+  function void note_read(int hart, crw_read rd, longint seq);
+    count_read(rd);
+    foreach (rd.addr[i]) if (rd.low[i] != null) see_hart(hart, rd.addr[i], 2 * seq, rd.low[i], rd.high[i]);
+    same_read(rd, hart);
+  endfunction
+
+  function void note_dma_read(crw_read rd, longint start, longint stop);
+    ctx_who = CRW_DMA;
+    ctx_tag = 0;
+    ctx_op  = "axi-read";
+    count_read(rd);
+    foreach (rd.addr[i]) if (rd.low[i] != null) see_dma(rd.addr[i], rd.low[i], rd.high[i], start, stop);
+    same_read(rd, CRW_DMA);
+  endfunction
+
+  // A write joins its agent's order of the word and the agent's view of
+  // each byte it covers
+  function void note_write(int agent, crw_write rec, longint key, longint start, longint stop);
+    crw_write last;
+    if (rec.maybe) return;
+    if (last_write[agent].exists(rec.waddr)) begin
+      last = last_write[agent][rec.waddr];
+      if (last.aseq < rec.aseq) order(last, rec, 3 + agent);
+      else order(rec, last, 3 + agent);
+    end
+    if (last == null || last.aseq < rec.aseq) last_write[agent][rec.waddr] = rec;
+    for (int b = 0; b < 4; b++) begin
+      if (!rec.mask[b]) continue;
+      if (agent == CRW_DMA) see_dma(rec.waddr + b, rec, rec, start, stop);
+      else see_hart(agent, rec.waddr + b, key, rec, rec);
+    end
+  endfunction
+
+  function void set_context(int who, crw_op o);
+    ctx_who = who;
+    ctx_tag = o.tag;
+    ctx_op  = o.name();
+  endfunction
+
+  function string order_summary();
+    return $sformatf({"model order: %0d reads identified, %0d narrowed to an AMO and the write it read, ",
+                      "%0d not decided, %0d order checks, %0d order errors"},
+                     reads_identified, reads_narrowed, reads_undecided, order_checks, order_errors);
   endfunction
 
   // ------------------------------------------------------------- hart events
@@ -357,7 +665,11 @@ class crw_ref_model;
 
   function void on_commit(int hart, crw_op o, longint t);
     if (pending[hart].exists(o.seq)) begin
-      for (int i = 0; i < pending[hart][o.seq].size(); i++) pending[hart][o.seq][i].tmin = t;
+      set_context(hart, o);
+      for (int i = 0; i < pending[hart][o.seq].size(); i++) begin
+        pending[hart][o.seq][i].tmin = t;
+        note_write(hart, pending[hart][o.seq][i], 2 * o.seq + 1, 0, 0);
+      end
       pending[hart].delete(o.seq);
     end
   endfunction
@@ -373,6 +685,12 @@ class crw_ref_model;
     for (int i = fences[hart].size() - 1; i >= 0; i--) if (fences[hart][i].seq >= from_seq) fences[hart].delete(i);
     for (int i = acquires[hart].size() - 1; i >= 0; i--) if (acquires[hart][i].seq >= from_seq) acquires[hart].delete(i);
     for (int i = loads[hart].size() - 1; i >= 0; i--) if (loads[hart][i].seq >= from_seq) loads[hart].delete(i);
+    begin
+      longint gone[$];
+      longint k;
+      if (unretired_reads[hart].first(k)) do if (k >= from_seq) gone.push_back(k); while (unretired_reads[hart].next(k));
+      foreach (gone[i]) unretired_reads[hart].delete(gone[i]);
+    end
 
     // A squashed load binds nothing, and the store it forwarded from may be
     // gone for good.
@@ -411,7 +729,14 @@ class crw_ref_model;
     return floor;
   endfunction
 
+  // A read joins the write order once it retires, so a squashed load never
+  // binds anything
   function void retire_load(int hart, crw_op o);
+    if (unretired_reads[hart].exists(o.seq)) begin
+      set_context(hart, o);
+      note_read(hart, unretired_reads[hart][o.seq], o.seq);
+      unretired_reads[hart].delete(o.seq);
+    end
     if (o.seq > retired_seq[hart]) retired_seq[hart] = o.seq;
     for (int i = 0; i < loads[hart].size(); i++) begin
       if (loads[hart][i] == o) begin
@@ -452,6 +777,7 @@ class crw_ref_model;
     if (crw_is_load(o.op)) begin
       bit ok;
       logic [31:0] raw = o.rsp_data;
+      crw_read     rd = new();
       rmin = read_floor(hart, o, why);
       if (why != "") begin
         expected = why;
@@ -465,7 +791,8 @@ class crw_ref_model;
         CRW_OP_LHU: ok = raw[31:16] === 0;
         default:    ok = 1;
       endcase
-      if (!check_bytes(hart, o.seq, o.addr, size, raw, rmin, rmax, expected)) ok = 0;
+      if (!check_bytes(hart, o.seq, o.addr, size, raw, rmin, rmax, expected, rd)) ok = 0;
+      unretired_reads[hart][o.seq] = rd;
       if (!ok) expected = {"bytes ", expected, " extended"};
       return ok;
     end
@@ -476,9 +803,11 @@ class crw_ref_model;
     rmin = o.t_commit;
 
     if (o.op == CRW_OP_LR) begin
-      bit ok;
+      bit      ok;
+      crw_read rd = new();
       loads_checked++;
-      ok = check_bytes(hart, o.seq, o.addr, 4, o.rsp_data, rmin, rmax, expected);
+      ok = check_bytes(hart, o.seq, o.addr, 4, o.rsp_data, rmin, rmax, expected, rd);
+      unretired_reads[hart][o.seq] = rd;
       resv_valid[hart]   = 1;
       resv_granule[hart] = o.addr >> 3;
       resv_rmin[hart]    = rmin;
@@ -518,16 +847,28 @@ class crw_ref_model;
         expected = "0 (reservation intact, no other write possible)";
         return 0;
       end
-      if (o.rsp_data === 0) add_range(hart, o.seq, o.addr, 4, o.sdata, o.t_commit, t - 1, made);
+      if (o.rsp_data === 0) begin
+        add_range(hart, o.seq, o.addr, 4, o.sdata, o.t_commit, t - 1, made);
+        set_context(hart, o);
+        foreach (made[i]) note_write(hart, made[i], 2 * o.seq + 1, 0, 0);
+      end
       return 1;
     end
 
+    // The AMO's write is known from the value it read, and follows that read
+    // in the hart's view
     if (crw_is_amo(o.op)) begin
-      bit ok;
+      bit       ok;
       crw_write made[$];
+      crw_read  rd = new();
       loads_checked++;
-      ok = check_bytes(hart, o.seq, o.addr, 4, o.rsp_data, rmin, rmax, expected);
+      ok = check_bytes(hart, o.seq, o.addr, 4, o.rsp_data, rmin, rmax, expected, rd);
       add_range(hart, o.seq, o.addr, 4, crw_amo_apply(o.op, o.rsp_data, o.sdata), o.t_commit, t - 1, made);
+      foreach (made[m])
+        foreach (rd.addr[i]) if (rd.low[i] != null && rd.low[i] == rd.high[i]) made[m].read_src[rd.addr[i][1:0]] = rd.low[i];
+      set_context(hart, o);
+      note_read(hart, rd, o.seq);
+      foreach (made[i]) note_write(hart, made[i], 2 * o.seq + 1, 0, 0);
       return ok;
     end
     return 1;
@@ -545,24 +886,36 @@ class crw_ref_model;
   endfunction
 
   function void dma_write_done(crw_write made[$], bit [1:0] resp, longint t);
+    ctx_who = CRW_DMA;
+    ctx_tag = 0;
+    ctx_op  = "axi-write";
     foreach (made[i]) begin
       if (resp != CRW_AXI_OKAY) remove_write(made[i]);
-      else tighten(made[i], t - 1);
+      else begin
+        tighten(made[i], t - 1);
+        note_write(CRW_DMA, made[i], 0, made[i].tmin, t);
+      end
     end
   endfunction
 
   function bit dma_read_check(bit [31:0] addr, bit [7:0] lanes, bit [63:0] data, longint rmin, longint rmax,
                               output string expected);
-    bit ok = 1;
+    bit      ok = 1;
+    crw_read rd = new();
     expected = "";
+    rd.who = 5;
     for (int i = 7; i >= 0; i--) begin
       if (lanes[i]) begin
-        string s;
+        string     s;
+        crw_write  low;
+        crw_write  high;
         bit [31:0] a = {addr[31:3], 3'b000} + i;
-        if (!check_byte(5, 0, a, data[8*i +: 8], data[8*i +: 8], rmin, rmax, s)) ok = 0;
+        if (!check_byte(5, 0, a, data[8*i +: 8], data[8*i +: 8], rmin, rmax, s, low, high)) ok = 0;
         expected = {expected, "{", s, "}"};
+        rd.add(a, low, high);
       end
     end
+    note_dma_read(rd, rmin, rmax);
     return ok;
   endfunction
 
@@ -583,6 +936,7 @@ class crw_ref_model;
       loads[h].delete();
       resv_valid[h] = 0;
       unretired[h].delete();
+      unretired_reads[h].delete();
       pmp[h].reset();
     end
     for (int a = 0; a < 3; a++) begin
@@ -595,6 +949,23 @@ class crw_ref_model;
       end
       for (int i = by_agent[a].size() - 1; i >= 0; i--) if (by_agent[a][i].maybe) by_agent[a].delete(i);
     end
+    drop_cut_writes();
+  endfunction
+
+  // A write that reset may have dropped leaves every view, because a later
+  // read of an older value is then no step backwards
+  function void drop_cut_writes();
+    bit [31:0] a;
+    for (int h = 0; h < 2; h++) begin
+      if (hart_view[h].first(a)) do begin
+        for (int i = hart_view[h][a].size() - 1; i >= 0; i--)
+          if (hart_view[h][a][i].low.maybe || hart_view[h][a][i].high.maybe) hart_view[h][a].delete(i);
+      end while (hart_view[h].next(a));
+    end
+    if (dma_view.first(a)) do begin
+      for (int i = dma_view[a].size() - 1; i >= 0; i--)
+        if (dma_view[a][i].low.maybe || dma_view[a][i].high.maybe) dma_view[a].delete(i);
+    end while (dma_view.next(a));
   endfunction
 
   // A committed SC or AMO dropped by reset may have been performed. Its value

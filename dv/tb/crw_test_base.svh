@@ -108,6 +108,7 @@ class crw_test;
     crw_log::note($sformatf("model: %0d loads checked, %0d forwarded, %0d ambiguous, %0d exact SC; DMA %0d writes %0d reads %0d beats checked",
                             model.loads_checked, model.forwarded, model.ambiguous, model.sc_exact,
                             dma.writes_done, dma.reads_done, dma.beats_checked));
+    crw_log::note(model.order_summary());
   endtask
 
   // ------------------------------------------------------------- random traffic

@@ -15,6 +15,7 @@ class crw_test_model_litmus extends crw_test;
 
   function void fresh();
     lm  = new();
+    lm.order_report = 0;
     seq = '{100, 100};
   endfunction
 
@@ -56,6 +57,11 @@ class crw_test_model_litmus extends crw_test;
     lm.dma_write_done(made, CRW_AXI_OKAY, t_done);
   endfunction
 
+  function bit dma_read(bit [31:0] addr, bit [31:0] value, longint t_start, longint t_done);
+    string expected;
+    return lm.dma_read_check(addr, addr[2] ? 8'hf0 : 8'h0f, {value, value}, t_start, t_done, expected);
+  endfunction
+
   // A committed store of the hart that a FENCE W has drained by t_fence
   function void settled(int hart, bit [31:0] addr, bit [31:0] value, longint t);
     crw_op s = hart_op(hart, CRW_OP_SW, addr, value, t);
@@ -77,7 +83,7 @@ class crw_test_model_litmus extends crw_test;
     for (int pass = 0; pass < 2; pass++) begin
       bit ok;
       fresh();
-      ok = play(variant, pass == 0 ? good : bad);
+      ok = play(variant, pass == 0 ? good : bad) && lm.order_errors == 0;
       expect_outcome($sformatf("%s value 0x%0h", name, pass == 0 ? good : bad), ok, pass == 0);
     end
   endtask
@@ -167,6 +173,23 @@ class crw_test_model_litmus extends crw_test;
         if (!respond(0, l, 50, 32'h55)) return 0;
         return respond(0, l2, 52, value);
       end
+      // the DMA saw hart 0's write before hart 1's, so hart 1 may not read
+      // hart 0's write after its own (the time bounds alone allow it)
+      8: begin
+        settled(0, a, 32'h0c0c0c0c, 1);
+        s = hart_op(0, CRW_OP_SW, a, 32'h0a0a0a0a, 10);
+        void'(respond(0, s, 12, 0));
+        commit(0, s, 13);
+        s = hart_op(1, CRW_OP_SW, a, 32'h0b0b0b0b, 10);
+        void'(respond(1, s, 12, 0));
+        commit(1, s, 13);
+        if (!dma_read(a, 32'h0a0a0a0a, 20, 24)) return 0;
+        if (!dma_read(a, 32'h0b0b0b0b, 30, 34)) return 0;
+        l = hart_op(1, CRW_OP_LW, a, 0, 40);
+        if (!respond(1, l, 42, value)) return 0;
+        lm.retire_load(1, l);
+        return 1;
+      end
     endcase
     return 0;
   endfunction
@@ -183,6 +206,7 @@ class crw_test_model_litmus extends crw_test;
     run_case("lost store", 5, 32'h88, 32'h66);
     run_case("SC without LR", 6, 32'h1, 32'h0);
     run_case("load reordering allowed", 7, 32'h0, 32'h12);
+    run_case("one write order for all agents", 8, 32'h0b0b0b0b, 32'h0a0a0a0a);
 
     // fault prediction
     fresh();

@@ -2,8 +2,39 @@
 // crw_tests_random.svh : random traffic, reset and measurement tests
 // ============================================================================
 
+// ---------------------------------------------------------------- unique write values
+// Every store, SC and AMOSWAP queued by these tests carries bytes that no
+// other write to the same addresses carries, so the model can name the
+// write behind each byte a read returns.
+class crw_test_unique extends crw_test;
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  function void make_unique(int hart, int first);
+    for (int i = first; i < h[hart].prog.size(); i++) begin
+      crw_op o = h[hart].prog[i];
+      if (crw_is_store(o.op)) o.sdata = model.fresh_value(o.addr, crw_size(o.op));
+      else if (o.op == CRW_OP_SC || o.op == CRW_OP_AMOSWAP) o.sdata = model.fresh_value(o.addr, 4);
+    end
+  endfunction
+
+  task automatic unique_preload(int hart, bit [31:0] base, int bytes);
+    int first = h[hart].prog.size();
+    preload(hart, base, bytes);
+    make_unique(hart, first);
+  endtask
+
+  function void unique_ops(int hart, bit [31:0] base, int span, int count, int store_pct,
+                           int atomic_pct, int fence_pct, int misaligned_pct);
+    int first = h[hart].prog.size();
+    random_ops(hart, base, span, count, store_pct, atomic_pct, fence_pct, misaligned_pct);
+    make_unique(hart, first);
+  endfunction
+endclass
+
 // ---------------------------------------------------------------- random traffic
-class crw_test_random extends crw_test;
+class crw_test_random extends crw_test_unique;
   bit shared;
   int ops_per_hart = 3000;
   bit stop;
@@ -26,9 +57,9 @@ class crw_test_random extends crw_test;
     base[0] = shared ? CRW_TB_SHARED : CRW_TB_PRIV0;
     base[1] = shared ? CRW_TB_SHARED : CRW_TB_PRIV1;
     base[2] = shared ? CRW_TB_SHARED : CRW_TB_DMA;
-    preload(0, base[0], span);
-    if (!shared) preload(1, base[1], span);
-    if (!shared) preload(0, base[2], span);
+    unique_preload(0, base[0], span);
+    if (!shared) unique_preload(1, base[1], span);
+    if (!shared) unique_preload(0, base[2], span);
     wait_quiet();
     env.axi.rready_pct = 70;
     env.axi.bready_pct = 70;
@@ -43,8 +74,8 @@ class crw_test_random extends crw_test;
       dma_traffic(base[2], span);
     join_none
     fork
-      random_ops(0, base[0], span, ops_per_hart, 35, 3, 2, 10);
-      random_ops(1, base[1], span, ops_per_hart, 35, 3, 2, 10);
+      unique_ops(0, base[0], span, ops_per_hart, 35, 3, 2, 10);
+      unique_ops(1, base[1], span, ops_per_hart, 35, 3, 2, 10);
     join
     while (!(h[0].quiet() && h[1].quiet())) env.cycles(1);
     stop = 1;
@@ -55,7 +86,7 @@ class crw_test_random extends crw_test;
 endclass
 
 // ---------------------------------------------------------------- reset in mid-traffic
-class crw_test_reset extends crw_test;
+class crw_test_reset extends crw_test_unique;
   bit stop;
   bit first_cycle;
 
@@ -65,14 +96,14 @@ class crw_test_reset extends crw_test;
   endfunction
 
   virtual task body();
-    preload(0, CRW_TB_PRIV0, 1024);
-    preload(1, CRW_TB_PRIV1, 1024);
-    preload(0, CRW_TB_SHARED, 512);
-    preload(1, CRW_TB_DMA, 1024);
+    unique_preload(0, CRW_TB_PRIV0, 1024);
+    unique_preload(1, CRW_TB_PRIV1, 1024);
+    unique_preload(0, CRW_TB_SHARED, 512);
+    unique_preload(1, CRW_TB_DMA, 1024);
     wait_quiet();
     for (int round = 0; round < 3; round++) begin
-      random_ops(0, round == 1 ? CRW_TB_SHARED : CRW_TB_PRIV0, round == 1 ? 512 : 1024, 400, 50, 2, 2, 10);
-      random_ops(1, round == 1 ? CRW_TB_SHARED : CRW_TB_PRIV1, round == 1 ? 512 : 1024, 400, 50, 2, 2, 10);
+      unique_ops(0, round == 1 ? CRW_TB_SHARED : CRW_TB_PRIV0, round == 1 ? 512 : 1024, 400, 50, 2, 2, 10);
+      unique_ops(1, round == 1 ? CRW_TB_SHARED : CRW_TB_PRIV1, round == 1 ? 512 : 1024, 400, 50, 2, 2, 10);
       for (int i = 0; i < 12; i++) dma.random_burst(CRW_TB_DMA, 1024, 0);
       env.cycles($urandom_range(60, 200));
 
@@ -88,12 +119,12 @@ class crw_test_reset extends crw_test;
       end
       // one access queued on every port for the first cycle after reset
       h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 4 * round));
-      h[1].push(mk(CRW_OP_SW, CRW_TB_PRIV1 + 4 * round, $urandom()));
+      h[1].push(mk(CRW_OP_SW, CRW_TB_PRIV1 + 4 * round, model.fresh_value(CRW_TB_PRIV1 + 4 * round, 4)));
       fork
         h[0].csr_check(CRW_CSR_PMPCFG0);
       join_none
       while (env.in_reset) env.cycles(1);
-      dma.write_word(CRW_TB_DMA + 8 * round, $urandom());
+      dma.write_word(CRW_TB_DMA + 8 * round, model.fresh_value(CRW_TB_DMA + 8 * round, 4));
       dma.master.start_read(CRW_TB_DMA + 64, 1, 3, CRW_AXI_INCR);
       wait_quiet();
       for (int k = 0; k < 2 && first_cycle; k++) begin
@@ -110,7 +141,7 @@ endclass
 // ---------------------------------------------------------------- random initial state
 // Needs the simulator's random two-state start. Words never written may hold
 // any value, but never an unknown one.
-class crw_test_rand_init extends crw_test;
+class crw_test_rand_init extends crw_test_unique;
   function new(crw_env env);
     super.new(env);
   endfunction
@@ -122,11 +153,11 @@ class crw_test_rand_init extends crw_test;
     end
     dma.master.start_read(CRW_TB_SHARED + 32'ha00, 15, 3, CRW_AXI_INCR);
     wait_quiet();
-    preload(0, CRW_TB_PRIV0, 512);
-    preload(1, CRW_TB_PRIV1, 512);
+    unique_preload(0, CRW_TB_PRIV0, 512);
+    unique_preload(1, CRW_TB_PRIV1, 512);
     wait_quiet();
-    random_ops(0, CRW_TB_PRIV0, 512, 500, 40, 2, 2, 10);
-    random_ops(1, CRW_TB_PRIV1, 512, 500, 40, 2, 2, 10);
+    unique_ops(0, CRW_TB_PRIV0, 512, 500, 40, 2, 2, 10);
+    unique_ops(1, CRW_TB_PRIV1, 512, 500, 40, 2, 2, 10);
     wait_quiet();
   endtask
 endclass
