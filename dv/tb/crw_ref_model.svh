@@ -470,13 +470,13 @@ class crw_ref_model;
   endfunction
 
   function bit reaches(crw_write from, crw_write to);
-    crw_write stack[$];
+    crw_write frontier[$];
     stamp++;
     from.visit = stamp;
     from.via   = null;
-    stack.push_back(from);
-    while (stack.size() > 0) begin
-      crw_write x = stack.pop_back();
+    frontier.push_back(from);
+    while (frontier.size() > 0) begin
+      crw_write x = frontier.pop_back();
       if (x == to) return 1;
       foreach (x.later[id]) begin
         crw_write y = x.later[id];
@@ -484,7 +484,7 @@ class crw_ref_model;
           y.visit   = stamp;
           y.via     = x;
           y.via_why = x.later_why[id];
-          stack.push_back(y);
+          frontier.push_back(y);
         end
       end
     end
