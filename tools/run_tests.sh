@@ -32,7 +32,7 @@ run_one() {
     echo "FAIL $name $seed (exit $status)" >"$log.result"
   fi
   cat "$log.result"
-  grep -h "MEASURE" "$log" || true
+  grep -hE "MEASURE|model order:" "$log" || true
 }
 export -f run_one
 export POPPY
