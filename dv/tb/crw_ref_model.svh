@@ -418,12 +418,13 @@ class crw_ref_model;
   // With unique values a byte matches more than one write only where AMOs
   // left the value they read. When the matches are such a run of AMOs over
   // one write, the byte came from one of them, and they lie in order between
-  // the first and the last. Anything else stays undecided.
+  // the first and the last. Anything else stays undecided. A write cut by
+  // reset counts once its value is seen alone, since it was then performed.
   function void amo_run(crw_write hit[$], bit [31:0] addr, output crw_write low, output crw_write high);
     crw_write cur;
     low  = null;
     high = null;
-    foreach (hit[k]) if (hit[k].maybe) return;
+    foreach (hit[k]) if ((hit[k].any && hit[k] != init_rec) || (hit[k].maybe && hit.size() > 1)) return;
     foreach (hit[k]) begin
       bit follows = 0;
       foreach (hit[j]) if (hit[k].read_src[addr[1:0]] == hit[j]) follows = 1;
