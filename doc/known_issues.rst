@@ -28,8 +28,12 @@ failing.
    8    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
    9    The instruction-set traces hold no misaligned access              The instruction-set simulator traps misaligned loads and stores
-   10   The reference model accepts some orders it cannot decide          It keeps write order per byte with time bounds, not a full graph
+   10   The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of
+                                                                          them in the random tests, where values repeat or an AMO result
+                                                                          matches the bytes of another write
    11   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
    12   Features without a targeted test                                  Listed in section 5 of the test plan
+   13   The write order check does not require an AMO's write to follow   Only the orders listed in section 1.1 of the test plan enter the
+        the write it read directly                                        graph
    ==== ================================================================= =================================================================

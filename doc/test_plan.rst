@@ -37,6 +37,52 @@ Every failure prints one line with the seed, cycle, hart, tag, op, address,
 expected and seen values, and the test ends with ``crw_tb: PASS`` or
 ``crw_tb: FAIL``.
 
+1.1 Write order per word
+------------------------
+
+Besides the value of each byte, the reference model checks that every agent
+sees the writes to one aligned 32-bit word in one order (interface
+specification, section 5.2). It names the write behind each byte of every
+load, LR, AMO and DMA read and keeps a graph per word whose edges are the
+orders listed below. An edge that closes a cycle fails the test. The failure
+is reported as ``write order goes backwards`` when the orders seen by one
+agent close the cycle and as ``write orders of agents cannot be joined`` when
+two or more agents are involved.
+
+.. table:: Orders in the write graph
+
+   =============================== ===============================================================
+   Source                          Order taken
+   =============================== ===============================================================
+   Writes of one agent to the word Program order for a hart, beat order for the DMA port
+   One hart on one byte            Program order of its retired loads and LRs, its AMOs, its
+                                   successful SCs and its committed stores
+   The DMA port on one byte        Between two reads or writes only where one ended before the
+                                   other began
+   Bytes of one word in one read   The write seen in one byte is at or before the write seen in
+                                   each other byte it covers
+   =============================== ===============================================================
+
+A hart that reads its own store sees that write at the place of the read in
+program order, also before the store is performed. Bytes that may come from
+the reader's own stores are therefore left out of the last row. A load joins
+the graph when it retires, so a squashed load adds nothing. A store that a
+reset may have dropped is taken out of every agent's view, and it is named
+again only when a read returns its value with no other write matching.
+
+The random tests (``random_private``, ``random_shared``, ``rand_init``,
+``reset`` and ``reset_late``) give every store, SC, AMOSWAP and DMA write
+bytes that none of the last 256 writes to the same byte address carries,
+also when a squashed store is issued again. The value an AMO writes is
+computed from the value it read. Where an AMO wrote back the value it read,
+a read of that value is narrowed to the AMO and the write it read, and the
+graph still orders it. A read with any byte that matches several writes in
+another way is not decided and adds no edge. Tests that write repeated
+values are checked in the same way but leave more reads undecided. Every
+test prints a ``model order`` line with the reads identified, narrowed and
+not decided, the order checks made and the order errors, and ``make test``
+repeats the line for each test.
+
 2. Test lists
 =============
 
@@ -439,7 +485,7 @@ DR-10 of the design review are listed below.
    No.   Case                                                      Top-level                            Other
    ===== ========================================================= ==================================== ===============
    F-74  Every tag answered once, denied access returns no data    every test                           --
-   F-75  One write order per word for every agent                  random_shared                        crw_protocol
+   F-75  One write order per word for every agent                  random_*, rand_init, model_litmus    crw_protocol
    F-76  No committed store lost or duplicated, no squashed store  closing read-back of every test      crw_stb,
          in a bank                                                                                      crw_protocol
    F-77  Misaligned word over a bank and PMP boundary, upper       pmp                                  crw_mpu_tb
@@ -564,3 +610,10 @@ further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
 at further seeds. The proofs, the protocol
 models and the coverage run were not run for this plan, and the cover points
 were not counted.
+
+After the write order check was added, the top-level list was run again with
+``make test-top`` and every test passed without an order error. Over the
+list the model named the write behind 753,469 reads, narrowed 26 reads to an
+AMO and the write it read, and left 1,240 reads undecided, in 5,705,184
+order checks. The random tests with unique values left 2 of their 32,617
+reads undecided. The unit list was not run again for this change.
