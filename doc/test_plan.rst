@@ -76,8 +76,8 @@ bytes that none of the last 256 writes to the same byte address carries,
 also when a squashed store is issued again. The value an AMO writes is
 computed from the value it read. Where an AMO wrote back the value it read,
 a read of that value is narrowed to the AMO and the write it read, and the
-graph still orders it. A read with any byte that matches several writes in
-another way is not decided and adds no edge. Tests that write repeated
+graph still orders it. A byte that matches several writes in any other way
+adds no edge, and its read counts as not decided. Tests that write repeated
 values are checked in the same way but leave more reads undecided. Every
 test prints a ``model order`` line with the reads identified, narrowed and
 not decided, the order checks made and the order errors, and ``make test``
