@@ -489,16 +489,22 @@ The error responses are listed below.
    ================================================== ============ =====================
    Case                                               Response     TCM access
    ================================================== ============ =====================
-   FIXED burst                                        SLVERR       None
+   FIXED burst or the reserved burst type 3           SLVERR       None
    WRAP with length not 2, 4, 8 or 16, or unaligned   SLVERR       None
    Length over 16 beats                               SLVERR       None
+   Size over 8 bytes                                  SLVERR       None
    Beat outside the TCM window                        DECERR       None for that beat
    Exclusive access (lock)                            OKAY         Normal access
    ================================================== ============ =====================
 
-A burst with an error still takes all its write data, and a read burst with
-an error returns all its beats with zero data. SLVERR takes precedence over
-DECERR. An INCR burst that crosses a 4 KiB boundary breaks the AXI rule and
+A burst refused with SLVERR still takes all its write data, and a read burst
+refused with SLVERR returns all its beats with zero data. SLVERR takes
+precedence over DECERR, and an exclusive burst with an error is answered as
+any other. A burst that is partly outside the window is carried out for its
+beats inside the window. A read beat outside the window returns DECERR with
+zero data while the other beats of the burst return OKAY, and a write burst
+with any beat outside the window gets DECERR on B. Strobes outside the byte
+lanes of a narrow beat are ignored. An INCR burst that crosses a 4 KiB boundary breaks the AXI rule and
 is carried out at the addresses it counts to. WLAST is not used to end a
 burst, because the length decides it.
 
@@ -517,3 +523,5 @@ power-up, when they are undefined. A write that was
 already granted at its bank completes, and a write that was not yet granted
 is dropped. After ``rst_ni`` rises, the first request is accepted in the third
 cycle at the latest, and any port may present a request in the first cycle.
+The first cycle is the one that ends at the first rising edge of ``clk``
+after ``rst_ni`` rises.
