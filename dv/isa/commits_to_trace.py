@@ -17,6 +17,7 @@ LINE = re.compile(r"core\s+\d+:\s+\d+\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
 LOADS  = {0: ("LB", 1, True), 1: ("LH", 2, True), 2: ("LW", 4, True),
           4: ("LBU", 1, False), 5: ("LHU", 2, False)}
 STORES = {0: ("SB", 1), 1: ("SH", 2), 2: ("SW", 4)}
+LOADS_STORES = {entry[0] for entry in LOADS.values()} | {entry[0] for entry in STORES.values()}
 ATOMICS = {0x02: "LR", 0x03: "SC", 0x01: "AMOSWAP", 0x00: "AMOADD", 0x04: "AMOXOR",
            0x0c: "AMOAND", 0x08: "AMOOR", 0x10: "AMOMIN", 0x14: "AMOMAX",
            0x18: "AMOMINU", 0x1c: "AMOMAXU"}
@@ -119,7 +120,7 @@ def convert(lines, source):
                 exited = True
                 break
             raise TraceError(f"line {number}: {op} at {addr:08x} is outside the data area")
-        if addr is not None and addr % size:
+        if addr is not None and addr % size and op not in LOADS_STORES:
             raise TraceError(f"line {number}: misaligned {op} at {addr:08x}")
         result = writes[0][1] if writes else None
         store_data = regs[rs2] if rs2 is not None else None

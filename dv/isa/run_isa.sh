@@ -25,7 +25,9 @@ for src in "$CASES"/*.S; do
     -o "$OUT/$name.elf" "$src" dv/isa/isa_end.S
 
   # ---------------------------------------------------------------- run with commit log
-  if ! timeout 120 "$SPIKE" --isa=rv32imac -m16 --log-commits --instructions=500000 \
+  # Zicclsm in the ISA string makes the simulator perform misaligned loads
+  # and stores, as the LSU does, instead of trapping them.
+  if ! timeout 120 "$SPIKE" --isa=rv32imac_zicclsm -m16 --log-commits --instructions=500000 \
        "$OUT/$name.elf" 2>"$OUT/$name.commits" >"$OUT/$name.out"; then
     echo "run_isa.sh: $name: simulator failed" >&2
     status=1

@@ -5,6 +5,7 @@
 // ---------------------------------------------------------------- test selection
 function automatic crw_test crw_make_test_gaps(string name, crw_env env);
   case (name)
+    "isa_misaligned": begin crw_test_isa t = new(env, "misaligned"); return t; end
     default: return null;
   endcase
 endfunction
