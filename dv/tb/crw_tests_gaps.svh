@@ -76,55 +76,75 @@ endclass
 
 // ---------------------------------------------------------------- split store order
 // Hart 0 writes rising round numbers into both halves of a store over a
-// 64-bit boundary, while the bank of the lower half is kept busy. Hart 1
-// reads the upper half, then after FENCE R,R the lower half, and DMA does
-// the same with two reads in turn. The lower write is performed first, so
-// no reader may see a round in the upper half that is newer than the round
-// it then reads in the lower half.
+// 64-bit boundary, while the bank of the lower half, and in the last two
+// phases the bank of the upper half, is kept busy. Hart 1 loads one half
+// and then the other in back-to-back cycles, and DMA reads them in turn.
+// A hart load reads its bank two cycles before its response, so the order
+// of the two responses is the order of the reads. The lower write is
+// performed first, so a reader that reads the upper half first must then
+// find the lower half at least as new. A reader that reads the lower half first must find the upper
+// half no more than one round older, because each round's lower write
+// follows the previous round's upper write. Exactly one round older there
+// would show a reader between the two writes of one store, and the count
+// of such reads is reported.
 class crw_test_split_store_order extends crw_test_gaps;
   localparam bit [31:0] BASE = CRW_TB_SHARED + 32'h600;
 
   bit stop;
   int observed[3];
-  int newer_upper[3];
+  int between;
 
   function new(crw_env env);
     super.new(env);
   endfunction
 
-  function void judge(int who, int tag, bit [31:0] addr, int upper, int lower);
+  function void judge(int who, int tag, bit [31:0] addr, bit upper_first, int upper, int lower);
     observed[who]++;
-    if (upper != lower) newer_upper[who] += (upper > lower);
     crw_log::checks++;
-    if (upper > lower)
+    if (upper_first && upper > lower)
       crw_log::fail("upper half of a split store seen before the lower half", who, tag, "split-store", addr,
                     $sformatf("lower round >= %0d", upper), $sformatf("lower round %0d", lower));
+    if (!upper_first && upper < lower - 1)
+      crw_log::fail("older split store's upper half seen after a younger lower half", who, tag, "split-store", addr,
+                    $sformatf("upper round >= %0d", lower - 1), $sformatf("upper round %0d", upper));
+    if (!upper_first && upper == lower - 1) between++;
   endfunction
 
   task automatic hart_reader(bit [31:0] low, bit [31:0] high);
+    int n = 0;
     readers_running++;
     while (!stop) begin
+      bit    upper_first = n % 2;
       crw_op up = mk(CRW_OP_LBU, high);
       crw_op lo = mk(CRW_OP_LBU, low);
-      h[1].push(up);
-      h[1].push(fence(4'b0010, 4'b0010));
-      h[1].push(lo);
+      h[1].push(upper_first ? up : lo);
+      h[1].push(upper_first ? lo : up);
+      h[1].wait_done(up);
       h[1].wait_done(lo);
-      if (!up.killed && !lo.killed) judge(1, lo.tag, low, up.rdata, lo.rdata);
+      if (!up.killed && !lo.killed) judge(1, lo.tag, low, up.t_rsp < lo.t_rsp, up.rdata, lo.rdata);
+      n++;
     end
     readers_running--;
   endtask
 
   task automatic dma_reader(bit [31:0] low, bit [31:0] high);
+    int n = 0;
     readers_running++;
     while (!stop) begin
       logic [31:0] up;
       logic [31:0] lo;
       bit          ok_up;
       bit          ok_lo;
-      dma_read_word(high, up, ok_up);
-      dma_read_word(low, lo, ok_lo);
-      if (ok_up && ok_lo) judge(CRW_DMA, 0, low, up[8 * high[1:0] +: 8], lo[8 * low[1:0] +: 8]);
+      bit          upper_first = n % 2;
+      if (upper_first) begin
+        dma_read_word(high, up, ok_up);
+        dma_read_word(low, lo, ok_lo);
+      end else begin
+        dma_read_word(low, lo, ok_lo);
+        dma_read_word(high, up, ok_up);
+      end
+      if (ok_up && ok_lo) judge(CRW_DMA, 0, low, upper_first, up[8 * high[1:0] +: 8], lo[8 * low[1:0] +: 8]);
+      n++;
     end
     readers_running--;
   endtask
@@ -138,19 +158,20 @@ class crw_test_split_store_order extends crw_test_gaps;
 
   task automatic dma_noise(int bank);
     while (!stop) begin
-      if (dma.pending() < 4) dma.write_word(CRW_TB_DMA + 32 * $urandom_range(0, 63) + 4 * bank, $urandom());
+      if (dma.pending() < 8) dma.write_word(CRW_TB_DMA + 32 * $urandom_range(0, 63) + 4 * bank, $urandom());
       @(h[0].vif.cb);
     end
   endtask
 
-  // readers: 1 hart 1 with DMA at the lower bank, 2 DMA with hart 1 at the
-  // lower bank, 3 both. Every byte of round r holds r, and the first byte
-  // of each half is read.
-  task automatic phase(int readers, bit [4:0] op, bit [31:0] addr, int rounds);
+  // readers: 1 hart 1 with DMA at a busy bank, 2 DMA with hart 1 at a busy
+  // bank, 3 both. Every byte of round r holds r, and the first byte of each
+  // half is read.
+  task automatic phase(int readers, bit [4:0] op, bit [31:0] addr, int rounds, bit busy_upper = 0);
     bit [31:0] low   = addr;
     bit [31:0] high  = {addr[31:3] + 29'd1, 3'b000};
-    int        bank  = low[4:2];
+    int        bank  = busy_upper ? high[4:2] : low[4:2];
     int        earlier[3];
+    int        between_before = between;
     earlier = observed;
     stop   = 0;
     fork
@@ -160,6 +181,7 @@ class crw_test_split_store_order extends crw_test_gaps;
       if (readers == 2) hart_noise(bank);
     join_none
     h[0].gap_pct = 0;
+    h[1].gap_pct = 0;
     for (int r = 1; r <= rounds; r++) begin
       crw_op s = mk(op, addr, {4{8'(r)}});
       s.data_delay   = 0;
@@ -176,12 +198,13 @@ class crw_test_split_store_order extends crw_test_gaps;
     for (int who = 1; who <= 2; who++)
       if (readers & who) expect_true(observed[who == 1 ? 1 : CRW_DMA] > earlier[who == 1 ? 1 : CRW_DMA],
                                      "split store never observed", who == 1 ? 1 : CRW_DMA, addr);
-    crw_log::note($sformatf("%s at 0x%08h, readers %0d: %0d hart 1 and %0d DMA observations", crw_op_name(op), addr,
-                            readers, observed[1] - earlier[1], observed[CRW_DMA] - earlier[CRW_DMA]));
+    crw_log::note($sformatf("%s at 0x%08h, readers %0d: %0d hart 1 and %0d DMA observations, %0d between two writes",
+                            crw_op_name(op), addr, readers, observed[1] - earlier[1], observed[CRW_DMA] - earlier[CRW_DMA],
+                            between - between_before));
   endtask
 
   virtual task body();
-    for (int a = 0; a < 96; a += 4) h[0].push(mk(CRW_OP_SW, BASE + a, 0));
+    for (int a = 0; a < 128; a += 4) h[0].push(mk(CRW_OP_SW, BASE + a, 0));
     preload(1, CRW_TB_PRIV1, 32'h800);
     drain(0);
     phase(1, CRW_OP_SW, BASE + 6, 250);
@@ -189,6 +212,8 @@ class crw_test_split_store_order extends crw_test_gaps;
     phase(3, CRW_OP_SW, BASE + 32 + 7, 150);
     phase(1, CRW_OP_SH, BASE + 48 + 7, 200);
     phase(3, CRW_OP_SH, BASE + 64 + 7, 150);
+    phase(1, CRW_OP_SW, BASE + 80 + 6, 200, 1);
+    phase(2, CRW_OP_SW, BASE + 96 + 7, 150, 1);
   endtask
 endclass
 
@@ -203,6 +228,8 @@ class crw_test_merged_store_event extends crw_test_gaps;
 
   bit        stop;
   bit [31:0] states[2][$];
+  bit        run_end[2][$];
+  int        inside_run;
   int        seen_index[3][2];
   int        observations[3];
 
@@ -229,6 +256,7 @@ class crw_test_merged_store_event extends crw_test_gaps;
                     {"a program-order prefix: ", list, "..."}, $sformatf("0x%08h", value));
     end else begin
       seen_index[who][half] = found;
+      if (!run_end[half][found]) inside_run++;
     end
   endfunction
 
@@ -274,6 +302,8 @@ class crw_test_merged_store_event extends crw_test_gaps;
       hart_word(0, BASE + 4 * half, value);
       states[half].delete();
       states[half].push_back(value);
+      run_end[half].delete();
+      run_end[half].push_back(1);
     end
     for (int k = 0; k < 3; k++)
       for (int half = 0; half < 2; half++) seen_index[k][half] = 0;
@@ -294,8 +324,10 @@ class crw_test_merged_store_event extends crw_test_gaps;
         s.data_delay   = 0;
         s.commit_delay = 0;
         states[half].push_back(apply(states[half][$], op, offset, s.sdata));
+        run_end[half].push_back(0);
         h[0].push(s);
       end
+      for (int half = 0; half < 2; half++) run_end[half][run_end[half].size() - 1] = 1;
       for (int n = $urandom_range(0, 8); n > 0; n--) h[0].push(nop());
     end
     h[0].wait_quiet();
@@ -316,8 +348,9 @@ class crw_test_merged_store_event extends crw_test_gaps;
     phase(2, 150);
     expect_true(observations[1] > 100 && observations[CRW_DMA] > 20, "too few observations of the word", 0, BASE,
                 "over 100 hart and 20 DMA", $sformatf("%0d and %0d", observations[1], observations[CRW_DMA]));
-    crw_log::note($sformatf("%0d hart 1 and %0d DMA observations, %0d in the two-word phase", observations[1],
-                            observations[CRW_DMA], observations[1] + observations[CRW_DMA] - first_count));
+    crw_log::note($sformatf("%0d hart 1 and %0d DMA observations, %0d in the two-word phase, %0d inside a run",
+                            observations[1], observations[CRW_DMA], observations[1] + observations[CRW_DMA] - first_count,
+                            inside_run));
   endtask
 endclass
 
@@ -372,6 +405,8 @@ class crw_test_ldq_full extends crw_test_gaps;
     if (other != null)
       check_op("store refused while the load queue is full", other, other.t_issue < st.t_data,
                $sformatf("before cycle %0d", st.t_data), $sformatf("cycle %0d", other.t_issue));
+    crw_log::note($sformatf("round %0d: ninth load presented from cycle %0d, accepted in %0d, first of the eight answered in %0d",
+                            n, wait8[7].t_issue + (other != null ? 2 : 1), ninth.t_issue, first_rsp));
   endtask
 
   virtual task body();
