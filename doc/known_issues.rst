@@ -27,9 +27,18 @@ failing.
    7    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
    8    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
-   9    The instruction-set traces hold no misaligned access              The instruction-set simulator traps misaligned loads and stores
-   10   The reference model accepts some orders it cannot decide          It keeps write order per byte with time bounds, not a full graph
-   11   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
+   9    The reference model accepts some orders it cannot decide          It keeps write order per byte with time bounds, not a full graph
+   10   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
-   12   Features without a targeted test                                  Listed in section 5 of the test plan
+   11   Features without a targeted test                                  Listed in section 5 of the test plan
+   12   No reader was seen between the two writes of a store over a       Reads one cycle apart always found both halves equal, so a
+        64-bit boundary                                                   reversed order shorter than two cycles would not be seen
+   13   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
+                                                                          see, and only the coverage run counts the merges
+   14   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and
+        specified                                                         response only
+   15   A committed store that is not held at reset may or may not have   The specification does not say when a drain is granted, so only
+        been written                                                      held writes and answered writes are checked exactly
+   16   The time in which a held write follows the end of its guard is    The guard test allows 24 cycles after the commit of the op that
+        given as a few cycles                                             ends the guard
    ==== ================================================================= =================================================================

@@ -104,6 +104,25 @@ The top-level tests are listed below with the seed they run at.
    corr_split_load         62    A split load behind an older load to one of its words, with
                                  another hart writing those bytes in between (CoRR)
    corr_split_load         63    The same at another seed
+   isa_misaligned          150   Replay of the misaligned load and store trace
+   ldq_full                151   Eighth load accepted and ninth refused while eight wait for store
+                                 data, a store accepted meanwhile, queue depth on every load
+   split_store_slots       152   Store over a 64-bit boundary refused with one free slot,
+                                 accepted with two, a store inside a word with one
+   slot_busy               153   No request accepted while a load holds the slot at a busy bank,
+                                 in the replay cycle of a load, or while an atomic performs
+   pmp_next_cycle          154   Access in the cycle after a PMP CSR write checked against the
+                                 new value, for grants, revocations, moves and locks
+   guard_own_write         155   Own store, AMO or LR ends the guard, the held write of hart 1
+                                 or DMA follows, SC then fails
+   barrier_wait            156   Second barrier op (FENCE R in succ, LR.aq, AMO.aq) waits at the
+                                 port until the first is released, other ops pass
+   split_store_order       157   Hart 1 and DMA never see the upper half of a split store ahead
+                                 of its lower half
+   reset_exact             158   Writes held by a guard and writes behind them dropped at reset,
+                                 writes answered before reset kept, read exactly
+   merged_store_event      159   Back-to-back stores to one word seen by hart 1 and DMA only as
+                                 program-order prefixes
    ======================= ===== ===============================================================
 
 2.2 Unit tests
@@ -190,7 +209,8 @@ The address map and operation features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-01  Bank interleave and 64-bit word halves (2)     widths_banks, misaligned        --         --               --
+   F-01  Bank interleave and 64-bit word halves (2)     widths_banks, misaligned,       --         --               --
+                                                        isa_misaligned
    F-02  Access outside the window faults or gets       misaligned, pmp                 crw_axs_tb --               --
          DECERR (2)
    F-03  Every load and store width and sign extension  widths_banks, isa_ldst          --         --               --
@@ -209,16 +229,18 @@ The acceptance rules of the request channel are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-06  Load accepted only with a free load-queue      --                              --         --               --
+   F-06  Load accepted only with a free load-queue      ldq_full                        --         --               --
          entry (4.2)
-   F-07  Store accepted only with one or two free slots r2_dead_slot                    crw_stb_tb --               --
+   F-07  Store accepted only with one or two free slots r2_dead_slot, split_store_slots crw_stb_tb --               --
          (4.2)
    F-08  FENCE with W in pred only with an empty buffer r2_fence_w                      --         --               crw_protocol
          (4.2, 5.3)
-   F-09  Barrier op waits for an earlier barrier (4.2,  --                              --         --               --
+   F-09  Barrier op waits for an earlier barrier (4.2,  barrier_wait                    --         --               --
          5.5)
    F-10  Request withdrawn in a squash cycle (4.2)      squash, squash_with_request     --         --               --
    F-11  Tags renumbered from the squashed tag (4.1)    squash, r2_dead_slot            --         --               --
+   F-92  Ready low while a replay or atomic takes the   slot_busy, ldq_full             --         --               --
+         issue slot (4.2)
    ===== ============================================== =============================== ========== ================ ============
 
 3.3 Store data, commit and squash
@@ -288,8 +310,10 @@ The ordering features are listed below.
          (5.1)
    F-29  Stores visible after commit, in program order  fence, dr4_mailbox              crw_stb_tb crw_stb          crw_protocol
          (5.1)
-   F-30  Merge of back-to-back stores to one 64-bit     dr3_merge                       crw_stb_tb --               --
-         word (5.1)
+   F-30  Merge of back-to-back stores to one 64-bit     dr3_merge, merged_store_event   crw_stb_tb --               --
+         word, seen as one event (5.1)
+   F-93  Store over a 64-bit boundary performed lower   split_store_order               --         --               --
+         half first (5.1)
    F-31  One write order per 32-bit word for all agents random_shared                   --         --               crw_protocol
          (5.2)
    F-32  FENCE with R in succ holds younger loads (5.3) fence                           --         --               crw_protocol
@@ -315,8 +339,8 @@ The LR/SC features are listed below.
          it (5.4)
    F-37  Guard of 64 cycles holds the writes of other   lrsc_dma, r2_fence_w            --         crw_amo, crw_bxb crw_protocol
          agents (5.4)
-   F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff        --         crw_amo          --
-         expiry (5.4)
+   F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff,       --         crw_amo          --
+         expiry (5.4)                                   guard_own_write
    F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff     --         crw_amo          crw_protocol
          write, same-cycle LRs alternate (5.4)
    F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*  --         --               crw_protocol
@@ -344,7 +368,7 @@ The outcomes of section 5.5 of the interface specification are listed below.
          merge into
    F-49  Commit and squash in one cycle                 squash                          crw_stb_tb --               crw_pipeline
    F-50  Squash and response in one cycle               squash, squash_with_request     --         --               --
-   F-51  Two barrier operations                         --                              --         --               --
+   F-51  Two barrier operations                         barrier_wait                    --         --               --
    ===== ============================================== =============================== ========== ================ ============
 
 3.8 PMP
@@ -365,6 +389,8 @@ The PMP features are listed below.
    F-56  LR needs R, SC needs W, AMO needs both (6)     pmp, r2_dead_slot               crw_mpu_tb --               --
    F-57  CSR answer one cycle later with the old value, pmp                             crw_mpu_tb --               --
          error for unknown numbers (6)
+   F-94  New PMP value applies from the request after   pmp_next_cycle                  --         --               --
+         the CSR request (6)
    F-58  Reset clears every entry (6, 9)                reset                           crw_mpu_tb --               --
    ===== ============================================== =============================== ========== ================ ============
 
@@ -383,7 +409,7 @@ line with the figure and its target.
          misaligned (7)
    F-60  Worst-case load latency of 8 (7)               latency, latency_amo,           --         crw_bxb          --
                                                         r2_amo_window
-   F-61  A waiting load keeps the issue slot (7)        latency                         --         --               --
+   F-61  A waiting load keeps the issue slot (7)        latency, slot_busy              --         --               --
    F-62  0.85 accesses per cycle per hart (7)           throughput                      --         --               --
    ===== ============================================== =============================== ========== ================ ============
 
@@ -422,6 +448,8 @@ The reset features are listed below.
          (9)
    F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset           crw_axs_tb --               --
          (9)
+   F-95  Write granted at reset completes, ungranted    reset_exact                     --         --               --
+         write dropped (9)
    F-72  First request accepted by the third cycle, a   reset                           crw_axs_tb --               --
          request may come in the first cycle (9)
    F-73  Start from random register state (9)           rand_init                       --         --               --
@@ -531,20 +559,7 @@ test makes sure they happen.
    ===== =============================================================== ===========================================
    G-01  INCR burst over a 4 KiB boundary (8)                            No test, random bursts stay inside a page
    G-02  WLAST not used to end a burst (8)                               No test drives a wrong WLAST
-   G-03  Store over a 64-bit boundary performed lower half first (5.1)   No check of the order of the two writes
-   G-04  Merged store seen by other agents as one event (5.1)            No check
-   G-05  Ninth load refused with eight in the queue (4.2)                Cover point C-19 only
-   G-06  Store over a 64-bit boundary needs two free slots (4.2)         No check of the refusal
-   G-07  Ready low while the slot is taken by a replay or atomic (4.2)   No direct check
-   G-08  New PMP value applies to the first request after the CSR        Top-level probes wait for the hart to be
-         request (6)                                                     quiet
-   G-09  Guard ended by the own hart's other write (5.4)                 Not aimed at; new own LR is reached by
-                                                                         lock_handoff
-   G-10  Write granted at reset completes, ungranted write dropped (9)   r2_reset_write accepts either value of a
-                                                                         word in flight
    G-11  SLVERR, DECERR and exclusive accesses at the top level (8)      Unit test only
-   G-12  Misaligned accesses in the instruction-set traces               The traces hold none
-   G-13  Second barrier op waits at the request port (4.2, 5.5)          Reached by random traffic, not checked
    ===== =============================================================== ===========================================
 
 6. Known failures
@@ -564,3 +579,7 @@ further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
 at further seeds. The proofs, the protocol
 models and the coverage run were not run for this plan, and the cover points
 were not counted.
+
+The tests from ``isa_misaligned`` to ``merged_store_event`` in table 2.1
+were run at the ten seeds 151 to 160 each and passed. They were also built
+and run once in Verilator at seed 160 and passed.
