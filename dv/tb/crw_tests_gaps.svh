@@ -66,11 +66,13 @@ class crw_test_gaps extends crw_test_corner;
     while (crw_log::now < cycle) @(h[0].vif.cb);
   endtask
 
-  // A DMA burst's B, seen at an edge of the agents' count
+  // Edge of a DMA burst's B in the agents' count. The master counts the
+  // same edges from its own start, so its count is moved by the offset
+  // between the two, taken once both have stepped.
   task automatic wait_burst_edge(crw_axi_burst b, output longint cycle);
     while (!b.done) @(h[0].vif.cb);
     #0.5;
-    cycle = crw_log::now;
+    cycle = b.done_cycle + (crw_log::now - dma.master.cycle);
   endtask
 endclass
 
