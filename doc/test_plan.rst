@@ -582,4 +582,6 @@ were not counted.
 
 The tests from ``isa_misaligned`` to ``merged_store_event`` in table 2.1
 were run at the ten seeds 151 to 160 each and passed. They were also built
-and run once in Verilator at seed 160 and passed.
+and run once in Verilator at seed 160 and passed. The top-level list with
+these tests was then run at its listed seeds and every test passed. The
+unit list was not run again.
