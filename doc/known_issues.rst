@@ -31,8 +31,8 @@ failing.
    10   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
    11   Features without a targeted test                                  Listed in section 5 of the test plan
-   12   No reader was seen between the two writes of a store over a       Reads one cycle apart always found both halves equal, so a
-        64-bit boundary                                                   reversed order shorter than two cycles would not be seen
+   12   A reversed order of the two writes of a store over a 64-bit       Reads one cycle apart at a busy bank found both halves equal, so
+        boundary that lasts under two cycles would not be seen            only the rounds with one half held by a guard show the order
    13   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
                                                                           see, and only the coverage run counts the merges
    14   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and

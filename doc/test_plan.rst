@@ -118,7 +118,7 @@ The top-level tests are listed below with the seed they run at.
    barrier_wait            156   Second barrier op (FENCE R in succ, LR.aq, AMO.aq) waits at the
                                  port until the first is released, other ops pass
    split_store_order       157   Hart 1 and DMA never see the upper half of a split store ahead
-                                 of its lower half
+                                 of its lower half, also with the lower half held by a guard
    reset_exact             158   Writes held by a guard and writes behind them dropped at reset,
                                  writes answered before reset kept, read exactly
    merged_store_event      159   Back-to-back stores to one word seen by hart 1 and DMA only as

@@ -88,7 +88,10 @@ endclass
 // half no more than one round older, because each round's lower write
 // follows the previous round's upper write. Exactly one round older there
 // would show a reader between the two writes of one store, and the count
-// of such reads is reported.
+// of such reads is reported. In the guard rounds hart 1 holds an LR guard
+// on the granule of one half, so that half is held until hart 1's SC or
+// the end of the guard. With the lower half held, the upper half must stay
+// old for every read up to the SC's commit or the guard's 64th cycle.
 class crw_test_split_store_order extends crw_test_gaps;
   localparam bit [31:0] BASE = CRW_TB_SHARED + 32'h600;
 
@@ -205,8 +208,89 @@ class crw_test_split_store_order extends crw_test_gaps;
                             between - between_before));
   endtask
 
+  task automatic guard_round(int n, bit hold_lower, bit by_sc);
+    bit [31:0]    low      = BASE + 32'h100 + 16 * n + 6;
+    bit [31:0]    high     = BASE + 32'h100 + 16 * n + 8;
+    bit [31:0]    guarded  = hold_lower ? low - 6 : high + 4;
+    bit [31:0]    held     = hold_lower ? low : high;
+    bit [31:0]    free     = hold_lower ? high : low;
+    bit [31:0]    old_word;
+    bit [7:0]     old_free;
+    crw_op        lr       = mk(CRW_OP_LR, guarded);
+    crw_op        st       = mk(CRW_OP_SW, low, {8'h5a, 8'ha5, 8'(n + 1), 8'(n + 129)});
+    crw_op        polls[$];
+    crw_axi_burst reads[$];
+    longint       ends;
+    int           checked  = 0;
+    int           seen_new = 0;
+    bit [7:0]     new_free = hold_lower ? st.sdata[23:16] : st.sdata[7:0];
+
+    hart_word(1, {free[31:2], 2'b00}, old_word);
+    old_free = old_word[8 * free[1:0] +: 8];
+    h[1].exec(lr);
+    st.data_delay   = 0;
+    st.commit_delay = 0;
+    h[0].push(st);
+    h[0].wait_done(st);
+
+    // hart 1 and DMA read the free half while the other is held
+    for (int i = 0; i < 12; i++) begin
+      crw_op l = mk(CRW_OP_LBU, free);
+      polls.push_back(l);
+      h[1].exec(l);
+      if (i % 3 == 0) begin
+        dma.master.start_read({free[31:3], 3'b000}, 0, 3, CRW_AXI_INCR);
+        reads.push_back(dma.master.last_burst);
+      end
+      env.cycles(1);
+    end
+    if (by_sc) begin
+      crw_op sc = mk(CRW_OP_SC, guarded, $urandom());
+      sc.data_delay = 0;
+      h[1].exec(sc);
+      check_value("SC with the guard holding a split store half", 1, sc, 0, sc.rdata);
+      ends = sc.t_commit;
+    end else begin
+      ends = lr.t_commit + 60;
+    end
+    env.axi.wait_idle();
+    wait_quiet();
+
+    foreach (polls[i]) begin
+      bit is_new = polls[i].rdata[7:0] == new_free && new_free != old_free;
+      if (polls[i].t_rsp - 2 > ends) continue;
+      checked++;
+      seen_new += is_new;
+      if (hold_lower)
+        check_value("upper half of a split store written while the lower half was held", 1, polls[i],
+                    32'(old_free), polls[i].rdata);
+    end
+    foreach (reads[i]) begin
+      longint      done_at;
+      logic [31:0] value;
+      wait_burst_edge(reads[i], done_at);
+      value = reads[i].data.size() > 0 ? reads[i].data[0][32 * free[2] +: 32] : 'x;
+      if (done_at > ends || reads[i].aborted) continue;
+      checked++;
+      if (hold_lower) begin
+        crw_log::checks++;
+        if (value[8 * free[1:0] +: 8] !== old_free)
+          crw_log::fail("upper half of a split store written while the lower half was held", CRW_DMA,
+                        reads[i].id, "axi-read", free, $sformatf("0x%02h", old_free),
+                        $sformatf("0x%02h", value[8 * free[1:0] +: 8]));
+      end
+    end
+    expect_true(checked > 4, "too few reads while a split store half was held", 0, free, "over 4",
+                $sformatf("%0d", checked));
+    if (!hold_lower) between += seen_new;
+    crw_log::note($sformatf("guard round %0d: %s half held until %s, %0d reads of the free half, %0d of them new",
+                            n, hold_lower ? "lower" : "upper", by_sc ? "the SC" : "the guard ran out", checked,
+                            seen_new));
+  endtask
+
   virtual task body();
     for (int a = 0; a < 128; a += 4) h[0].push(mk(CRW_OP_SW, BASE + a, 0));
+    for (int a = 32'h100; a < 32'h200; a += 4) h[0].push(mk(CRW_OP_SW, BASE + a, $urandom()));
     preload(1, CRW_TB_PRIV1, 32'h800);
     drain(0);
     phase(1, CRW_OP_SW, BASE + 6, 250);
@@ -216,6 +300,7 @@ class crw_test_split_store_order extends crw_test_gaps;
     phase(3, CRW_OP_SH, BASE + 64 + 7, 150);
     phase(1, CRW_OP_SW, BASE + 80 + 6, 200, 1);
     phase(2, CRW_OP_SW, BASE + 96 + 7, 150, 1);
+    for (int n = 0; n < 12; n++) guard_round(n, n % 2 == 0, n % 4 < 2);
   endtask
 endclass
 
