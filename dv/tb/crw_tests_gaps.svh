@@ -212,7 +212,6 @@ class crw_test_split_store_order extends crw_test_gaps;
     bit [31:0]    low      = BASE + 32'h100 + 16 * n + 6;
     bit [31:0]    high     = BASE + 32'h100 + 16 * n + 8;
     bit [31:0]    guarded  = hold_lower ? low - 6 : high + 4;
-    bit [31:0]    held     = hold_lower ? low : high;
     bit [31:0]    free     = hold_lower ? high : low;
     bit [31:0]    old_word;
     bit [7:0]     old_free;
