@@ -232,8 +232,10 @@ class crw_test_split_store_order extends crw_test_gaps;
     h[0].push(st);
     h[0].wait_done(st);
 
-    // hart 1 and DMA read the free half while the other is held
-    for (int i = 0; i < 12; i++) begin
+    // hart 1 and DMA read the free half while the other is held, and the
+    // SC comes well inside the guard's 64 cycles
+    ends = lr.t_commit + 60;
+    for (int i = 0; crw_log::now < lr.t_rsp + (by_sc ? 30 : 56); i++) begin
       crw_op l = mk(CRW_OP_LBU, free);
       polls.push_back(l);
       h[1].exec(l);
@@ -248,9 +250,7 @@ class crw_test_split_store_order extends crw_test_gaps;
       sc.data_delay = 0;
       h[1].exec(sc);
       check_value("SC with the guard holding a split store half", 1, sc, 0, sc.rdata);
-      ends = sc.t_commit;
-    end else begin
-      ends = lr.t_commit + 60;
+      if (sc.t_commit < ends) ends = sc.t_commit;
     end
     env.axi.wait_idle();
     wait_quiet();
