@@ -27,13 +27,21 @@ failing.
    7    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
    8    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
-   9    The instruction-set traces hold no misaligned access              The instruction-set simulator traps misaligned loads and stores
-   10   The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of
+   9    The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of
                                                                           them in the random tests, where values repeat or an AMO result
                                                                           matches the bytes of another write
-   11   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
+   10   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
-   12   Features without a targeted test                                  Listed in section 5 of the test plan
-   13   The write order check does not require an AMO's write to follow   Only the orders listed in section 1.1 of the test plan enter the
+   11   The write order check does not require an AMO's write to follow   Only the orders listed in section 1.1 of the test plan enter the
         the write it read directly                                        graph
+   12   A reversed order of the two writes of a store over a 64-bit       Reads one cycle apart at a busy bank found both halves equal, so
+        boundary that lasts under two cycles would not be seen            only the rounds with one half held by a guard show the order
+   13   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
+                                                                          see, and only the coverage run counts the merges
+   14   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and
+        specified                                                         response only
+   15   A committed store that is not held at reset may or may not have   The specification does not say when a drain is granted, so only
+        been written                                                      held writes and answered writes are checked exactly
+   16   The time in which a held write follows the end of its guard is    The guard test allows 24 cycles after the commit of the op that
+        given as a few cycles                                             ends the guard
    ==== ================================================================= =================================================================
