@@ -188,8 +188,8 @@ are both high. The hart must hold the request stable while valid is high and
 ready is low, except that it may withdraw the request in a cycle in which it
 squashes. Ready is computed from registered state and may depend on the
 operation class and address of the presented request. The conditions for
-ready are listed below. In addition, ready is low while the issue slot is taken by an
-internal replay or atomic (section 7) and while reset is asserted.
+ready are listed below. In addition, ready is low while the issue slot is
+taken by the block itself (section 4.7) and while reset is asserted.
 
 .. table:: Request acceptance
 
@@ -204,6 +204,34 @@ internal replay or atomic (section 7) and while reset is asserted.
    FENCE with W in its pred set     The store buffer of the hart is empty
    FENCE with R in its succ set     No earlier barrier is pending
    Other FENCE                      Always
+   ================================ ==========================================================
+
+A load-queue entry is free again from the cycle after the response of its
+load, or from the cycle after the squash that removes the load. A
+store-buffer slot is free again from the cycle after the write of its store
+has been granted in every 32-bit word it writes (section 5.6). The slot of an
+LR, SC or AMO is free from the cycle after its grant, which is the cycle
+before its response. A store merged into an earlier one (section 5.1) frees
+its slot together with that store. The slots of a store, SC or AMO that
+faulted are freed by the squash that follows the fault, from the cycle after
+the squash.
+
+A barrier is pending from the cycle after the acceptance of a FENCE with R
+in its successor set, or of an LR, SC or AMO with aq. It stops being pending
+in the cycle listed below, or in the cycle after a squash that removes its
+operation.
+
+.. table:: End of a barrier
+
+   ================================ ==========================================================
+   Barrier operation                No longer pending from
+   ================================ ==========================================================
+   LR, SC or AMO with aq            Its response cycle (for a fault response, the cycle after
+                                    the squash that follows it)
+   FENCE with R in its succ set     The second cycle after the latest of these: its
+                                    acceptance, the grant of the write of every older store,
+                                    and, when R is in its pred set, the response of every
+                                    older load
    ================================ ==========================================================
 
 4.3 Store-data channel
@@ -267,15 +295,25 @@ holds for misaligned loads whose two words lie in free banks, for loads that
 take bytes from the store buffer, and with the PMP check. A load that must
 wait (section 5) answers later. Loads complete out of order.
 
+A load returns the TCM contents read in the cycle two before its response.
+A misaligned load reads each of its two words in the cycle in which that
+word is granted. When both are granted in one cycle, that is the cycle two
+before the response, and otherwise the word granted first was read in an
+earlier cycle, at C0 or later. A read granted in cycle t returns every write
+granted at its bank before t and none granted later (section 5.6). Bytes of
+older stores of the same hart whose write had not been granted before the
+read are taken from the store buffer instead. A load that waits (section 4.7)
+drops what it has read and reads both words again when it replays.
+
 4.6 Faults
 ----------
 
 A faulting operation answers with zero data and changes no state: a
 faulting store never becomes visible, and a faulting load returns no data.
-The fault response comes in the cycle in which the data would have come. A
-store, SC or AMO answers a fault in C2. A load or LR answers in C2 when its
-banks are granted at once, and otherwise two cycles after its replay is
-granted. The causes are listed below.
+A store, LR, SC or AMO answers a fault in C2. A load answers a fault two
+cycles after the first grant of either of its words, which is C2 when a word
+is granted at once. A load that faults never waits. The causes are listed
+below.
 
 .. table:: Fault causes (X_rsp_cause)
 
@@ -294,6 +332,74 @@ fault for alignment. They are carried out as two word accesses, and both words
 are checked. The operation faults if either word is denied, including the
 case in which only the upper word is denied.
 
+4.7 Issue slot
+--------------
+
+Each hart has one issue slot per cycle, shared by new requests and by the
+operations that the block issues again on its own. A new request is accepted
+only in a cycle in which none of them takes the slot. Each of them takes the
+slot in every cycle from the cycle listed below up to and including the cycle
+two before its response (R - 2), because its response follows its bank grant
+by two cycles. Ready is high again in R - 1 unless another of them takes the
+slot.
+
+.. table:: Operations that take the issue slot
+
+   ================================== =====================================================
+   Operation                          Takes the slot from
+   ================================== =====================================================
+   Load that lost arbitration         The cycle after the pass in which it lost (C1 for a
+                                      load that loses in C0)
+   Committed LR, SC or AMO            The cycle in which it is first offered (below)
+   Load that waited and was woken     The cycle in which it replays (below)
+   ================================== =====================================================
+
+A load that loses arbitration at any of its banks keeps the slot until the
+remaining words are granted. The slot goes first to a load that lost
+arbitration, then to the LR, SC or AMO, then to the oldest woken load, and
+then to a new request. An operation of lower priority that is waiting for
+the slot is offered as soon as the slot is free, so ready stays low until
+every one of them has been granted. A load that is squashed gives up the
+slot from the cycle after the squash.
+
+A committed LR, SC or AMO is first offered in the latest of these cycles:
+
+* the cycle after its commit;
+* the cycle after the grant of the write of every older store of its hart,
+  and after the grant of every older LR, SC or AMO of its hart;
+* for an AMO, the sixth cycle after the grant of the previous AMO of its
+  hart, which is the fourth cycle after that AMO's response;
+* for an SC or AMO held by a guard of the other hart (section 5.4), the cycle
+  after the guard ends.
+
+An LR is never held. An SC or AMO does not take the slot while it is held.
+For example, an LR, SC or AMO committed in cycle t, with no older store,
+LR, SC or AMO of its hart left to write and not held, takes the slot from
+t + 1. When it is granted at once it answers in t + 3, and ready is low in
+t + 1 only for this reason.
+
+A load that waits (section 5.5) drops its read in C1 and replays in the cycle
+listed below, or later while the slot is taken by an operation of higher
+priority. It is then granted like any other load.
+
+.. table:: Replay of a waiting load
+
+   ======================================== ==============================================
+   The load waits for                       It replays in
+   ======================================== ==============================================
+   Store data of an older store, given in   Cycle d + 2
+   cycle d
+   An older load of the hart to an          The cycle two after that load's last grant,
+   overlapping word                         its response cycle when it answers then
+   An older LR, SC or AMO to overlapping    The response cycle of that operation
+   bytes
+   A barrier                                The cycle after the barrier is no longer
+                                            pending (section 4.2)
+   ======================================== ==============================================
+
+A replayed load that finds another reason to wait waits again and replays
+again by the same table.
+
 5. Memory ordering
 ==================
 
@@ -308,17 +414,38 @@ hart to overlapping bytes perform in program order, so a younger load never
 returns an older write of a byte than an older load did.
 
 A store becomes visible to other agents only after it is committed. Committed
-stores of one hart become visible in program order. Stores to the same 64-bit
-word that are committed back to back may be merged into one write, and the
-merged write is visible to other agents as one event. A store that crosses
-a 64-bit boundary is performed as two writes, the lower one first.
+stores of one hart are written in program order, one write per store, except
+for merged writes. A store that crosses a 64-bit boundary is performed as two
+writes, the lower one first. A write that covers both 32-bit words of a
+64-bit word writes each word in its own event, in either order and possibly
+in different cycles.
+
+A plain store is merged at its commit into the write of the previous store of
+its hart when all of these hold:
+
+* both write the same aligned 64-bit word (for a store that crosses a 64-bit
+  boundary, its part in that word);
+* no LR, SC or AMO of the hart lies between them;
+* no part of the earlier write has been granted at its bank in or before the
+  commit cycle.
+
+A merged write may join any number of stores. In each 32-bit word it writes,
+it changes every byte written by any of its stores in one event, to the value
+of the youngest of them, so no agent sees a byte of an older store of the
+merge in a word without the bytes of the younger ones in that word. The two
+32-bit words are written in either order and possibly in different cycles,
+so another agent may see the bytes of a younger store of the merge in one
+word while the other word still holds the value from before an older store
+of the merge. Every store of the hart older than the merged write is written
+in both words before either word of it, and every younger store after both.
 
 5.2 Between agents
 ------------------
 
 Every agent sees the writes to one aligned 32-bit word in one order. Writes
 are single-copy atomic for an aligned 32-bit word only, so a 64-bit DMA beat
-or a merged store may be seen half done by a load of another agent.
+or a hart write that covers both words of a 64-bit word (section 5.1) may be
+seen half done by a load of another agent.
 
 A load of one hart may return any write of another agent to the same bytes
 that is allowed by RVWMO, given the order of that agent's writes. The order of
@@ -353,16 +480,55 @@ performed in the same cycle as an LR to the granule is ordered before the LR
 and leaves the new reservation valid. Such a write always goes to the other
 word of the granule, because the LR occupies the bank of its own word.
 
-An LR also arms a guard on its granule for 64 cycles. While the guard is
-active, writes of the other agents to that granule are held back. The guard
-ends when the SC of its hart performs, when its hart performs any other write
-or another LR, or after 64 cycles. A held write is performed within a few
-cycles after the guard ends. An LR does not arm a guard in any of these cases:
+An LR also arms a guard on its granule when it performs. The guard holds
+back every write of the other agents to that granule (a store, SC or AMO of
+the other hart, or a DMA write beat, with both of its 32-bit words) in each
+cycle from the cycle after the LR's grant, which is the cycle before the LR's
+response. The guard ends in the first cycle in which one of these occurs:
+
+* the SC of its hart is granted, whether it succeeds or not;
+* any other write, LR or AMO of its hart is granted;
+* the 64th cycle of the guard is reached.
+
+A write is still held in the cycle in which the guard ends. With L the
+response cycle of the LR and R the response cycle of the SC, LR or AMO that
+ends the guard, the guard ends in cycle R - 2, or in L + 62 when it runs out.
+When a plain store of its hart ends the guard, the end is the grant of that
+store's write, which the ports do not show, and never later than L + 62.
+
+A held write is offered again from the cycle after the guard ends. It is then
+granted within the bounds of section 5.6, counted from that cycle, because
+no new guard can hold it (below). With E the cycle in which the guard ends,
+the worst cases are listed below.
+
+.. table:: Held write after the guard
+
+   ==================================== ============================== ===============
+   Held write                           Granted in both words by       Seen from ports
+   ==================================== ============================== ===============
+   DMA write beat                       E + 5                          R + 3, L + 67
+   Store of the other hart (one write   E + 7                          R + 5, L + 69
+   of section 5.1)
+   ==================================== ============================== ===============
+
+A load of another agent granted after that cycle returns the written value
+unless a later write has replaced it. B of a DMA burst follows the grant of
+its last beat as section 8 states. An SC or AMO that was held is offered
+again from the cycle after the guard ends and is then issued as section 4.7
+states.
+
+An LR does not arm a guard in any of these cases:
 
 * a guard is already active on the granule;
-* a write that was held by an earlier guard on the granule is still waiting;
+* a write that was held by an earlier guard on the granule is still
+  waiting, or a further write of the same agent to the granule follows it
+  directly;
 * the LR of the other hart to the same granule performs in the same cycle and
-  has the turn (the harts alternate).
+  has the turn.
+
+Hart 0 has the turn first after reset. The turn passes to the other hart
+after each cycle in which the LRs of both harts to one granule perform and
+both could arm a guard.
 
 A constrained LR/SC loop as defined by the RISC-V unprivileged specification
 therefore succeeds within a bounded time even when other agents write the
@@ -384,7 +550,7 @@ or resource is listed below.
    Load and older own store, store data late     The load waits for the data, then answers
    Load and older own unperformed LR, SC, AMO    The load waits until the atomic has performed
    to overlapping bytes
-   Two harts on one bank in one cycle            Round robin, order free between the harts
+   Two harts on one bank in one cycle            Round robin (section 5.6)
    DMA and hart write to one word                Order free; every agent sees the same order
    DMA write and a hart's LR/SC on the granule   The DMA write clears the reservation unless held by the guard
    Other hart's store to a guarded granule       Held until the guard ends
@@ -394,6 +560,56 @@ or resource is listed below.
    Squash and response in one cycle              The response is real
    Two barrier operations                        The second waits at the request port for the first
    ============================================= =============================================================
+
+5.6 Bank arbitration and write timing
+-------------------------------------
+
+Each bank grants at most one access per cycle. A write granted in cycle t is
+in the TCM at the end of t, so a read granted at that bank in t + 1 or later
+returns it. An AMO reads in its grant cycle t and writes at the end of t + 1,
+and its bank grants nothing in t + 1.
+
+The three agents are hart 0, hart 1 and the AXI port, in that order. Each
+bank serves them round robin. The agent granted has the lowest priority at
+that bank from the next cycle, and a cycle without a grant leaves the order
+unchanged. After reset hart 0 has the highest priority at every bank. An
+agent that keeps requesting a bank is therefore granted within two grants to
+the others.
+
+A hart offers one access per bank per cycle. When one of its loads and the
+write of its oldest store both need a bank, the load is offered, except that
+the write is offered when the hart's store buffer is full, or when one of the
+hart's loads has already been granted at that bank while that write was
+waiting there. A
+hart offers an AMO only from the sixth cycle after the grant of its previous
+AMO. A write held by a guard is not offered (section 5.4).
+
+A hart writes its committed stores one at a time in program order. A write
+(section 5.1) is first offered in the later of the cycle after its commit and
+the cycle after the grant of every word of the hart's previous write, LR, SC
+or AMO, and it is offered until every word it writes has been granted. The
+worst case from the first offer is listed below, for every traffic the
+design allows on the same banks.
+
+.. table:: Worst-case grant of a write
+
+   ================ ====================== ============================================
+   Write            Every word granted by  Worst case at one bank
+   ================ ====================== ============================================
+   Hart store       7th cycle of offer     Other hart, AXI port, own load, other hart,
+                                           AXI port, with one AMO of the other hart
+   DMA write beat   5th cycle of offer     Hart 0 and hart 1, each with an AMO
+   ================ ====================== ============================================
+
+A plain store committed in cycle t, when every older store, LR, SC and AMO
+of its hart has been written or performed and the store is not held by a
+guard, is therefore written in cycle t + 1 at the earliest and t + 7 at the
+latest. It is written in t + 1 when in t + 1 no other agent and no load of
+its hart requests its banks and no AMO was granted at them in t. Every
+older write of the hart still buffered comes first and adds up to 7 cycles
+of its own, and an older LR, SC or AMO adds the time to its grant (section
+4.7). A FENCE with W in its predecessor set is accepted only once every
+older store has been written (section 5.3).
 
 6. PMP registers
 ================
@@ -462,9 +678,7 @@ The worst-case load latency holds for a load that waits on nothing but its
 banks, with the other hart accessing the same bank every cycle, the DMA port
 saturating that bank and the own store buffer full, and with AMOs of the
 other hart to that bank. It does not cover a load waiting for missing store
-data, for an overlapping atomic or for a barrier. A load that loses
-arbitration at its bank keeps the issue slot of its hart until it is
-granted, so no other operation of the hart is accepted in that time.
+data, for an overlapping atomic or for a barrier.
 
 The throughput figure holds with both harts issuing every cycle to uniformly
 random banks and DMA at one beat per four cycles.
@@ -478,9 +692,10 @@ strobes select the bytes written. A beat without strobes writes nothing.
 
 Up to four read bursts are accepted and their data is returned in the order
 in which the bursts were accepted, so responses are in order per ID. Write
-bursts are processed in order, and B is sent when every beat of the burst has
-been written. The read and write engines share one path to the banks. RREADY
-and BREADY may be held low for any time without loss.
+bursts are processed in order. B of a burst that writes the TCM is presented
+in the cycle after the grant of its last write (section 5.6), or later while
+an earlier B waits for BREADY. The read and write engines share one path to
+the banks. RREADY and BREADY may be held low for any time without loss.
 
 The error responses are listed below.
 
@@ -519,9 +734,20 @@ and valid output is low, so no port accepts or presents a transfer.
 Reset empties every queue, drops every operation in flight without a
 response, clears every PMP entry to OFF, clears reservations and guards, and
 drops AXI transactions in flight. The TCM contents are kept, except after
-power-up, when they are undefined. A write that was
-already granted at its bank completes, and a write that was not yet granted
-is dropped. After ``rst_ni`` rises, the first request is accepted in the third
+power-up, when they are undefined.
+
+Cycle r is the first cycle at whose end ``rst_ni`` is low. Every request,
+store data, commit, squash and CSR request and every AXI transfer presented
+in cycle r or later is ignored. Because the reset is synchronized, the block
+goes on for cycles r and r + 1 with what it already holds, and from r + 2 it
+grants nothing until reset ends. A write granted at its bank in r or r + 1
+completes (section 5.6), and a write not granted by r + 1 is dropped, each
+32-bit word on its own, so a store or DMA beat can be left half written.
+A committed store is therefore certainly written when section 5.6 puts its
+grant at r + 1 or earlier. Examples are a store followed by an accepted FENCE
+with W in its predecessor set, and a store committed in r - 6 or earlier
+that was not held and had no older write, LR, SC or AMO of its hart left.
+After ``rst_ni`` rises, the first request is accepted in the third
 cycle at the latest, and any port may present a request in the first cycle.
 The first cycle is the one that ends at the first rising edge of ``clk``
 after ``rst_ni`` rises.
