@@ -39,9 +39,20 @@ failing.
    13   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
                                                                           see, and only the coverage run counts the merges
    14   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and
-        specified                                                         response only
-   15   A committed store that is not held at reset may or may not have   The specification does not say when a drain is granted, so only
-        been written                                                      held writes and answered writes are checked exactly
+        specified                                                         response only. The rule is now in section 4.7 of the interface
+                                                                          specification, and the test is not yet tightened to it
+   15   A committed store that is not held at reset may or may not have   Only held writes and answered writes are checked exactly. The
+        been written                                                      grant bounds are now in sections 5.6 and 9 of the interface
+                                                                          specification, and the reset test is not yet tightened to them
    16   The time in which a held write follows the end of its guard is    The guard test allows 24 cycles after the commit of the op that
-        given as a few cycles                                             ends the guard
+        given as a few cycles                                             ends the guard. The bound is now in section 5.4 of the interface
+                                                                          specification, and the test is not yet tightened to it
+   17   A held SC or AMO does not keep a new guard off its granule        Found by reading the RTL and seen in a probe simulation. Another
+                                                                          LR of the guard's hart re-arms in the cycle it ends the guard,
+                                                                          so that hart can hold the other hart's SC or AMO for as long as
+                                                                          it repeats LR, against section 5.4. No test in the lists yet
+   18   An AMO granted in the second cycle of reset loses its write       Found by reading the RTL and seen in a probe simulation. The
+                                                                          synchronized reset clears the write cycle of the AMO before
+                                                                          it happens, against section 9 of the interface specification. No
+                                                                          test in the lists yet
    ==== ================================================================= =================================================================
