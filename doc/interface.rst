@@ -580,9 +580,9 @@ A hart offers one access per bank per cycle. When one of its loads and the
 write of its oldest store both need a bank, the load is offered, except that
 the write is offered when the hart's store buffer is full, or when one of the
 hart's loads has already been granted at that bank while that write was
-waiting there. A
-hart offers an AMO only from the sixth cycle after the grant of its previous
-AMO. A write held by a guard is not offered (section 5.4).
+waiting there. A hart offers an AMO only from the sixth cycle after the
+grant of its previous AMO. A write held by a guard is not offered (section
+5.4).
 
 A hart writes its committed stores one at a time in program order. A write
 (section 5.1) is first offered in the later of the cycle after its commit and
