@@ -391,8 +391,10 @@ priority. It is then granted like any other load.
    cycle d
    An older load of the hart to an          The cycle two after that load's last grant,
    overlapping word                         its response cycle when it answers then
-   An older LR, SC or AMO to overlapping    The response cycle of that operation
-   bytes
+   An older LR, SC or AMO to overlapping    The response cycle of that operation, and
+   bytes                                    also cycle d + 2 when the data of that SC or
+                                            AMO is given in a cycle d at or after the
+                                            load's C0 (the load then waits again)
    A barrier                                The cycle after the barrier is no longer
                                             pending (section 4.2)
    ======================================== ==============================================
