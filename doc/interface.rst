@@ -610,8 +610,7 @@ latest. It is written in t + 1 when in t + 1 no other agent and no load of
 its hart requests its banks and no AMO was granted at them in t. Every
 older write of the hart still buffered comes first and adds up to 7 cycles
 of its own, and an older LR, SC or AMO adds the time to its grant (section
-4.7). A FENCE with W in its predecessor set is accepted only once every
-older store has been written (section 5.3).
+4.7).
 
 6. PMP registers
 ================
