@@ -54,4 +54,14 @@ interface crw_axi_if #(
   logic                s_axi_rvalid;
   logic                s_axi_rready;
 
+  // ---------------------------------------------------------------- slave outputs at the edge
+  // The master samples the slave's outputs as they were just before the edge.
+  // A netlist without delays changes them in the same time step as the clock.
+  clocking cb @(posedge clk);
+    default input #1step;
+    input s_axi_awready, s_axi_wready, s_axi_arready;
+    input s_axi_bid, s_axi_bresp, s_axi_bvalid;
+    input s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast, s_axi_rvalid;
+  endclocking
+
 endinterface

@@ -315,18 +315,18 @@ class crw_axi_master;
 
   function void take_b();
     int hit = -1;
-    if ($isunknown({vif.s_axi_bid, vif.s_axi_bresp})) error("B with unknown bits");
+    if ($isunknown({vif.cb.s_axi_bid, vif.cb.s_axi_bresp})) error("B with unknown bits");
     foreach (b_queue[i])
-      if (hit < 0 && b_queue[i].id == 8'(vif.s_axi_bid)) hit = i;
+      if (hit < 0 && b_queue[i].id == 8'(vif.cb.s_axi_bid)) hit = i;
     if (hit < 0) begin
-      error($sformatf("B id=%0d matches no outstanding write", vif.s_axi_bid));
+      error($sformatf("B id=%0d matches no outstanding write", vif.cb.s_axi_bid));
       return;
     end
     begin
       crw_axi_burst b = b_queue[hit];
       if (!b.data_done) error($sformatf("B before the last W beat of %s", b.describe()));
       b_queue.delete(hit);
-      b.resp       = vif.s_axi_bresp;
+      b.resp       = vif.cb.s_axi_bresp;
       b.done       = 1;
       b.done_cycle = cycle;
       report_write_done(b);
@@ -346,24 +346,24 @@ class crw_axi_master;
   function void take_r();
     int hit = -1;
     crw_axi_burst b;
-    if ($isunknown({vif.s_axi_rid, vif.s_axi_rresp, vif.s_axi_rlast}))
+    if ($isunknown({vif.cb.s_axi_rid, vif.cb.s_axi_rresp, vif.cb.s_axi_rlast}))
       error("R with unknown control bits");
     foreach (r_queue[i])
-      if (hit < 0 && r_queue[i].id == 8'(vif.s_axi_rid)) hit = i;
+      if (hit < 0 && r_queue[i].id == 8'(vif.cb.s_axi_rid)) hit = i;
     if (hit < 0) begin
-      error($sformatf("R id=%0d matches no outstanding read", vif.s_axi_rid));
+      error($sformatf("R id=%0d matches no outstanding read", vif.cb.s_axi_rid));
       return;
     end
     if (strict_read_order && hit != 0)
-      error($sformatf("R id=%0d returned ahead of older %s", vif.s_axi_rid,
+      error($sformatf("R id=%0d returned ahead of older %s", vif.cb.s_axi_rid,
                       r_queue[0].describe()));
     b = r_queue[hit];
-    b.data.push_back(vif.s_axi_rdata);
-    b.rresp.push_back(vif.s_axi_rresp);
-    if (vif.s_axi_rlast != (b.data.size() == b.len + 1))
-      error($sformatf("RLAST=%0d on beat %0d of %s", vif.s_axi_rlast, b.data.size() - 1,
+    b.data.push_back(vif.cb.s_axi_rdata);
+    b.rresp.push_back(vif.cb.s_axi_rresp);
+    if (vif.cb.s_axi_rlast != (b.data.size() == b.len + 1))
+      error($sformatf("RLAST=%0d on beat %0d of %s", vif.cb.s_axi_rlast, b.data.size() - 1,
                       b.describe()));
-    if (vif.s_axi_rlast || b.data.size() == b.len + 1) begin
+    if (vif.cb.s_axi_rlast || b.data.size() == b.len + 1) begin
       r_queue.delete(hit);
       b.done       = 1;
       b.done_cycle = cycle;
@@ -438,7 +438,7 @@ class crw_axi_master;
   // edge, then drives the next cycle with nonblocking assignments.
   task run();
     forever begin
-      @(posedge vif.clk);
+      @(vif.cb);
       cycle++;
       if (!vif.rst_ni) begin
         if (busy()) abort_all();
@@ -453,11 +453,11 @@ class crw_axi_master;
         continue;
       end
 
-      if (vif.s_axi_awvalid && vif.s_axi_awready) take_aw();
-      if (vif.s_axi_wvalid && vif.s_axi_wready) take_w();
-      if (vif.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
-      if (vif.s_axi_arvalid && vif.s_axi_arready) take_ar();
-      if (vif.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
+      if (vif.s_axi_awvalid && vif.cb.s_axi_awready) take_aw();
+      if (vif.s_axi_wvalid && vif.cb.s_axi_wready) take_w();
+      if (vif.cb.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
+      if (vif.s_axi_arvalid && vif.cb.s_axi_arready) take_ar();
+      if (vif.cb.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
 
       drive_aw();
       drive_w();

@@ -31,9 +31,7 @@ module crw_tb;
       .rst_ni(rst_ni)
   );
 
-  crw_top #(
-      .AXI_ID_W(4)
-  ) dut (
+  crw_top dut (
       .clk              (clk),
       .rst_ni           (rst_ni),
       .h0_req_valid     (h0.req_valid),

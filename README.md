@@ -41,7 +41,7 @@ run of `dv/tests/tests.list`).
 | Load-to-use, free bank (aligned, misaligned, forwarded) | 2 cycles | 2 cycles | load_to_use |
 | Worst-case load latency over 100,000 loads | 8 cycles | 7 cycles | latency |
 | Worst-case load latency with AMOs of the other hart | 8 cycles | 8 cycles | latency_amo |
-| Accesses per cycle per hart, loads | 0.85 | 0.892 / 0.894 | throughput |
+| Accesses per cycle per hart, loads | 0.85 | 0.893 / 0.895 | throughput |
 | Accesses per cycle per hart, 30% stores | 0.85 | 0.922 / 0.924 | throughput |
 | Accesses per cycle per hart, stores only | 0.85 | 0.897 / 0.897 | throughput |
 
