@@ -4,16 +4,21 @@
 # ============================================================================
 set -euo pipefail
 
-KNOWN=dv/tests/known_issues.list
+KNOWN=${KNOWN-dv/tests/known_issues.list}
 POPPY=${POPPY:-poppy}
 
 # ---------------------------------------------------------------- one test
 run_one() {
   local kind=$1 out=$2 name=$3 seed=$4 flags=${5:-}
   local log=$out/$name.$seed.log
-  local flist top args
+  local flist top args netlist
   if [ "$kind" = unit ]; then
     flist=dv/unit/$name.f; top=$name; args=()
+  elif [ "$kind" = gate ]; then
+    # GATE_FILES names the netlist and its cell models, run without delays
+    flist=dv/gate/crw_gate_tb.f; top=crw_tb; args=("+TEST=$name" -nospecify)
+    read -r -a netlist <<<"${GATE_FILES:?GATE_FILES is not set}"
+    args+=("${netlist[@]}")
   else
     flist=dv/tb/crw_tb.f; top=crw_tb; args=("+TEST=$name")
   fi
@@ -35,7 +40,7 @@ run_one() {
   grep -h "MEASURE" "$log" || true
 }
 export -f run_one
-export POPPY
+export POPPY GATE_FILES
 
 # ---------------------------------------------------------------- summary
 if [ "$1" = summary ]; then
@@ -46,7 +51,7 @@ if [ "$1" = summary ]; then
     read -r verdict name seed _ <"$r"
     if [ "$verdict" = PASS ]; then
       pass=$((pass + 1))
-    elif grep -qE "^$name( |$)" "$KNOWN" 2>/dev/null; then
+    elif [ -n "$KNOWN" ] && grep -qE "^$name( |$)" "$KNOWN" 2>/dev/null; then
       known=$((known + 1)); echo "known issue: $name $seed fails"
     else
       fail=$((fail + 1)); echo "failed: $name $seed"

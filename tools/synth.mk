@@ -7,11 +7,16 @@ SYNTH_FILES ?= rtl/crw_rtl.f
 SYNTH_SDC   ?= syn/crw_top.sdc
 SYNTH_DIR   ?= build/synth
 SYNTH_RESET ?= dv/gate/crw_gate_reset_tb.sv
+GATE_TESTS  ?= dv/gate/crw_gate_tests.list
+GATE_DIR    ?= $(SYNTH_DIR)/gate
 
 CELL_MODELS  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+
+# The traffic tests take the macro model of dv/gate from the test file list.
+GATE_MODELS  = $(foreach model,$(CELL_MODELS),$(if $(findstring /sg13g2_sram/,$(model)),,$(model)))
 
 .PHONY: synth
 
@@ -21,6 +26,9 @@ CELL_MODELS  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp
 # estimate is missing or shows a period longer than the clock. The netlist is
 # then simulated from unknown state through reset with the kit's cell models,
 # and every ready and valid output must be low in reset and known after it.
+# Last, the top-level tests of the gate list run on the netlist from unknown
+# state, with cells without delays. They pass by the rule of make test, and
+# the known-issue list does not apply to them.
 synth:
 	@test -n "$(PDK_ROOT)" || { echo "synth: PDK_ROOT is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -49,3 +57,8 @@ synth:
 	    > $(SYNTH_DIR)/reset_sim.log 2>&1 || { tail -20 $(SYNTH_DIR)/reset_sim.log; exit 1; }
 	@grep '^crw_gate_reset_tb: PASS' $(SYNTH_DIR)/reset_sim.log || \
 	    { echo "synth: netlist reset check did not pass"; exit 1; }
+	@rm -rf $(GATE_DIR)
+	GATE_FILES="$(SYNTH_DIR)/$(SYNTH_TOP).v $(GATE_MODELS)" $(RUN_TESTS) gate $(GATE_TESTS) $(GATE_DIR) 2
+	@test "$$(ls $(GATE_DIR)/*.result 2>/dev/null | wc -l)" -eq "$$(grep -cvE '^\s*(#|$$)' $(GATE_TESTS))" || \
+	    { echo "synth: a netlist test left no result"; exit 1; }
+	@KNOWN= $(SUMMARY) $(GATE_DIR)
