@@ -118,7 +118,54 @@ and is then released for 32 cycles. Every ready and valid output (13 in all)
 must be low while reset is asserted and known after it is released. The check
 passed.
 
-7. Checks not run
+7. Netlist tests
+================
+
+After the reset check, ``make synth`` runs the top-level tests of
+``dv/gate/crw_gate_tests.list`` on the netlist. The testbench is the one of
+``make test``, built from ``dv/gate/crw_gate_tb.f`` without the bound checkers
+and proof properties, because the units they bind to are flattened in the
+netlist. The testbench does not reach into the design hierarchy. Every
+register starts unknown, and the cells switch without delay. Each SRAM macro
+is simulated by the model in ``dv/gate``, which takes its inputs as they were
+just before the clock edge. An enable or address that is unknown at an edge
+turns every word it could write unknown, and the output too if it could read.
+
+A netlist test passes by the rule of ``make test``, and the known-issue list
+does not apply to it. The tests and their results are listed below.
+
+.. table:: Netlist tests (``make synth``)
+
+   ================ ===== =============================================== ======== ======
+   Test             Seed  Traffic                                         Cycles   Result
+   ================ ===== =============================================== ======== ======
+   random_shared    37    Both harts with AMOs, LR/SC, fences and         4,691    pass
+                          squashes, and DMA bursts, in one shared region
+   random_shared    38    The same at another seed                        4,693    pass
+   amo_contention   24    AMOs at one bank alone, with DMA, with the      4,064    pass
+                          other hart and with both
+   reset            32    Reset asserted three times inside traffic       1,575    pass
+   ================ ===== =============================================== ======== ======
+
+Each test printed the same lines on the netlist as on the RTL with the same
+seed, cycle counts and reference-model counts included. The four tests take
+about 10 seconds, two at a time, and the whole of ``make synth`` about one
+minute.
+
+Note that the macros see unknown enables at the first two clock edges of
+every test. The two-flop reset synchronizer clears the unit registers at the
+second edge, so the macro inputs are known from the third edge on, and the
+model makes the macro contents unknown before the first write. No unknown
+enable or address was seen after that. With the macro model of the PDK in
+place of the one in ``dv/gate``, ``random_shared`` at seed 37 printed the same
+lines.
+
+The netlist also ran every test of ``dv/tests/tests.list`` (46 tests) with
+``make synth GATE_TESTS=dv/tests/tests.list``, outside the normal run. All 46
+passed in about 4 minutes after synthesis, two at a time, and each printed
+the same lines, measured figures included, as in ``make test``.
+
+8. Checks not run
 =================
 
 The following checks were not run on this netlist:
@@ -130,5 +177,6 @@ The following checks were not run on this netlist:
   wires.
 - The fast corner.
 - Equivalence of the netlist with the RTL.
-- A top-level test on the netlist. The reset check above is the only
-  simulation of the netlist, and it drives no traffic.
+- The bound checkers and proof properties on the netlist. The netlist tests
+  check the ports only.
+- A netlist simulation with cell or wire delays.

@@ -25,6 +25,8 @@ The kinds of check and the make target that runs each are listed below.
    Top-level          Directed, random and measuring tests of ``crw_top``        ``make test``
    Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
    Checker            Assertions and cover points bound into the units           ``make test``
+   Netlist            Top-level tests of ``dv/gate/crw_gate_tests.list`` on the  ``make synth``
+                      synthesized netlist, without the bound checkers
    Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
                       ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
@@ -561,6 +563,8 @@ The top-level list and the unit list were run at their listed seeds with
 ``make test``, and every test passed. The new top-level tests (the ``r2_``
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
-at further seeds. The proofs, the protocol
+at further seeds. The netlist tests passed with ``make synth``, and every
+test of the top-level list also passed on the netlist with
+``make synth GATE_TESTS=dv/tests/tests.list``. The proofs, the protocol
 models and the coverage run were not run for this plan, and the cover points
 were not counted.
