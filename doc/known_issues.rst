@@ -6,10 +6,12 @@ Crowthorne-LSU known issues
 =============
 
 The open items of the design and its verification are listed below, one line
-and a reason each. Two tests of ``dv/tests/tests.list`` fail at present,
-items 13 and 14. A failing test is also named in
-``dv/tests/known_issues.list``, so that ``make test`` reports it without
-failing.
+and a reason each. No test of ``dv/tests/tests.list`` or
+``dv/tests/unit.list`` fails at present. A failing test would also be named
+in ``dv/tests/known_issues.list``, so that ``make test`` reports it without
+failing. The netlist tests of ``make synth`` (``dv/gate/crw_gate_tests.list``)
+pass as well. ``dv/tests/known_issues.list`` does not apply to them, so a
+failing netlist test would be listed here and would fail ``make synth``.
 
 .. table:: Known issues
 
@@ -19,29 +21,30 @@ failing.
    1    Layout (``make pnr``) has not been run                            A release step outside the per-landing checks, not yet attempted
    2    Hold timing and the fast corner are not checked                   Synthesis times setup only, hold is checked at layout
    3    No netlist has been proved equal to the RTL                       Belongs to the layout step, not yet attempted
-   4    No top-level test runs on the synthesized netlist                 Only the reset check of ``make synth`` simulates the netlist
-   5    The path from the synchronized reset through the flop clears to   The synthesis report times data paths only, and the reset tree
+   4    The path from the synchronized reset through the flop clears to   The synthesis report times data paths only, and the reset tree
         the SRAM pins is not reported on its own                          is timed at layout
-   6    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
+   5    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
         AXI write and read at depth 14                                    and k-induction needs invariants not yet written
-   7    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
-   8    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
+   6    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
+   7    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
-   9    The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of
+   8    The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of
                                                                           them in the random tests, where values repeat or an AMO result
                                                                           matches the bytes of another write
-   10   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
+   9    The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
-   11   The write order check does not require an AMO's write to follow   Only the orders listed in section 1.1 of the test plan enter the
+   10   The write order check does not require an AMO's write to follow   Only the orders listed in section 1.1 of the test plan enter the
         the write it read directly                                        graph
-   12   A reversed order of the two writes of a store over a 64-bit       Reads one cycle apart at a busy bank found both halves equal, so
+   11   A reversed order of the two writes of a store over a 64-bit       Reads one cycle apart at a busy bank found both halves equal, so
         boundary that lasts under two cycles would not be seen            only the rounds with one half held by a guard show the order
-   13   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
+   12   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
                                                                           see, and only the coverage run counts the merges
-   14   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and
+   13   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and
         specified                                                         response only
-   15   A committed store that is not held at reset may or may not have   The specification does not say when a drain is granted, so only
+   14   A committed store that is not held at reset may or may not have   The specification does not say when a drain is granted, so only
         been written                                                      held writes and answered writes are checked exactly
-   16   The time in which a held write follows the end of its guard is    The guard test allows 24 cycles after the commit of the op that
+   15   The time in which a held write follows the end of its guard is    The guard test allows 24 cycles after the commit of the op that
         given as a few cycles                                             ends the guard
+   16   The netlist tests run without cell delays and without the bound   Timing is left to the path reports, and the checkers bind to
+        checkers                                                          units that the flat netlist does not have
    ==== ================================================================= =================================================================

@@ -25,6 +25,8 @@ The kinds of check and the make target that runs each are listed below.
    Top-level          Directed, random and measuring tests of ``crw_top``        ``make test``
    Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
    Checker            Assertions and cover points bound into the units           ``make test``
+   Netlist            Top-level tests of ``dv/gate/crw_gate_tests.list`` on the  ``make synth``
+                      synthesized netlist, without the bound checkers
    Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
                       ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
@@ -670,3 +672,7 @@ were run at the ten seeds 151 to 160 each and passed. They were also built
 and run once in Verilator at seed 160 and passed. The top-level list with
 these tests was then run at its listed seeds and every test passed. The
 unit list was not run again.
+
+The netlist tests passed with ``make synth``, and every test of the
+top-level list of that time (the 46 tests before the AXI and rule tests)
+also passed on the netlist with ``make synth GATE_TESTS=dv/tests/tests.list``.
