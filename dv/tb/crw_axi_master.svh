@@ -336,21 +336,21 @@ class crw_axi_master;
 
   function void take_b();
     int hit = -1;
-    if ($isunknown({vif.s_axi_bid, vif.s_axi_bresp})) error("B with unknown bits", "known BID and BRESP");
+    if ($isunknown({vif.cb.s_axi_bid, vif.cb.s_axi_bresp})) error("B with unknown bits", "known BID and BRESP");
     foreach (b_queue[i])
-      if (hit < 0 && b_queue[i].id == 8'(vif.s_axi_bid)) hit = i;
+      if (hit < 0 && b_queue[i].id == 8'(vif.cb.s_axi_bid)) hit = i;
     if (hit < 0) begin
-      error($sformatf("B id=%0d matches no outstanding write", vif.s_axi_bid), "B of an outstanding write");
+      error($sformatf("B id=%0d matches no outstanding write", vif.cb.s_axi_bid), "B of an outstanding write");
       return;
     end
     if (strict_write_order && hit != 0)
-      error($sformatf("B id=%0d returned ahead of older %s", vif.s_axi_bid,
+      error($sformatf("B id=%0d returned ahead of older %s", vif.cb.s_axi_bid,
                       b_queue[0].describe()), "B in write order");
     begin
       crw_axi_burst b = b_queue[hit];
       if (!b.data_done) error($sformatf("B before the last W beat of %s", b.describe()), "B after the last W beat");
       b_queue.delete(hit);
-      b.resp       = vif.s_axi_bresp;
+      b.resp       = vif.cb.s_axi_bresp;
       b.done       = 1;
       b.done_cycle = cycle;
       report_write_done(b);
@@ -370,24 +370,24 @@ class crw_axi_master;
   function void take_r();
     int hit = -1;
     crw_axi_burst b;
-    if ($isunknown({vif.s_axi_rid, vif.s_axi_rresp, vif.s_axi_rlast}))
+    if ($isunknown({vif.cb.s_axi_rid, vif.cb.s_axi_rresp, vif.cb.s_axi_rlast}))
       error("R with unknown control bits", "known RID, RRESP and RLAST");
     foreach (r_queue[i])
-      if (hit < 0 && r_queue[i].id == 8'(vif.s_axi_rid)) hit = i;
+      if (hit < 0 && r_queue[i].id == 8'(vif.cb.s_axi_rid)) hit = i;
     if (hit < 0) begin
-      error($sformatf("R id=%0d matches no outstanding read", vif.s_axi_rid), "R of an outstanding read");
+      error($sformatf("R id=%0d matches no outstanding read", vif.cb.s_axi_rid), "R of an outstanding read");
       return;
     end
     if (strict_read_order && hit != 0)
-      error($sformatf("R id=%0d returned ahead of older %s", vif.s_axi_rid,
+      error($sformatf("R id=%0d returned ahead of older %s", vif.cb.s_axi_rid,
                       r_queue[0].describe()), "R in read order");
     b = r_queue[hit];
-    b.data.push_back(vif.s_axi_rdata);
-    b.rresp.push_back(vif.s_axi_rresp);
-    if (vif.s_axi_rlast != (b.data.size() == b.len + 1))
-      error($sformatf("RLAST=%0d on beat %0d of %s", vif.s_axi_rlast, b.data.size() - 1,
+    b.data.push_back(vif.cb.s_axi_rdata);
+    b.rresp.push_back(vif.cb.s_axi_rresp);
+    if (vif.cb.s_axi_rlast != (b.data.size() == b.len + 1))
+      error($sformatf("RLAST=%0d on beat %0d of %s", vif.cb.s_axi_rlast, b.data.size() - 1,
                       b.describe()), "RLAST on the last beat only");
-    if (vif.s_axi_rlast || b.data.size() == b.len + 1) begin
+    if (vif.cb.s_axi_rlast || b.data.size() == b.len + 1) begin
       r_queue.delete(hit);
       b.done       = 1;
       b.done_cycle = cycle;
@@ -480,7 +480,7 @@ class crw_axi_master;
       release_watch();
     join_none
     forever begin
-      @(posedge vif.clk);
+      @(vif.cb);
       cycle++;
       if (!vif.rst_ni) begin
         if (!in_reset && busy()) abort_all();
@@ -498,11 +498,11 @@ class crw_axi_master;
       end
       in_reset = 0;
 
-      if (vif.s_axi_awvalid && vif.s_axi_awready) take_aw();
-      if (vif.s_axi_wvalid && vif.s_axi_wready) take_w();
-      if (vif.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
-      if (vif.s_axi_arvalid && vif.s_axi_arready) take_ar();
-      if (vif.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
+      if (vif.s_axi_awvalid && vif.cb.s_axi_awready) take_aw();
+      if (vif.s_axi_wvalid && vif.cb.s_axi_wready) take_w();
+      if (vif.cb.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
+      if (vif.s_axi_arvalid && vif.cb.s_axi_arready) take_ar();
+      if (vif.cb.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
       if (r_queue.size() > reads_peak) reads_peak = r_queue.size();
 
       drive_aw();
