@@ -296,8 +296,8 @@ take bytes from the store buffer, and with the PMP check. A load that must
 wait (section 5) answers later. Loads complete out of order.
 
 A load returns the TCM contents read in the cycle two before its response.
-A misaligned load reads each of its two words in the cycle in which that
-word is granted. When both are granted in one cycle, that is the cycle two
+A misaligned load that spans two words reads each of them in the cycle in
+which that word is granted. When both are granted in one cycle, that is the cycle two
 before the response, and otherwise the word granted first was read in an
 earlier cycle, at C0 or later. A read granted in cycle t returns every write
 granted at its bank before t and none granted later (section 5.6). Bytes of
