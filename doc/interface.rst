@@ -739,7 +739,7 @@ power-up, when they are undefined.
 
 Cycle r is the first cycle at whose end ``rst_ni`` is low. Every request,
 store data, commit, squash and CSR request and every AXI transfer presented
-in cycle r or later is ignored. Because the reset is synchronized, the block
+from cycle r until reset ends is ignored. Because the reset is synchronized, the block
 goes on for cycles r and r + 1 with what it already holds, and from r + 2 it
 grants nothing until reset ends. A write granted at its bank in r or r + 1
 completes (section 5.6), and a write not granted by r + 1 is dropped, each
