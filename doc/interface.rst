@@ -739,11 +739,14 @@ power-up, when they are undefined.
 
 Cycle r is the first cycle at whose end ``rst_ni`` is low. Every request,
 store data, commit, squash and CSR request and every AXI transfer presented
-from cycle r until reset ends is ignored. Because the reset is synchronized, the block
-goes on for cycles r and r + 1 with what it already holds, and from r + 2 it
+from cycle r until reset ends is ignored. Because the reset is synchronized,
+the block goes on for cycles r and r + 1 with what it already holds, and from r + 2 it
 grants nothing until reset ends. A write granted at its bank in r or r + 1
 completes (section 5.6), and a write not granted by r + 1 is dropped, each
-32-bit word on its own, so a store or DMA beat can be left half written.
+32-bit word on its own, so a store or DMA beat can be left half written. An
+AMO writes in the cycle after its grant, so an AMO granted in r is carried
+out, and an AMO granted in r + 1 is dropped whole and leaves its word
+unchanged.
 A committed store is therefore certainly written when section 5.6 puts its
 grant at r + 1 or earlier. Examples are a store followed by an accepted FENCE
 with W in its predecessor set, and a store committed in r - 6 or earlier
