@@ -1,0 +1,52 @@
+# ============================================================================
+# config.mk : Layout settings of crw_top on IHP SG13G2
+# ============================================================================
+
+SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+SRAM_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM      = RM_IHPSG13_1P_4096x16_c3_bm_bist
+
+# ---------------------------------------------------------------- design
+export DESIGN_NAME      = crw_top
+export DESIGN_NICKNAME  = crw_top
+export PLATFORM         = ihp-sg13g2
+export SDC_FILE         = $(SYN_DIR)/crw_top.sdc
+
+# ---------------------------------------------------------------- corners and macros
+export CORNERS               = slow fast
+export ADDITIONAL_LEFS       = $(SRAM_DIR)/lef/$(SRAM).lef
+export ADDITIONAL_SLOW_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
+export ADDITIONAL_TYP_LIBS   = $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
+export ADDITIONAL_FAST_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
+export ADDITIONAL_GDS        = $(SRAM_DIR)/gds/$(SRAM).gds
+
+# ---------------------------------------------------------------- floorplan
+# Two rows of eight macros face a channel of standard cells 600 um high. The
+# core sits 20 um inside the die, which the power ring needs.
+export DIE_AREA             = 0 0 3600 1940
+export CORE_AREA            = 20 20 3580 1920
+export MACRO_PLACE_HALO     = 20 20
+export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/macro_place.tcl
+export TAPCELL_TCL          = $(SYN_DIR)/tapcell.tcl
+export PDN_TCL              = $(SYN_DIR)/pdn.tcl
+
+# Ports stay on the left and right edges beside the channel, because Metal4
+# and Metal3 are blocked over the macros.
+export PLACE_PINS_ARGS      = -exclude top:* -exclude bottom:* \
+                              -exclude left:0-690 -exclude left:1250-1940 \
+                              -exclude right:0-690 -exclude right:1250-1940
+
+# ---------------------------------------------------------------- placement and timing
+export PLACE_DENSITY        = 0.60
+export HOLD_SLACK_MARGIN    = 0.2
+export SETUP_SLACK_MARGIN   = 0.0
+
+export PRE_CTS_TCL           = $(SYN_DIR)/reset_arcs.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/reset_arcs.tcl
+export PRE_DETAIL_ROUTE_TCL  = $(SYN_DIR)/reset_arcs.tcl
+export PRE_FINAL_REPORT_TCL  = $(SYN_DIR)/reset_arcs.tcl
+
+# ---------------------------------------------------------------- finishing
+# Fill cells only, because the decap cells break rule M1.b.
+export FILL_CELLS            = sg13g2_fill_1 sg13g2_fill_2
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl

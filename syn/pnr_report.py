@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : Layout figures and sign-off verdict from the reports
+# ============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("slow", "fast")
+FIGURE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
+SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
+END_ROW = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
+END_HEADER = re.compile(r"^((min|max)_delay/(hold|setup) group \S+|\s*Required\s+Actual|"
+                        r"Endpoint\s+Delay\s+Delay\s+Slack|-+|)$")
+DRC_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    return path.read_text().splitlines()
+
+
+# ---------------------------------------------------------------- signoff.rpt
+def read_figures(path):
+    sections = {}
+    current = None
+    for number, line in enumerate(read(path), 1):
+        if line.startswith("==== "):
+            current = sections.setdefault(line[5:].strip(), {})
+            continue
+        match = FIGURE.match(line)
+        if current is None or not match:
+            raise ReportError(f"{path.name}:{number}: cannot parse '{line}'")
+        current[match.group(1)] = float(match.group(2))
+    return sections
+
+
+def figure(sections, section, name):
+    if section not in sections:
+        raise ReportError(f"signoff.rpt: missing section '{section}'")
+    if name not in sections[section]:
+        raise ReportError(f"signoff.rpt: missing figure '{name}' in '{section}'")
+    return sections[section][name]
+
+
+# ---------------------------------------------------------------- path reports
+def path_slacks(path):
+    lines = read(path)
+    starts = sum(1 for line in lines if line.startswith("Startpoint: "))
+    slacks = [float(m.group(1)) for m in map(SLACK.match, lines) if m]
+    if starts == 0 or starts != len(slacks):
+        raise ReportError(f"{path.name}: {starts} paths with {len(slacks)} slack lines")
+    return slacks
+
+
+def endpoint_slacks(path):
+    slacks = {}
+    for number, line in enumerate(read(path), 1):
+        match = END_ROW.match(line)
+        if match:
+            slacks[match.group(1)] = float(match.group(5))
+        elif not END_HEADER.match(line):
+            raise ReportError(f"{path.name}:{number}: cannot parse '{line}'")
+    return slacks
+
+
+def route_drc(report, log):
+    violations = sum(1 for line in read(report) if line.startswith("violation type"))
+    counts = [int(m.group(1)) for m in map(DRC_COUNT.search, read(log)) if m]
+    if not counts:
+        raise ReportError(f"{log.name}: no violation count of the router")
+    if counts[-1] != violations:
+        raise ReportError(f"router counts {counts[-1]} violations, {report.name} lists {violations}")
+    return violations
+
+
+# ---------------------------------------------------------------- main
+def main(reports, logs):
+    sections = read_figures(reports / "signoff.rpt")
+    drc = route_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    pins = int(figure(sections, "macro pins", "macro_input_pins"))
+    failures = []
+
+    rows = [
+        ("Routed nets", "%d" % figure(sections, "nets", "routed_nets")),
+        ("Unrouted nets", "%d" % figure(sections, "nets", "unrouted_nets")),
+        ("Router DRC violations", "%d" % drc),
+        ("Core area (mm2)", "%.3f" % (figure(sections, "area", "core_area_um2") / 1e6)),
+        ("Utilization (%)", "%.1f" % (100 * figure(sections, "area", "utilization"))),
+        ("Cells", "%d" % figure(sections, "area", "cells")),
+    ]
+    if figure(sections, "nets", "unrouted_nets") != 0:
+        failures.append("unrouted nets")
+    if drc != 0:
+        failures.append("router DRC violations")
+
+    for corner in CORNERS:
+        section = f"timing {corner}"
+        for name, label in (("setup_wns_ns", "setup WNS"), ("setup_tns_ns", "setup TNS"),
+                            ("hold_wns_ns", "hold WNS"), ("hold_tns_ns", "hold TNS")):
+            value = figure(sections, section, name)
+            rows.append((f"{corner} {label} (ns)", "%.3f" % value))
+            if value < 0:
+                failures.append(f"{corner} {label}")
+
+        hold = endpoint_slacks(reports / f"signoff_macro_hold_{corner}.rpt")
+        if len(hold) != pins:
+            failures.append(f"{corner} hold timed on {len(hold)} of {pins} macro pins")
+        rows.append((f"{corner} macro pins with hold", "%d of %d" % (len(hold), pins)))
+        if hold:
+            rows.append((f"{corner} macro pin hold WNS (ns)", "%.3f" % min(hold.values())))
+            if min(hold.values()) < 0:
+                failures.append(f"{corner} macro pin hold")
+
+        for name, label in (("recovery", "recovery"), ("removal", "removal"),
+                            ("reset_macro_max", "reset to SRAM setup"),
+                            ("reset_macro_min", "reset to SRAM hold")):
+            worst = min(path_slacks(reports / f"signoff_{name}_{corner}.rpt"))
+            rows.append((f"{corner} {label} WNS (ns)", "%.3f" % worst))
+            if worst < 0:
+                failures.append(f"{corner} {label}")
+
+    for label, value in rows:
+        print(f"{label:<36} {value:>14}")
+    if failures:
+        print("pnr_report: sign-off fails: " + ", ".join(failures))
+        return 1
+    print("pnr_report: sign-off passes")
+    return 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) != 3:
+        sys.exit("usage: pnr_report.py REPORT_DIR LOG_DIR")
+    try:
+        sys.exit(main(Path(sys.argv[1]), Path(sys.argv[2])))
+    except ReportError as error:
+        sys.exit(f"pnr_report: {error}")
