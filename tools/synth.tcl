@@ -50,7 +50,7 @@ set_design_rules -same_polarity
 set_thread_count 2
 link_design $top
 read_sdc $sdc_file
-synthesize -goal speed
+synthesize -goal speed -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 
