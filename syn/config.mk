@@ -3,6 +3,7 @@
 # ============================================================================
 
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+CELL_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SRAM_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 SRAM      = RM_IHPSG13_1P_4096x16_c3_bm_bist
 
@@ -13,7 +14,12 @@ export PLATFORM         = ihp-sg13g2
 export SDC_FILE         = $(SYN_DIR)/crw_top.sdc
 
 # ---------------------------------------------------------------- corners and macros
+# The cell timing is taken from the PDK, as in synthesis and the equivalence
+# check, because the copy in the flow's platform is an older revision.
 export CORNERS               = slow fast
+export SLOW_LIB_FILES        = $(CELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(ADDITIONAL_SLOW_LIBS)
+export FAST_LIB_FILES        = $(CELL_DIR)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib $(ADDITIONAL_FAST_LIBS)
+export TYP_LIB_FILES         = $(CELL_DIR)/lib/sg13g2_stdcell_typ_1p20V_25C.lib $(ADDITIONAL_TYP_LIBS)
 export ADDITIONAL_LEFS       = $(SRAM_DIR)/lef/$(SRAM).lef
 export ADDITIONAL_SLOW_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
 export ADDITIONAL_TYP_LIBS   = $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
