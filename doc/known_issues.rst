@@ -9,19 +9,14 @@ The open items of the design and its verification are listed below, one line
 and a reason each. No test of ``dv/tests/tests.list`` or
 ``dv/tests/unit.list`` fails at present. A failing test would also be named
 in ``dv/tests/known_issues.list``, so that ``make test`` reports it without
-failing.
+failing. The number of a closed item is not given to a new one.
 
 .. table:: Known issues
 
    ==== ================================================================= =================================================================
    No.  Item                                                              Reason or state
    ==== ================================================================= =================================================================
-   1    Layout (``make pnr``) has not been run                            A release step outside the per-landing checks, not yet attempted
-   2    Hold timing and the fast corner are not checked                   Synthesis times setup only, hold is checked at layout
-   3    No netlist has been proved equal to the RTL                       Belongs to the layout step, not yet attempted
    4    No top-level test runs on the synthesized netlist                 Only the reset check of ``make synth`` simulates the netlist
-   5    The path from the synchronized reset through the flop clears to   The synthesis report times data paths only, and the reset tree
-        the SRAM pins is not reported on its own                          is timed at layout
    6    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
         AXI write and read at depth 14                                    and k-induction needs invariants not yet written
    7    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
@@ -32,4 +27,10 @@ failing.
    11   The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,
         legal                                                             the testbench agents keep requests until accepted
    12   Features without a targeted test                                  Listed in section 5 of the test plan
+   13   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
+        margin of the hold repair (RMW operand register to macro data)    and the extracted wires take part of it back
+   14   The equivalence proof of the routed netlist pairs no registers,   The checker's standard job for a netlist against the RTL, a
+        and checks the form of clock and reset controls on a best-effort  proof with paired registers was not tried
+        basis only
+   15   The merged GDS has not been through the PDK's DRC and LVS decks   Not part of ``make pnr``, the router reports no violation
    ==== ================================================================= =================================================================

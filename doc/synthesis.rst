@@ -1,6 +1,6 @@
-=====================================
-Crowthorne-LSU synthesis results
-=====================================
+=============================================
+Crowthorne-LSU synthesis and layout results
+=============================================
 
 1. Slow-corner synthesis
 ========================
@@ -9,9 +9,11 @@ The whole design (``crw_top`` with both harts, the crossbar, eight banks, the
 AMO unit and the AXI slave) is synthesized by ``make synth`` at the slow
 corner of IHP SG13G2 (1.08 V, 125 C), with the Liberty and LEF views of the
 ``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macro. The constraints are those of
-``syn/crw_top.sdc``: a 15.6 ns clock with 0.3 ns of uncertainty, and 4.0 ns
-input and output delays on every data port. The constraints hold no timing
-exception. The build aims for speed rather than area, so paths are made
+``syn/crw_top.sdc``: a 15.6 ns clock with 0.3 ns of uncertainty, and maximum
+and minimum delays on every input and output, set per port group (hart
+ports, CSR ports, AXI slave and reset). Every group has a maximum delay of
+4.0 ns, a minimum input delay of 0.4 ns and a minimum output delay of
+0.2 ns. The constraints hold no timing exception. The build aims for speed rather than area, so paths are made
 faster than the clock needs wherever the tool can. The tool and its options
 are given in ``tools/``.
 
@@ -118,17 +120,218 @@ and is then released for 32 cycles. Every ready and valid output (13 in all)
 must be low while reset is asserted and known after it is released. The check
 passed.
 
-7. Checks not run
+7. Layout
+=========
+
+The whole design is placed and routed by ``make pnr`` with the stock
+OpenROAD flow scripts and their IHP SG13G2 platform. The flow starts from the
+netlist of ``make synth`` and reads the same constraints, with the layout
+settings of ``syn/config.mk``. The floorplan is listed below.
+
+.. table:: Floorplan (``make pnr``)
+
+   ===================== ==============================================================
+   Item                  Value
+   ===================== ==============================================================
+   Die                   3600 um x 1940 um (6.98 mm2)
+   Core                  20 um inside the die, 6.741 mm2 after snapping to the rows
+   Macros                16 ``RM_IHPSG13_1P_4096x16_c3_bm_bist``, two rows of eight,
+                         the two macros of a bank side by side
+   Lower row             Banks 0 to 3, mirrored (MX) so that the pins face the channel
+   Upper row             Banks 4 to 7 (R0), pins facing the channel
+   Channel               600 um of standard-cell rows between the rows of macros
+   Macro halo            20 um, in which the rows are cut
+   Ports                 Left and right die edges beside the channel
+   Power grid            Ring, straps and rails of the platform on Metal1, TopMetal1
+                         and TopMetal2. Metal5 straps over each macro join its
+                         Metal4 pins ``VDD!`` and ``VDDARRAY!`` (to VDD) and ``VSS!``
+                         (to VSS), and reach the TopMetal1 straps.
+   Signal layers         Metal2 to Metal5
+   Corners               slow (1.08 V, 125 C) and fast (1.32 V, -40 C, macro -55 C)
+   Hold repair margin    0.2 ns
+   Cell timing           Liberty views of the PDK, as in synthesis
+   ===================== ==============================================================
+
+Every bank has its own AMO ALU in ``crw_amo``, and the AMO path (macro
+clock-to-output, ALU, macro data setup) holds no register, so the placer is
+free to put each ALU in the channel beside its bank. The placer put the
+crossbar registers in the middle of the channel (x from 1700 um to 1970 um),
+the registers of hart 0 to the left and those of hart 1 to the right. The
+outer banks lie about 1.5 mm from the crossbar.
+
+The reset synchronizer drives the asynchronous clear of every unit flop.
+From clock tree synthesis on, the timer follows the clear arcs of the flops,
+so a reset that asserts is timed through the cleared flops to every register
+and SRAM pin, and the repair steps see these paths. Before clock tree
+synthesis the reset net is unbuffered, and only data pins are timed. The
+first layout, made with the older cell Liberty views of the flow's platform,
+did not follow the clear arcs. Timed afterwards with the clear arcs, its reset
+net had been buffered as a chain of some thirty buffers (7 ns), and the path
+from the synchronizer through a clear to an SRAM address pin missed setup by
+1.86 ns at the slow corner. No RTL change was needed.
+
+8. Layout results
 =================
 
-The following checks were not run on this netlist:
+The sign-off of ``make pnr`` requires every net routed, no violation left by
+the router, and no negative setup or hold slack at the slow and the fast
+corner at the 15.6 ns period, with clocks propagated through the clock tree
+and wires extracted from the routed layout. The overall results of the
+layout are listed below.
 
-- Hold timing. The synthesis tool does not time hold, and the macro asks for
-  up to 0.85 ns of hold on its data, mask and address inputs at the slow
-  corner, so hold must be checked at both corners after layout.
-- Layout (``make pnr``), and timing with a real clock tree and extracted
-  wires.
-- The fast corner.
-- Equivalence of the netlist with the RTL.
-- A top-level test on the netlist. The reset check above is the only
-  simulation of the netlist, and it drives no traffic.
+.. table:: Overall layout results (``make pnr``)
+
+   ===================================== ============================
+   Figure                                Value
+   ===================================== ============================
+   Routed nets                           100,024
+   Unrouted nets                         0
+   Router DRC violations                 0
+   Core area                             6.741 mm2
+   Utilization, macros included          79.8 %
+   Cells, macros included                99,441
+   Flow run time (4 threads)             318 s
+   ===================================== ============================
+
+The cell count includes the clock tree, the buffers and the hold buffers
+added by the layout, and leaves out fill cells. The timing figures of each
+corner are listed below.
+
+.. table:: Timing by corner (``make pnr``)
+
+   ===================================== ========== ==========
+   Figure                                Slow       Fast
+   ===================================== ========== ==========
+   Worst setup slack                     +2.37 ns   +5.58 ns
+   Total negative setup slack            0.00 ns    0.00 ns
+   Worst hold slack                      +0.30 ns   +0.08 ns
+   Total negative hold slack             0.00 ns    0.00 ns
+   Worst recovery slack                  +9.58 ns   +12.92 ns
+   Worst removal slack                   +0.93 ns   +0.20 ns
+   ===================================== ========== ==========
+
+Note that the worst hold slack at the fast corner (+0.08 ns) is less than the
+0.2 ns margin of the hold repair. The repair meets the margin on the timing
+estimate of global routing, and the extracted wires of the routed layout take
+part of it back.
+
+9. Worst paths by corner
+========================
+
+The three worst paths of each check and corner are listed below.
+
+.. table:: Worst paths (``make pnr``)
+
+   ====== ====== ============================================ ============================================ ==========
+   Corner Check  Start                                        End                                          Slack (ns)
+   ====== ====== ============================================ ============================================ ==========
+   slow   setup  ``g_bank[4]`` macro 0 ``A_DOUT`` (AMO)        ``g_bank[4]`` macro 1 ``A_DIN[6]``           +2.37
+   slow   setup  ``g_bank[7]`` macro 1 ``A_DOUT`` (AMO)        ``g_bank[7]`` macro 1 ``A_DIN``              +2.38
+   slow   setup  ``h1_csr_req_addr[2]``                       ``u_hart1.u_mpu.pmpaddr_q``                  +2.49
+   fast   setup  ``rst_ni``                                   ``s_axi_arready``                            +5.58
+   fast   setup  ``rst_ni``                                   ``s_axi_rvalid``                             +5.64
+   fast   setup  ``h1_req_op[2]``                             ``h1_req_ready``                             +5.66
+   slow   hold   ``s_axi_wdata[58]``                          ``u_axs.wb_data``                            +0.30
+   slow   hold   ``s_axi_wdata[24]``                          ``u_axs.wb_data``                            +0.34
+   slow   hold   ``s_axi_wdata[20]``                          ``u_axs.wb_data``                            +0.34
+   fast   hold   ``g_bank[4].u_bank.rmw_operand_q``           ``g_bank[4]`` macro 0 ``A_DIN``              +0.08
+   fast   hold   ``g_bank[0].u_bank.rmw_operand_q``           ``g_bank[0]`` macro 0 ``A_DIN``              +0.10
+   fast   hold   ``g_bank[3].u_bank.rmw_operand_q``           ``g_bank[3]`` macro 1 ``A_DIN``              +0.10
+   ====== ====== ============================================ ============================================ ==========
+
+The worst setup paths at the slow corner are the AMO write of the second RMW
+cycle. The clock-to-output of the macro takes 8.83 ns of the 13.59 ns of the
+path, and the carry of the low half of the word reaches the data inputs of
+the high half. The path kept +4.47 ns in the path report of synthesis, with
+ideal clocks and wire loads by fan-out. The
+worst hold paths at the fast corner run from the RMW operand register to the
+data inputs of its own macro.
+
+10. Hold on macro pins
+======================
+
+Hold is checked on each of the 752 address, data, mask and enable pins of
+the 16 macros (47 a macro) at both corners. ``make pnr`` fails when a pin is
+missing from the report. The worst hold slack of each pin group is listed
+below.
+
+.. table:: Hold slack on macro pins (``make pnr``)
+
+   ========== ====== ========== ==========
+   Pins       Count  Slow (ns)  Fast (ns)
+   ========== ====== ========== ==========
+   ``A_DIN``  256    +0.58      +0.08
+   ``A_ADDR`` 192    +0.73      +0.17
+   ``A_BM``   256    +0.79      +0.20
+   ``A_REN``  16     +0.92      +0.20
+   ``A_WEN``  16     +1.11      +0.27
+   ``A_MEN``  16     +1.13      +0.28
+   ========== ====== ========== ==========
+
+11. Reset path
+==============
+
+The path from the reset synchronizer through the flop clears to the SRAM
+pins is reported on its own, with setup at both corners and hold at both
+corners. Recovery and removal are checked at the clear of every flop. The
+worst paths are listed below.
+
+.. table:: Reset timing (``make pnr``)
+
+   ============================== ====== ============================================== ==========
+   Check                          Corner Worst path                                     Slack (ns)
+   ============================== ====== ============================================== ==========
+   Reset to SRAM pins, setup      slow   clear of ``u_hart1.u_ldq.state_q`` to          +2.59
+                                         ``g_bank[7]`` macro 1 ``A_ADDR[9]``
+   Reset to SRAM pins, setup      fast   to ``g_bank[7]`` macro 0                       +9.96
+   Reset to SRAM pins, hold       slow   clear of ``g_bank[0].u_bank.rmw_active_q`` to  +2.22
+                                         ``g_bank[0]`` macro 1
+   Reset to SRAM pins, hold       fast   clear of ``g_bank[0].u_bank.rmw_active_q`` to  +0.77
+                                         ``g_bank[0]`` macro 1 ``A_ADDR[8]``
+   Recovery                       slow   ``u_hart1.u_mpu.pmpaddr_q``                    +9.58
+   Recovery                       fast   ``u_hart1.u_mpu.pmpaddr_q``                    +12.92
+   Removal                        slow   ``u_hart0.u_ldq.addr_q``                       +0.93
+   Removal                        fast   ``u_hart0.u_mpu.pmpaddr_q``                    +0.20
+   ============================== ====== ============================================== ==========
+
+At the slow corner the latest clear is reached 6.49 ns after the clock edge,
+against 8.90 ns in the first layout.
+
+12. Routed netlist checks
+=========================
+
+The routed netlist is proved equal to the RTL by the equivalence checker,
+with the 16 macros compared at their pins. The reference is the RTL with
+``SYNTHESIS`` defined, and only exit status 0 of the checker passes. The check
+passed in about three minutes. What the pass claims is listed below.
+
+.. table:: Claims of the equivalence check (``make pnr``)
+
+   ============================== ==============================================================
+   Item                           Claim
+   ============================== ==============================================================
+   Outputs                        From each power-up state of the netlist, equal to the RTL
+                                  started in some power-up state, for every input sequence
+   Registers                      Not paired one to one, so merged, copied or moved
+                                  registers are allowed
+   Unknown values of the RTL      The netlist agrees whatever value an x of the RTL holds
+   Macros                         Compared at their pins alone, 16 in all
+   Clock and reset controls       Their form and logic that cancels are not checked, and the
+                                  glitch guard is a best-effort check
+   ============================== ==============================================================
+
+The netlist reset check of section 6 is also run on the routed netlist, with
+the same testbench, and passed.
+
+13. Checks not run
+==================
+
+The following checks were not run:
+
+- Design rule and LVS checks of the merged GDS with the PDK's KLayout decks.
+  The router reports no violation, and the power grid analysis of the flow
+  finds every shape of VDD and VSS connected.
+- Crosstalk, and IR drop with switching activity.
+- A top-level test with traffic on the synthesized or the routed netlist. The
+  reset check is the only simulation of the netlists, and it drives no
+  traffic.

@@ -45,7 +45,26 @@ run of `dv/tests/tests.list`).
 | Accesses per cycle per hart, 30% stores | 0.85 | 0.922 / 0.924 | throughput |
 | Accesses per cycle per hart, stores only | 0.85 | 0.897 / 0.897 | throughput |
 
-Synthesis figures are in `doc/synthesis.rst` (`make synth`).
+The layout figures below were measured by `make pnr` at 15.6 ns on the
+routed layout with extracted wires. The report reader `syn/pnr_report.py`
+printed all but the last two rows, which are the equivalence check and the
+reset check of the routed netlist.
+
+| Figure | Target | Measured |
+|---|---|---|
+| Unrouted nets | 0 | 0 of 100,024 |
+| Router DRC violations | 0 | 0 |
+| Worst setup slack, slow corner | 0 ns or more | +2.37 ns |
+| Worst hold slack, slow corner | 0 ns or more | +0.30 ns |
+| Worst setup slack, fast corner | 0 ns or more | +5.58 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.08 ns |
+| Reset through the flop clears to the SRAM pins, setup and hold | 0 ns or more | +2.59 ns, +0.77 ns |
+| Core area, utilization, cells | | 6.741 mm2, 79.8 %, 99,441 |
+| Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
+| Reset check of the routed netlist | pass | pass |
+
+Synthesis and layout figures, with the worst paths of each corner, are in
+`doc/synthesis.rst` (`make synth`, `make pnr`).
 
 ## Layout
 
@@ -53,8 +72,8 @@ Synthesis figures are in `doc/synthesis.rst` (`make synth`).
 |---|---|
 | rtl/ | RTL, localparam includes (rtl/include), file list `rtl/crw_rtl.f`, lint views |
 | dv/ | Testbench, unit testbenches, bound checkers, protocol models, mutant table |
-| doc/ | Interface specification, architecture, design review, synthesis, known issues |
-| syn/ | Timing constraints |
+| doc/ | Interface specification, architecture, design review, synthesis and layout results, known issues |
+| syn/ | Timing constraints, layout settings and scripts, layout report reader |
 | sw/ | Register header `crw_lsu_regs.h` |
 | formal/ | Formal proof harnesses |
 | tools/ | Everything that names the simulation, synthesis, layout and equivalence tools |
@@ -77,6 +96,7 @@ make lint test elab formal coverage mutants
 | mutants | The mutant table's rows of the enabled units, each against its catching test |
 | model | Murphi protocol models (outside CI) |
 | synth | Whole-design synthesis at the slow corner (outside CI, needs `PDK_ROOT`) |
+| pnr | Synthesis, layout at the slow and fast corners, report reader, equivalence and reset check of the routed netlist (outside CI, needs `PDK_ROOT` and `FLOW_HOME`) |
 | isa | Rebuilds the instruction-set traces (outside CI) |
 | format | Verible formatting of the RTL |
 
