@@ -36,8 +36,8 @@ export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/macro_place.tcl
 export TAPCELL_TCL          = $(SYN_DIR)/tapcell.tcl
 export PDN_TCL              = $(SYN_DIR)/pdn.tcl
 
-# Ports stay on the left and right edges beside the channel, because Metal4
-# and Metal3 are blocked over the macros.
+# Ports stay on the left and right edges beside the channel, because the
+# macros block Metal3 and part of Metal4.
 export PLACE_PINS_ARGS      = -exclude top:* -exclude bottom:* \
                               -exclude left:0-690 -exclude left:1250-1940 \
                               -exclude right:0-690 -exclude right:1250-1940

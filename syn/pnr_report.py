@@ -8,6 +8,8 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
+# A_ADDR (12), A_DIN (16), A_BM (16), A_WEN, A_MEN and A_REN of each macro
+MACRO_TIMED_PINS = 47
 FIGURE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
 END_ROW = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
@@ -84,8 +86,11 @@ def route_drc(report, log):
 def main(reports, logs):
     sections = read_figures(reports / "signoff.rpt")
     drc = route_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
+    macros = int(figure(sections, "macro pins", "macros"))
     pins = int(figure(sections, "macro pins", "macro_input_pins"))
     failures = []
+    if macros == 0 or pins != MACRO_TIMED_PINS * macros:
+        failures.append(f"{pins} timed input pins on {macros} macros")
 
     rows = [
         ("Routed nets", "%d" % figure(sections, "nets", "routed_nets")),

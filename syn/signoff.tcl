@@ -18,15 +18,18 @@ proc section {title} {
 }
 
 # ---------------------------------------------------------------- pin groups
+set macros [get_cells -filter "ref_name == RM_IHPSG13_1P_4096x16_c3_bm_bist"]
+if {[llength $macros] == 0} {
+    error "signoff: no SRAM macro found"
+}
 set macro_inputs {}
-foreach pin [get_pins -of_objects [get_cells -filter "ref_name == RM_IHPSG13_1P_4096x16_c3_bm_bist"]] {
+foreach pin [get_pins -of_objects $macros] {
     set name [get_property $pin lib_pin_name]
     if {[regexp {^A_(ADDR|DIN|BM|WEN|MEN|REN)} $name]} {
         lappend macro_inputs $pin
     }
 }
-set macro_outputs [get_pins -of_objects [get_cells -filter "ref_name == RM_IHPSG13_1P_4096x16_c3_bm_bist"] \
-                       -filter "direction == output"]
+set macro_outputs [get_pins -of_objects $macros -filter "direction == output"]
 set async_pins    [all_registers -async_pins]
 set sync_clocks   [get_pins u_rst_sync.sync_q*/CLK]
 
@@ -107,6 +110,7 @@ foreach corner $corners {
         > $report_dir/signoff_macro_setup_$corner.rpt
 }
 section "macro pins"
+figure macros           [llength $macros]
 figure macro_input_pins [llength $macro_inputs]
 report_checks -corner slow -path_delay max -through $macro_outputs -to $macro_inputs \
     > $report_dir/signoff_amo_slow.rpt
