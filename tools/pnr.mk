@@ -41,6 +41,7 @@ pnr-layout:
 	@test -n "$(PDK_ROOT)"  || { echo "pnr: PDK_ROOT is not set"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -f $(SYNTH_DIR)/$(SYNTH_TOP).v || { echo "pnr: no synthesized netlist"; exit 1; }
+	@command -v $(LAYPNR) > /dev/null || { echo "pnr: $(LAYPNR) not found"; exit 1; }
 	rm -rf $(PNR_DIR)
 	@mkdir -p $(PNR_DIR)
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
@@ -56,6 +57,7 @@ pnr-figures:
 pnr-equivalence:
 	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist"; exit 1; }
 	@test -d $(SYNTH_DIR)/stages      || { echo "pnr: no synthesis stages"; exit 1; }
+	@command -v $(EQCHECK) > /dev/null || { echo "pnr: $(EQCHECK) not found"; exit 1; }
 	rm -rf $(PNR_EQ_DIR)
 	@mkdir -p $(PNR_EQ_DIR)/in
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
