@@ -303,7 +303,7 @@ against 8.90 ns in the first layout.
 The routed netlist is proved equal to the RTL by the equivalence checker,
 with the 16 macros compared at their pins. The reference is the RTL with
 ``SYNTHESIS`` defined, and only exit status 0 of the checker passes. The check
-passed in about three minutes. What the pass claims is listed below.
+passed in about two minutes. What the pass claims is listed below.
 
 .. table:: Claims of the equivalence check (``make pnr``)
 
