@@ -163,7 +163,8 @@ The reset synchronizer drives the asynchronous clear of every unit flop.
 From clock tree synthesis on, the timer follows the clear arcs of the flops,
 so a reset that asserts is timed through the cleared flops to every register
 and SRAM pin, and the repair steps see these paths. Before clock tree
-synthesis the reset net is unbuffered, and only data pins are timed. The
+synthesis the reset net is unbuffered, and the clear arcs are not followed.
+Recovery and removal are checked at every stage. The
 first layout, made with the older cell Liberty views of the flow's platform,
 did not follow the clear arcs. Timed afterwards with the clear arcs, its reset
 net had been buffered as a chain of some thirty buffers (7 ns), and the path

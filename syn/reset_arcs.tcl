@@ -4,5 +4,5 @@
 
 # A reset that asserts clears flops whose outputs reach the SRAM pins in the
 # same cycle, so the timer follows the clear arcs from clock tree synthesis
-# on. Before that the reset net is unbuffered and only data pins are timed.
+# on. Before that the reset net is unbuffered, and the arcs stay off.
 set ::sta_preset_clear_arcs_enabled 1

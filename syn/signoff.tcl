@@ -36,6 +36,9 @@ set sync_clocks   [get_pins u_rst_sync.sync_q*/CLK]
 if {![info exists ::sta_preset_clear_arcs_enabled] || !$::sta_preset_clear_arcs_enabled} {
     error "signoff: the clear arcs are not timed"
 }
+if {!$::sta_recovery_removal_checks_enabled} {
+    error "signoff: recovery and removal are not checked"
+}
 
 set channel [open $figures w]
 
