@@ -10,12 +10,12 @@ AMO unit and the AXI slave) is synthesized by ``make synth`` at the slow
 corner of IHP SG13G2 (1.08 V, 125 C), with the Liberty and LEF views of the
 ``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macro. The constraints are those of
 ``syn/crw_top.sdc``: a 15.6 ns clock with 0.3 ns of uncertainty, and maximum
-and minimum delays on every input and output, set per port group (hart
-ports, CSR ports, AXI slave and reset). Every group has a maximum delay of
-4.0 ns, a minimum input delay of 0.4 ns and a minimum output delay of
-0.2 ns. The constraints hold no timing exception. The build aims for speed rather than area, so paths are made
-faster than the clock needs wherever the tool can. The tool and its options
-are given in ``tools/``.
+and minimum delays on every input and output, set per port group (hart ports,
+CSR ports, AXI slave and reset). Every group has a maximum delay of 4.0 ns, a
+minimum input delay of 0.4 ns and a minimum output delay of 0.2 ns. The
+constraints hold no timing exception. The build aims for speed rather than
+area, so paths are made faster than the clock needs wherever the tool can. The
+tool and its options are given in ``tools/``.
 
 2. Sign-off figure
 ==================
@@ -242,11 +242,10 @@ The three worst paths of each check and corner are listed below.
 
 The worst setup paths at the slow corner are the AMO write of the second RMW
 cycle. The clock-to-output of the macro takes 8.83 ns of the 13.59 ns of the
-path, and the carry of the low half of the word reaches the data inputs of
-the high half. The path kept +4.47 ns in the path report of synthesis, with
-ideal clocks and wire loads by fan-out. The
-worst hold paths at the fast corner run from the RMW operand register to the
-data inputs of its own macro.
+path, and the carry of the low half of the word reaches the data inputs of the
+high half. The path kept +4.47 ns in the path report of synthesis, with ideal
+clocks and wire loads by fan-out. The worst hold paths at the fast corner run
+from the RMW operand register to the data inputs of its own macro.
 
 10. Hold on macro pins
 ======================
