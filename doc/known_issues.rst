@@ -32,5 +32,7 @@ failing. The number of a closed item is not given to a new one.
    14   The equivalence proof of the routed netlist pairs no registers,   The checker's standard job for a netlist against the RTL, a
         and checks the form of clock and reset controls on a best-effort  proof with paired registers was not tried
         basis only
-   15   The merged GDS has not been through the PDK's DRC and LVS decks   Not part of ``make pnr``, the router reports no violation
+   15   The merged GDS has been through neither a full DRC nor LVS        Not part of ``make pnr``. A run of the flow's minimal deck was
+                                                                          stopped after 25 minutes, see section 13 of the synthesis and
+                                                                          layout results
    ==== ================================================================= =================================================================

@@ -328,9 +328,15 @@ the same testbench, and passed.
 
 The following checks were not run:
 
-- Design rule and LVS checks of the merged GDS with the PDK's KLayout decks.
-  The router reports no violation, and the power grid analysis of the flow
-  finds every shape of VDD and VSS connected.
+- A full design rule check and LVS of the merged GDS. The router reports no
+  violation, and the power grid analysis of the flow finds every shape of VDD
+  and VSS connected. The minimal KLayout deck of the flow's platform was run
+  once by hand on the GDS of ``make pnr`` and stopped after 25 minutes, within
+  its density rules. The width and spacing rules of Activ, GatPoly, Cont and
+  Metal1 to Metal5 found no violation. The global density rules of Activ and
+  of Metal1 to Metal5 each reported one violation, as no fill was inserted.
+  The rules after them (local coverage, vias, top metals and pins) were not
+  reached.
 - Crosstalk, and IR drop with switching activity.
 - A top-level test with traffic on the synthesized or the routed netlist. The
   reset check is the only simulation of the netlists, and it drives no
