@@ -191,7 +191,7 @@ layout are listed below.
    Core area                             6.741 mm2
    Utilization, macros included          79.8 %
    Cells, macros included                99,441
-   Flow run time (4 threads)             318 s
+   Flow run time (4 threads)             244 s to 318 s in three runs
    ===================================== ============================
 
 The cell count includes the clock tree, the buffers and the hold buffers
