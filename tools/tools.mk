@@ -1,5 +1,5 @@
 # ============================================================================
-# tools.mk : simulator, synthesis and equivalence tool commands
+# tools.mk : simulator, synthesis, layout and equivalence tool commands
 # ============================================================================
 
 POPPY      ?= poppy
