@@ -29,9 +29,9 @@ failing. The number of a closed item is not given to a new one.
    12   Features without a targeted test                                  Listed in section 5 of the test plan
    13   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
         margin of the hold repair (RMW operand register to macro data)    and the extracted wires take part of it back
-   14   The equivalence proof of the routed netlist pairs no registers,   The checker's standard job for a netlist against the RTL, a
-        and checks the form of clock and reset controls on a best-effort  proof with paired registers was not tried
-        basis only
+   14   The equivalence proof of the routed netlist pairs no registers,   A run with paired registers gave no answer: 66 constant register
+        and checks the form of clock and reset controls on a best-effort  bits of the RTL, and 36 that no output depends on, have no
+        basis only                                                        partner in the netlist
    15   The merged GDS has been through neither a full DRC nor LVS        Not part of ``make pnr``. A run of the flow's minimal deck was
                                                                           stopped after 25 minutes, see section 13 of the synthesis and
                                                                           layout results
