@@ -11,6 +11,7 @@ class crw_env;
   bit                 in_reset;
   longint             reset_leave;
   longint             resets;
+  longint             reset_cycle = -1;
 
   function new(virtual crw_hart_if vif0, virtual crw_hart_if vif1, virtual crw_axi_if axi_vif);
     model   = new();
@@ -33,6 +34,7 @@ class crw_env;
         rst = (vif[0].cb.rst_ni !== 1'b1);
         if (rst && !in_reset) begin
           resets++;
+          reset_cycle = crw_log::now;
           if (crw_log::trace) $display("crw_tb: trace %0d reset seen at this edge", crw_log::now);
           for (int h = 0; h < 2; h++) hart[h].enter_reset(crw_log::now);
           model.on_reset(crw_log::now);

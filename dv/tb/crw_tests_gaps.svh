@@ -443,9 +443,13 @@ endclass
 // ---------------------------------------------------------------- full load queue
 // A store with late data is followed by eight loads of its bytes, which
 // wait for the data, and then a ninth load elsewhere or a store. The eight
-// must all be accepted, the ninth load only after one of them has answered,
-// and the store at once. Every load of the test is checked against the
-// queue depth: at its acceptance at most seven others are unanswered.
+// must all be accepted, the ninth load only after the cycle in which the
+// first of them answered, and the store at once. Every load of the test is
+// checked against the queue depth. An entry is free from the cycle after
+// its response, so at a load's acceptance at most seven others may have
+// been accepted and not answered before that cycle. In further rounds one
+// of the eight answers while the others still wait, and the ninth must be
+// accepted in the cycle after that response.
 class crw_test_ldq_full extends crw_test_gaps;
   crw_op loads[$];
 
@@ -486,13 +490,42 @@ class crw_test_ldq_full extends crw_test_gaps;
                $sformatf("accepted before the store data at %0d", st.t_data), $sformatf("cycle %0d", wait8[i].t_issue));
       if (wait8[i].t_rsp < first_rsp) first_rsp = wait8[i].t_rsp;
     end
-    check_op("ninth load accepted with eight loads in the queue", ninth, ninth.t_issue >= first_rsp,
-             $sformatf("at or after cycle %0d", first_rsp), $sformatf("cycle %0d", ninth.t_issue));
+    check_op("ninth load accepted with eight loads in the queue", ninth, ninth.t_issue > first_rsp,
+             $sformatf("after cycle %0d", first_rsp), $sformatf("cycle %0d", ninth.t_issue));
     if (other != null)
       check_op("store refused while the load queue is full", other, other.t_issue < st.t_data,
                $sformatf("before cycle %0d", st.t_data), $sformatf("cycle %0d", other.t_issue));
     crw_log::note($sformatf("round %0d: ninth load presented from cycle %0d, accepted in %0d, first of the eight answered in %0d",
                             n, wait8[7].t_issue + (other != null ? 2 : 1), ninth.t_issue, first_rsp));
+  endtask
+
+  // One load waits for early store data and seven for late data. The first
+  // answers while the seven still wait, so nothing else takes the slot and
+  // the ninth load must be accepted in the cycle after that response.
+  task automatic free_round(int n);
+    bit [31:0] base  = CRW_TB_PRIV0 + 32'h400 + 64 * n;
+    crw_op     late  = mk(CRW_OP_SW, base, $urandom());
+    crw_op     early = mk(CRW_OP_SW, base + 8, $urandom());
+    crw_op     first = mk(CRW_OP_LW, base + 8);
+    crw_op     ninth = mk(CRW_OP_LW, base + 32 + 4 * (n % 8));
+    late.data_delay  = 40;
+    early.data_delay = 12;
+    h[0].push(late);
+    h[0].push(early);
+    h[0].push(first);
+    loads.push_back(first);
+    for (int i = 0; i < 7; i++) begin
+      crw_op l = mk(CRW_OP_LW, base);
+      loads.push_back(l);
+      h[0].push(l);
+    end
+    loads.push_back(ninth);
+    h[0].push(ninth);
+    h[0].wait_quiet();
+    check_op("load-queue entry not free in the cycle after its response", ninth, ninth.t_issue == first.t_rsp + 1,
+             $sformatf("cycle %0d", first.t_rsp + 1), $sformatf("cycle %0d", ninth.t_issue));
+    check_op("first load answered after the late store data", first, first.t_rsp < late.t_data,
+             $sformatf("before cycle %0d", late.t_data), $sformatf("cycle %0d", first.t_rsp));
   endtask
 
   virtual task body();
@@ -501,6 +534,7 @@ class crw_test_ldq_full extends crw_test_gaps;
     drain(0);
     h[0].gap_pct = 0;
     for (int n = 0; n < 16; n++) round(n);
+    for (int n = 0; n < 8; n++) free_round(n);
 
     // random loads behind late store data
     h[0].gap_pct        = 10;
@@ -518,7 +552,7 @@ class crw_test_ldq_full extends crw_test_gaps;
       int busy = 0;
       if (loads[i].killed) continue;
       foreach (loads[j])
-        if (j != i && !loads[j].killed && loads[j].t_issue < loads[i].t_issue && loads[j].t_rsp > loads[i].t_issue) busy++;
+        if (j != i && !loads[j].killed && loads[j].t_issue < loads[i].t_issue && loads[j].t_rsp >= loads[i].t_issue) busy++;
       if (busy + 1 > most) most = busy + 1;
       check_op("load accepted with the load queue full", loads[i], busy < 8, "at most 7 other loads unanswered",
                $sformatf("%0d", busy));
@@ -583,10 +617,13 @@ endclass
 // Hart 0 presents a request in every cycle it can. A load that loses its
 // bank keeps the issue slot until granted, so nothing else of hart 0 is
 // accepted between its acceptance and two cycles before its response. A
-// load that waited for store data replays two cycles before its response,
-// so nothing is accepted in that cycle. An LR, SC or AMO takes the slot to
-// perform, so some request presented between its commit and its response
-// is refused.
+// load that waited for store data given in cycle d replays in d + 2 and is
+// answered in d + 4, and only d + 2 is refused. A committed LR, SC or AMO at
+// a free bank takes the slot from its first offer, the cycle after its
+// commit or for an AMO the fourth cycle after the previous AMO's response,
+// and is answered two cycles later. Every presented cycle between its
+// commit and its response is refused inside that span and accepted
+// outside it.
 class crw_test_slot_busy extends crw_test_gaps;
   localparam int BANK = 3;
 
@@ -638,46 +675,103 @@ class crw_test_slot_busy extends crw_test_gaps;
     crw_log::note($sformatf("%0d loads waited for the bank, %0d refused request cycles", held, seen));
   endtask
 
+  // A request presented in the window must be refused in the slot cycles
+  // first to last and accepted in every other cycle.
+  function void judge_slot(string what, crw_op o, longint from, longint to, longint first, longint last);
+    for (longint e = from; e <= to; e++) begin
+      bit taken = e >= first && e <= last;
+      if (!presented[0].exists(e)) continue;
+      check_op(taken ? {"request accepted while ", what, " takes the issue slot"}
+                     : {"request refused outside the slot cycles of ", what}, o,
+               accepted_at(0, e) != taken,
+               $sformatf("slot taken in cycles %0d to %0d only", first, last),
+               $sformatf("%s in cycle %0d", taken ? "accepted" : "refused", e));
+    end
+  endfunction
+
   task automatic replays();
     int checked = 0;
     for (int n = 0; n < 40; n++) begin
       bit [31:0] base = CRW_TB_PRIV0 + 32'h800 + 32 * n;
       crw_op     st   = mk(CRW_OP_SW, base, $urandom());
       crw_op     ld   = mk(CRW_OP_LH, base + 2 * (n % 2));
+      longint    replay;
       st.data_delay = $urandom_range(3, 10);
       h[0].push(st);
       h[0].push(ld);
-      for (int i = 0; i < 24; i++) h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 32 * $urandom_range(0, 31) + 4 * (i % 8)));
+
+      // filler loads stay off bank 0, which the store and the load share
+      for (int i = 0; i < 24; i++) h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 32 * $urandom_range(0, 31) + 4 * (1 + i % 7)));
       h[0].wait_quiet();
-      if (ld.t_rsp - ld.t_issue <= 2) continue;
-      if (presented[0].exists(ld.t_rsp - 2)) checked++;
-      check_op("request accepted in the replay cycle of a load", ld, !accepted_at(0, ld.t_rsp - 2),
-               $sformatf("nothing accepted in cycle %0d", ld.t_rsp - 2), "accepted");
+
+      replay = st.t_data + 2;
+      check_op("load did not wait for the store data", ld, ld.t_issue < st.t_data,
+               $sformatf("accepted before cycle %0d", st.t_data), $sformatf("cycle %0d", ld.t_issue));
+      check_op("replayed load not granted in its replay cycle", ld, ld.t_rsp == replay + 2,
+               $sformatf("response in cycle %0d", replay + 2), $sformatf("cycle %0d", ld.t_rsp));
+      if (presented[0].exists(replay)) checked++;
+      judge_slot("a replayed load", ld, ld.t_issue + 1, ld.t_rsp - 1, replay, replay);
     end
     expect_true(checked > 20, "too few replays with a request presented", 0, 0, "over 20", $sformatf("%0d", checked));
     crw_log::note($sformatf("%0d replays met a presented request", checked));
   endtask
 
+  // The slot cycles of a committed atomic start at its first offer, which
+  // for an AMO is also the sixth cycle after the grant of the previous one.
+  function longint first_offer(crw_op o, crw_op last_amo);
+    longint first = o.t_commit + 1;
+    if (crw_is_amo(o.op) && last_amo != null && last_amo.t_rsp + 4 > first) first = last_amo.t_rsp + 4;
+    return first;
+  endfunction
+
+  function void judge_atomic(crw_op o, crw_op last_amo, ref int shown);
+    longint first = first_offer(o, last_amo);
+    check_op("atomic at a free bank not granted in its first offer", o, o.t_rsp == first + 2,
+             $sformatf("response in cycle %0d", first + 2), $sformatf("cycle %0d", o.t_rsp));
+    if (presented[0].exists(first)) shown++;
+    judge_slot("an atomic", o, o.t_commit, o.t_rsp - 1, first, o.t_rsp - 2);
+  endfunction
+
+  // Single atomics, then AMO pairs whose second is committed before the
+  // sixth cycle after the first one's grant, so ready is high again
+  // between its commit and its first offer.
   task automatic atomics();
     bit [4:0] kinds[4] = '{CRW_OP_AMOADD, CRW_OP_LR, CRW_OP_SC, CRW_OP_AMOSWAP};
+    crw_op    last_amo;
+    int       shown = 0;
+    int       gaps  = 0;
     for (int n = 0; n < 40; n++) begin
       bit [31:0] a = CRW_TB_PRIV0 + 32'hc00 + 32 * (n / 4) + 4 * 5;
       crw_op     o = mk(kinds[n % 4], a, $urandom());
-      int        refused = 0;
-      int        shown   = 0;
       o.data_delay = 0;
       h[0].push(o);
       for (int i = 0; i < 30; i++) h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 32 * $urandom_range(0, 31) + 4 * (i % 4)));
       h[0].wait_quiet();
-      for (longint e = o.t_commit + 1; e < o.t_rsp; e++) begin
-        if (presented[0].exists(e)) shown++;
-        if (refused_at(0, e)) refused++;
-      end
-      check_op("atomic performed with no cycle of ready low", o, shown == 0 || refused > 0,
-               "a refused request between commit and response",
-               $sformatf("%0d presented cycles, all accepted", shown));
-      expect_true(shown > 0, "no request presented while an atomic performed", 0, a);
+      judge_atomic(o, last_amo, shown);
+      if (crw_is_amo(o.op)) last_amo = o;
     end
+
+    for (int n = 0; n < 20; n++) begin
+      bit [31:0] a      = CRW_TB_PRIV0 + 32'hd00 + 32 * n;
+      crw_op     first  = mk(CRW_OP_AMOADD, a + 4 * 5, $urandom());
+      crw_op     second = mk((n % 2) ? CRW_OP_AMOSWAP : CRW_OP_AMOXOR, a + 4 * 6, $urandom());
+      first.data_delay  = 0;
+      second.data_delay = 0;
+      h[0].push(first);
+      h[0].push(second);
+      for (int i = 0; i < 30; i++) h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 32 * $urandom_range(0, 31) + 4 * (i % 4)));
+      h[0].wait_quiet();
+      judge_atomic(first, last_amo, shown);
+      judge_atomic(second, first, shown);
+      for (longint e = second.t_commit + 1; e < first.t_rsp + 4; e++) gaps += accepted_at(0, e);
+      last_amo = second;
+    end
+    expect_true(shown == 80, "request not presented in the first slot cycle of an atomic", 0, 0, "80 atomics",
+                $sformatf("%0d", shown));
+    expect_true(gaps > 10, "too few requests accepted between an AMO's commit and its first offer", 0, 0, "over 10",
+                $sformatf("%0d", gaps));
+    crw_log::note($sformatf("%0d atomics met a request in their first slot cycle, %0d requests accepted before an AMO's first offer",
+                            shown, gaps));
   endtask
 
   virtual task body();
@@ -808,19 +902,37 @@ class crw_test_pmp_next_cycle extends crw_test_gaps;
 endclass
 
 // ---------------------------------------------------------------- guard ended by the own hart's write
-// Hart 0 arms a guard with an LR, and hart 1 or DMA writes the granule, so
-// that write is held. Hart 0 then performs another write or LR, which ends
-// the guard long before its 64 cycles, and the held write must follow
-// within HELD_BOUND cycles of that op's commit. Hart 1's write is seen
-// through its FENCE W, which is accepted once its store buffer is empty,
-// DMA's through its B response. Hart 0's SC to the granule then fails,
-// because the other agent's write cleared the reservation.
+// Hart 0 arms a guard with an LR answered in cycle L, and hart 1 or DMA
+// writes the granule, so that write is held. Hart 0 then performs another
+// write or LR, which ends the guard long before its 64 cycles, or a load,
+// which lets the guard run out in L + 62. The guard ends in E, which is
+// R - 2 for an AMO or LR answered in R, and for a plain store committed in
+// t lies from t + 1 to the earlier of t + 7 and L + 62. The held write is
+// granted from E + 1 to E + 5 for a DMA beat and E + 7 for a store. Hart
+// 1's store is seen through its FENCE W, accepted in the cycle after the
+// grant, DMA's through B, presented in the cycle after the grant. Hart 0's
+// SC to the granule then fails, because the other agent's write cleared
+// the reservation. The agent that is not the held writer loads from or
+// writes to the held write's bank meanwhile.
 class crw_test_guard_own_write extends crw_test_gaps;
-  localparam int HELD_BOUND = 24;
+  localparam int DMA_BOUND   = 5;
+  localparam int STORE_BOUND = 7;
+  localparam int RUN_OUT     = 62;
+
+  bit stop;
 
   function new(crw_env env);
     super.new(env);
   endfunction
+
+  // The agent that is not the held writer keeps the held write's bank busy
+  task automatic bank_noise(int bank, bit by_dma);
+    while (!stop) begin
+      if (by_dma && h[1].prog.size() < 2) h[1].push(mk(CRW_OP_LW, CRW_TB_PRIV1 + 32 * $urandom_range(0, 63) + 4 * bank));
+      if (!by_dma && dma.pending() < 4) dma.write_word(CRW_TB_DMA + 32 * $urandom_range(0, 63) + 4 * bank, $urandom());
+      @(h[0].vif.cb);
+    end
+  endtask
 
   function crw_op own_op(int kind, bit [31:0] granule);
     crw_op o;
@@ -829,7 +941,8 @@ class crw_test_guard_own_write extends crw_test_gaps;
       1: o = mk(CRW_OP_SW, granule + 4, $urandom());
       2: o = mk(CRW_OP_AMOADD, granule + 32'h800 + 16, 1);
       3: o = mk(CRW_OP_LR, granule + 32'h800 + 24);
-      default: o = mk(CRW_OP_SB, granule + 32'h800 + 3, $urandom());
+      4: o = mk(CRW_OP_SB, granule + 32'h800 + 3, $urandom());
+      default: o = mk(CRW_OP_LW, granule + 32'h800 + 32);
     endcase
     o.data_delay   = 0;
     o.commit_delay = 0;
@@ -837,7 +950,7 @@ class crw_test_guard_own_write extends crw_test_gaps;
   endfunction
 
   task automatic round(int n, int kind, bit by_dma);
-    bit [31:0]    granule = CRW_TB_SHARED + 32'h1000 + 32 * n;
+    bit [31:0]    granule = CRW_TB_SHARED + 32'h1000 + 64 * n;
     bit [31:0]    target  = granule + 4 * (n % 2);
     crw_op        lr      = mk(CRW_OP_LR, granule);
     crw_op        own     = own_op(kind, granule);
@@ -846,6 +959,9 @@ class crw_test_guard_own_write extends crw_test_gaps;
     crw_op        fe;
     crw_axi_burst b;
     longint       done_at;
+    longint       end_min;
+    longint       end_max;
+    int           bound   = by_dma ? DMA_BOUND : STORE_BOUND;
 
     h[0].exec(lr);
     if (by_dma) begin
@@ -860,6 +976,8 @@ class crw_test_guard_own_write extends crw_test_gaps;
       h[1].push(fe);
     end
 
+    stop = 0;
+    fork bank_noise(target[4:2], by_dma); join_none
     wait_edge(lr.t_rsp + 10);
     h[0].exec(own);
     if (by_dma) wait_burst_edge(b, done_at);
@@ -867,29 +985,45 @@ class crw_test_guard_own_write extends crw_test_gaps;
       h[1].wait_done(fe);
       done_at = fe.t_issue;
     end
+    stop = 1;
+
+    // guard end, then the held write's grant is done_at - 1
+    if (crw_is_store(own.op)) begin
+      end_min = own.t_commit + 1;
+      end_max = own.t_commit + 7;
+      if (lr.t_rsp + RUN_OUT < end_max) end_max = lr.t_rsp + RUN_OUT;
+    end else if (crw_is_atomic(own.op)) begin
+      end_min = own.t_rsp - 2;
+      end_max = own.t_rsp - 2;
+    end else begin
+      end_min = lr.t_rsp + RUN_OUT;
+      end_max = lr.t_rsp + RUN_OUT;
+    end
 
     if (by_dma) check_value("held DMA write not performed", CRW_DMA, own, 32'(CRW_AXI_OKAY), 32'(b.resp));
-    check_op("other agent's write not held by the guard", own, done_at > own.t_commit,
-             $sformatf("after the own op's commit in cycle %0d", own.t_commit), $sformatf("cycle %0d", done_at));
-    check_op("guard not ended by the own hart's write", own, done_at <= own.t_commit + HELD_BOUND,
-             $sformatf("by cycle %0d", own.t_commit + HELD_BOUND), $sformatf("cycle %0d", done_at));
+    check_op("other agent's write granted before the guard ended", own, done_at - 1 > end_min,
+             $sformatf("grant after cycle %0d", end_min), $sformatf("cycle %0d", done_at - 1));
+    check_op("held write granted late after the end of the guard", own, done_at - 1 <= end_max + bound,
+             $sformatf("grant by cycle %0d", end_max + bound), $sformatf("cycle %0d", done_at - 1));
     sc.data_delay = 0;
     h[0].exec(sc);
     check_value("SC after a write of another agent to the granule", 0, sc, 1, sc.rdata);
-    crw_log::note($sformatf("round %0d: %s ended the guard %0d cycles after the LR, held %s write done %0d cycles after its commit",
-                            n, own.name(), own.t_commit - lr.t_rsp, by_dma ? "DMA" : "hart 1", done_at - own.t_commit));
+    crw_log::note($sformatf("round %0d: %s, guard ended in L + %0d to L + %0d, held %s write granted in L + %0d",
+                            n, own.name(), end_min - lr.t_rsp, end_max - lr.t_rsp, by_dma ? "DMA" : "hart 1",
+                            done_at - 1 - lr.t_rsp));
     wait_quiet();
     env.axi.wait_idle();
   endtask
 
   virtual task body();
     preload(0, CRW_TB_SHARED + 32'h1000, 32'h1000);
+    preload(1, CRW_TB_PRIV1, 32'h800);
     drain(0);
     h[0].gap_pct          = 0;
     h[1].gap_pct          = 0;
     h[0].commit_delay_max = 0;
     h[1].commit_delay_max = 0;
-    for (int n = 0; n < 20; n++) round(n, n % 5, (n / 5) % 2);
+    for (int n = 0; n < 24; n++) round(n, n % 6, (n / 6) % 2);
   endtask
 endclass
 
@@ -900,12 +1034,18 @@ endclass
 // free banks come after them in their own order, and a store that is not
 // yet committed is no write at all. All of these must be dropped. Writes
 // whose response came before reset (an AMO, an SC and a DMA burst, each with
-// reset asserted in the cycle after) must be in the TCM. Each word is read
-// by both harts and DMA and compared exactly.
+// reset asserted in the cycle after) must be in the TCM. So must a store
+// committed six or more cycles before the first reset cycle r with nothing
+// older left, and stores followed by a FENCE W,W accepted in r - 1, both at
+// a bank that hart 1 and DMA keep busy. An AMO granted in r must be carried
+// out and one granted in r + 1 must leave its word unchanged, and an AMO at
+// a busy bank cut at any point leaves one of the two whole values. Each word
+// is read by both harts and DMA and compared exactly.
 class crw_test_reset_exact extends crw_test_gaps;
   localparam bit [31:0] BASE = CRW_TB_SHARED + 32'h1800;
 
   bit [31:0] known[bit [31:0]];
+  bit        stop;
 
   function new(crw_env env);
     super.new(env);
@@ -1000,14 +1140,194 @@ class crw_test_reset_exact extends crw_test_gaps;
     check_word_everywhere("write answered before reset lost", word, value);
   endtask
 
+  // ------------------------------------------------------------ reset at a chosen cycle
+  task automatic step();
+    @(h[0].vif.cb);
+    #0.5;
+  endtask
+
+  task automatic bank_noise(int bank);
+    while (!stop) begin
+      if (h[1].prog.size() < 2) h[1].push(mk(CRW_OP_LW, CRW_TB_PRIV1 + 32 * $urandom_range(0, 63) + 4 * bank));
+      if (dma.pending() < 4) dma.write_word(CRW_TB_DMA + 32 * $urandom_range(0, 63) + 4 * bank, $urandom());
+      @(h[0].vif.cb);
+    end
+  endtask
+
+  task automatic wait_reset(longint r);
+    while (!env.in_reset) env.cycles(1);
+    expect_true(env.reset_cycle == r, "reset not in the intended cycle", 0, 0, $sformatf("cycle %0d", r),
+                $sformatf("cycle %0d", env.reset_cycle));
+    stop = 1;
+    while (env.in_reset) env.cycles(1);
+    env.cycles(2);
+    wait_quiet();
+    env.axi.wait_idle();
+  endtask
+
+  // The reset driver takes a request at the next edge and lowers rst_ni
+  // inside the cycle after it, so a request made just after edge r - 2
+  // makes r the first cycle that ends with rst_ni low.
+  task automatic reset_at(longint r);
+    #0.5;
+    while (crw_log::now < r - 2) step();
+    expect_true(crw_log::now == r - 2, "reset requested too late for its cycle", 0, 0,
+                $sformatf("cycle %0d", r - 2), $sformatf("cycle %0d", crw_log::now));
+    crw_reset_ctl::assert_req = 1;
+    wait_reset(r);
+  endtask
+
+  function bit [31:0] changed(bit [31:0] word);
+    bit [31:0] value = $urandom();
+    return (value == known[word]) ? ~value : value;
+  endfunction
+
+  function bit [31:0] operand(bit [4:0] op, bit [31:0] old);
+    bit [31:0] value;
+    do value = $urandom(); while (crw_amo_apply(op, old, value) == old);
+    return value;
+  endfunction
+
+  // ------------------------------------------------------------ committed writes kept
+  // A lone store committed in t, at a bank kept busy by hart 1 and DMA, with
+  // r from t + 6 to t + 8
+  task automatic store_round(int n);
+    bit [31:0] word = BASE + 32'ha00 + 32 * n + 4 * (n % 8);
+    crw_op     s    = mk(CRW_OP_SW, word, changed(word));
+    drain(0);
+    stop = 0;
+    fork bank_noise(word[4:2]); join_none
+    env.cycles(4);
+    s.data_delay   = 0;
+    s.commit_delay = 0;
+    h[0].push(s);
+    while (!s.committed) step();
+    reset_at(s.t_commit + 6 + n % 3);
+    known[word] = s.sdata;
+    check_word_everywhere("store committed by r - 6 lost at reset", word, s.sdata);
+  endtask
+
+  // Stores at a busy bank followed by a FENCE W,W, with reset asserted
+  // inside the cycle in which the FENCE is accepted, so that r follows it
+  task automatic fence_round(int n);
+    crw_op  stores[$];
+    crw_op  fe    = fence(4'b0001, 4'b0001);
+    longint r     = -1;
+    drain(0);
+    stop = 0;
+    fork bank_noise(n % 8); join_none
+    env.cycles(4);
+    for (int i = 0; i < 2 + n % 3; i++) begin
+      bit [31:0] word = BASE + 32'hb00 + 32 * n + 4 * ((n + i) % 8);
+      crw_op     s    = mk(CRW_OP_SW, word, changed(word));
+      s.commit_delay = 0;
+      stores.push_back(s);
+      h[0].push(s);
+    end
+    h[0].push(fe);
+
+    // ready is settled once the agent has driven the cycle
+    for (int i = 0; i < 2000 && r < 0; i++) begin
+      @(h[0].vif.cb);
+      #2.5;
+      if (h[0].pending == fe && h[0].vif.req_valid === 1'b1 && h[0].vif.req_ready === 1'b1) begin
+        crw_reset_ctl::assert_req = 1;
+        r = crw_log::now + 2;
+      end
+    end
+    expect_true(r >= 0, "FENCE W,W never accepted", 0, 0);
+    if (r < 0) return;
+    wait_reset(r);
+    check_op("FENCE not accepted in the cycle before reset", fe, fe.issued && fe.t_issue == r - 1,
+             $sformatf("cycle %0d", r - 1), fe.issued ? $sformatf("cycle %0d", fe.t_issue) : "not accepted");
+    foreach (stores[i]) begin
+      known[stores[i].addr] = stores[i].sdata;
+      check_word_everywhere("store before an accepted FENCE W lost at reset", stores[i].addr, stores[i].sdata);
+    end
+  endtask
+
+  // ------------------------------------------------------------ AMO cut by reset
+  // A second AMO committed in the cycle after the first one's response R1 is
+  // first offered in R1 + 4, six cycles after the first one's grant, and at
+  // a free bank it is granted then. With r = R1 + 4 it is granted in r and
+  // must be carried out, with r = R1 + 3 it is granted in r + 1 and must
+  // leave its word unchanged.
+  task automatic amo_pair_round(int n);
+    bit [4:0]  ops[3]       = '{CRW_OP_AMOSWAP, CRW_OP_AMOADD, CRW_OP_AMOXOR};
+    bit [31:0] a1           = BASE + 32'hc00 + 32 * n + 4 * 1;
+    bit [31:0] a2           = BASE + 32'hc00 + 32 * n + 4 * 6;
+    bit        granted_in_r = n % 2;
+    crw_op     first        = mk(CRW_OP_AMOADD, a1, operand(CRW_OP_AMOADD, known[a1]));
+    crw_op     second       = mk(ops[n % 3], a2, operand(ops[n % 3], known[a2]));
+    bit [31:0] expected;
+    longint    r;
+    drain(0);
+    env.cycles(8);
+    first.data_delay  = 0;
+    second.data_delay = 0;
+    h[0].push(first);
+    h[0].push(second);
+    while (!first.answered) step();
+    r = first.t_rsp + (granted_in_r ? 4 : 3);
+    reset_at(r);
+    check_op("second AMO not committed before reset", second, second.committed && second.t_commit < r,
+             $sformatf("commit before cycle %0d", r),
+             second.committed ? $sformatf("cycle %0d", second.t_commit) : "no commit");
+
+    known[a1] = crw_amo_apply(first.op, known[a1], first.sdata);
+    check_word_everywhere("AMO answered before reset lost", a1, known[a1]);
+    expected = granted_in_r ? crw_amo_apply(second.op, known[a2], second.sdata) : known[a2];
+    check_word_everywhere(granted_in_r ? "AMO granted in r not carried out" : "AMO granted in r + 1 not dropped whole",
+                          a2, expected);
+    known[a2] = expected;
+  endtask
+
+  // An AMO at a busy bank with r anywhere from its C2 to C10 leaves either
+  // its whole result or the old word, and its result once it has answered
+  task automatic amo_busy_round(int n, ref int outcomes[2]);
+    bit [4:0]  ops[3] = '{CRW_OP_AMOADD, CRW_OP_AMOXOR, CRW_OP_AMOSWAP};
+    bit [31:0] word   = BASE + 32'hd00 + 32 * n + 4 * (n % 8);
+    crw_op     o      = mk(ops[n % 3], word, operand(ops[n % 3], known[word]));
+    bit [31:0] result = crw_amo_apply(o.op, known[word], o.sdata);
+    bit [31:0] seen;
+    drain(0);
+    stop = 0;
+    fork bank_noise(word[4:2]); join_none
+    env.cycles(8);
+    o.data_delay = 0;
+    h[0].push(o);
+    while (!o.issued) step();
+    reset_at(o.t_issue + 2 + $urandom_range(0, 8));
+
+    hart_word(1, word, seen);
+    crw_log::checks++;
+    if (seen !== known[word] && seen !== result)
+      crw_log::fail("AMO cut by reset left a partial or other value", 0, o.tag, o.name(), word,
+                    $sformatf("0x%08h or 0x%08h", known[word], result), $sformatf("0x%08h", seen));
+    if (o.answered) check_value("AMO answered before reset lost", 0, o, result, seen);
+    outcomes[seen === result]++;
+    known[word] = seen;
+    check_word_everywhere("AMO outcome not the same for every agent", word, seen);
+  endtask
+
   virtual task body();
-    settle(BASE, 32'h300);
+    int outcomes[2];
+    settle(BASE, 32'h380);
+    preload(0, CRW_TB_DMA, 32'h800);
+    preload(1, CRW_TB_PRIV1, 32'h800);
     h[0].gap_pct = 0;
     h[1].gap_pct = 0;
     for (int n = 0; n < 8; n++) begin
       held_round(n);
       done_round(n, n % 3);
     end
+    for (int n = 0; n < 8; n++) begin
+      store_round(n);
+      fence_round(n);
+      amo_pair_round(n);
+      amo_busy_round(n, outcomes);
+    end
+    crw_log::note($sformatf("AMOs cut at a busy bank: %0d left the old word, %0d their result", outcomes[0], outcomes[1]));
   endtask
 endclass
 
