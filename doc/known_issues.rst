@@ -39,23 +39,23 @@ failing netlist test would be listed here and would fail ``make synth``.
         boundary that lasts under two cycles would not be seen            only the rounds with one half held by a guard show the order
    12   Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
                                                                           see, and only the coverage run counts the merges
-   13   The cycle in which an atomic takes the issue slot is not          The test requires a refused request between commit and
-        specified                                                         response only. The rule is now in section 4.7 of the interface
-                                                                          specification, and the test is not yet tightened to it
-   14   A committed store that is not held at reset may or may not have   Only held writes and answered writes are checked exactly. The
-        been written                                                      grant bounds are now in sections 5.6 and 9 of the interface
-                                                                          specification, and the reset test is not yet tightened to them
-   15   The time in which a held write follows the end of its guard is    The guard test allows 24 cycles after the commit of the op that
-        given as a few cycles                                             ends the guard. The bound is now in section 5.4 of the interface
-                                                                          specification, and the test is not yet tightened to it
    16   The netlist tests run without cell delays and without the bound   Timing is left to the path reports, and the checkers bind to
         checkers                                                          units that the flat netlist does not have
    17   A held SC or AMO does not keep a new guard off its granule        Found by reading the RTL and seen in a probe simulation. Another
                                                                           LR of the guard's hart re-arms in the cycle it ends the guard,
                                                                           so that hart can hold the other hart's SC or AMO for as long as
                                                                           it repeats LR, against section 5.4. No test in the lists yet
-   18   An AMO granted in the second cycle of reset loses its write       Found by reading the RTL and seen in a probe simulation. The
-                                                                          synchronized reset clears the write cycle of the AMO before
-                                                                          it happens, against section 9 of the interface specification. No
-                                                                          test in the lists yet
+   19   The held-write bounds of the guard are checked but never          In guard_own_write one other agent keeps the held write's bank
+        approached                                                        busy, and every held write was granted in E + 1 or E + 2, so the
+                                                                          worst cases of E + 5 and E + 7 are not reached
+   20   A commit presented in the first reset cycle r may count as taken  Section 9 of the interface specification ignores every commit
+        in the testbench                                                  from r on, while the hart agents and the reference model let such
+                                                                          a store or atomic be performed. The busy-bank AMO rounds of
+                                                                          reset_exact accept either whole value in that case too
+   21   The reference model accepts any value for a cut AMO other than a  Section 9 allows only the old word or the AMO's result.
+        swap                                                              reset_exact checks this for its own AMOs, the random reset tests
+                                                                          do not
+   22   The split-store guard rounds stop judging the held half before    They take the LR's commit + 60 or the SC's commit as the end,
+        the guard can end                                                 which lies before the end in section 5.4 (L + 62, or the SC's
+                                                                          response - 2), and their polls stop earlier still
    ==== ================================================================= =================================================================

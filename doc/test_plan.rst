@@ -188,21 +188,30 @@ The top-level tests are listed below with the seed they run at.
    axi_mix                 149   The same at another seed
    isa_misaligned          150   Replay of the misaligned load and store trace
    ldq_full                151   Eighth load accepted and ninth refused while eight wait for store
-                                 data, a store accepted meanwhile, queue depth on every load
+                                 data, a store accepted meanwhile, ninth accepted in the cycle
+                                 after the first response while the others wait, queue depth on
+                                 every load with an entry free from the cycle after its response
    split_store_slots       152   Store over a 64-bit boundary refused with one free slot,
                                  accepted with two, a store inside a word with one
-   slot_busy               153   No request accepted while a load holds the slot at a busy bank,
-                                 in the replay cycle of a load, or while an atomic performs
+   slot_busy               153   No request accepted while a load holds the slot at a busy bank.
+                                 A load woken by store data given in cycle d is answered in d + 4
+                                 and refuses requests in d + 2 only. A committed atomic refuses
+                                 them from its first offer to R - 2 only, also an AMO spaced six
+                                 cycles after the previous grant
    pmp_next_cycle          154   Access in the cycle after a PMP CSR write checked against the
                                  new value, for grants, revocations, moves and locks
-   guard_own_write         155   Own store, AMO or LR ends the guard, the held write of hart 1
-                                 or DMA follows, SC then fails
+   guard_own_write         155   Own store, AMO or LR ends the guard, or the guard runs out, and
+                                 the held write of hart 1 or DMA is granted after the guard end
+                                 and within the bounds of the held-write table, SC then fails
    barrier_wait            156   Second barrier op (FENCE R in succ, LR.aq, AMO.aq) waits at the
                                  port until the first is released, other ops pass
    split_store_order       157   Hart 1 and DMA never see the upper half of a split store ahead
                                  of its lower half, also with the lower half held by a guard
-   reset_exact             158   Writes held by a guard and writes behind them dropped at reset,
-                                 writes answered before reset kept, read exactly
+   reset_exact             158   Writes held by a guard and writes behind them dropped at reset.
+                                 Writes answered before reset, stores committed by r - 6 and
+                                 stores ahead of a FENCE W accepted in r - 1 kept. An AMO granted
+                                 in r carried out, one granted in r + 1 dropped whole, one cut at
+                                 a busy bank whole either way. Every word read exactly
    merged_store_event      159   Back-to-back stores to one word seen by hart 1 and DMA only as
                                  program-order prefixes
    ======================= ===== ===============================================================
@@ -326,7 +335,7 @@ The acceptance rules of the request channel are listed below.
    F-10  Request withdrawn in a squash cycle (4.2)      squash, squash_with_request     --         --               --
    F-11  Tags renumbered from the squashed tag (4.1)    squash, r2_dead_slot            --         --               --
    F-92  Ready low while a replay or atomic takes the   slot_busy, ldq_full             --         --               --
-         issue slot (4.2)
+         issue slot, and in no other cycle (4.2, 4.7)
    ===== ============================================== =============================== ========== ================ ============
 
 3.3 Store data, commit and squash
@@ -427,6 +436,8 @@ The LR/SC features are listed below.
          agents (5.4)
    F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff,       --         crw_amo          --
          expiry (5.4)                                   guard_own_write
+   F-97  Held write granted after the guard end, by     guard_own_write                 --         --               --
+         E + 5 for DMA and E + 7 for a store (5.4)
    F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff     --         crw_amo          crw_protocol
          write, same-cycle LRs alternate (5.4)
    F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*  --         --               crw_protocol
@@ -539,6 +550,8 @@ The reset features are listed below.
          (9)                                            axi_reset
    F-95  Write granted at reset completes, ungranted    reset_exact                     --         --               --
          write dropped (9)
+   F-96  AMO granted in r carried out, in r + 1 dropped reset_exact                     --         --               --
+         whole (9)
    F-72  First request accepted by the third cycle, a   reset, axi_reset_first          crw_axs_tb --               --
          request may come in the first cycle (9)
    F-73  Start from random register state (9)           rand_init                       --         --               --
@@ -672,6 +685,14 @@ were run at the ten seeds 151 to 160 each and passed. They were also built
 and run once in Verilator at seed 160 and passed. The top-level list with
 these tests was then run at its listed seeds and every test passed. The
 unit list was not run again.
+
+The tightened tests ``slot_busy``, ``guard_own_write``, ``reset_exact`` and
+``ldq_full`` were run at their listed seeds and at the five seeds 301 to 305
+each, and every run passed. They were also built and run once in Verilator
+at their listed seeds and passed. Their new bound checks each failed on a
+copy of the test with one bound, cycle or operation changed on purpose, and
+those copies were not kept. The upper bound of ``guard_own_write`` failed
+only when cut to the guard end itself, because no held write came near it.
 
 The netlist tests passed with ``make synth``, and every test of the
 top-level list of that time (the 46 tests before the AXI and rule tests)
