@@ -90,8 +90,10 @@ endclass
 // would show a reader between the two writes of one store, and the count
 // of such reads is reported. In the guard rounds hart 1 holds an LR guard
 // on the granule of one half, so that half is held until hart 1's SC or
-// the end of the guard. With the lower half held, the upper half must stay
-// old for every read up to the SC's commit or the guard's 64th cycle.
+// the end of the guard, two cycles before the SC's response or in L + 62
+// for an LR answered in L. The upper half is offered only after the lower
+// half has been granted, so with the lower half held it must stay old for
+// every read granted up to two cycles after the guard ends.
 class crw_test_split_store_order extends crw_test_gaps;
   localparam bit [31:0] BASE = CRW_TB_SHARED + 32'h600;
 
@@ -234,8 +236,8 @@ class crw_test_split_store_order extends crw_test_gaps;
 
     // hart 1 and DMA read the free half while the other is held, and the
     // SC comes well inside the guard's 64 cycles
-    ends = lr.t_commit + 60;
-    for (int i = 0; crw_log::now < lr.t_rsp + (by_sc ? 30 : 56); i++) begin
+    ends = lr.t_rsp + 62 + 2;
+    for (int i = 0; crw_log::now < lr.t_rsp + (by_sc ? 30 : 70); i++) begin
       crw_op l = mk(CRW_OP_LBU, free);
       polls.push_back(l);
       h[1].exec(l);
@@ -250,7 +252,7 @@ class crw_test_split_store_order extends crw_test_gaps;
       sc.data_delay = 0;
       h[1].exec(sc);
       check_value("SC with the guard holding a split store half", 1, sc, 0, sc.rdata);
-      if (sc.t_commit < ends) ends = sc.t_commit;
+      ends = sc.t_rsp - 2 + 2;
     end
     env.axi.wait_idle();
     wait_quiet();
