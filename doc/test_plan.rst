@@ -206,7 +206,8 @@ The top-level tests are listed below with the seed they run at.
    barrier_wait            156   Second barrier op (FENCE R in succ, LR.aq, AMO.aq) waits at the
                                  port until the first is released, other ops pass
    split_store_order       157   Hart 1 and DMA never see the upper half of a split store ahead
-                                 of its lower half, also with the lower half held by a guard
+                                 of its lower half, also with the lower half held by a guard,
+                                 for reads granted up to two cycles after the guard ends
    reset_exact             158   Writes held by a guard and writes behind them dropped at reset.
                                  Writes answered before reset, stores committed by r - 6 and
                                  stores ahead of a FENCE W accepted in r - 1 kept. An AMO granted
@@ -686,13 +687,15 @@ and run once in Verilator at seed 160 and passed. The top-level list with
 these tests was then run at its listed seeds and every test passed. The
 unit list was not run again.
 
-The tightened tests ``slot_busy``, ``guard_own_write``, ``reset_exact`` and
-``ldq_full`` were run at their listed seeds and at the five seeds 301 to 305
-each, and every run passed. They were also built and run once in Verilator
+The tightened tests ``slot_busy``, ``guard_own_write``, ``reset_exact``,
+``ldq_full`` and ``split_store_order`` were run at their listed seeds and at
+the five seeds 301 to 305 each, and every run passed. They were also built and run once in Verilator
 at their listed seeds and passed. Their new bound checks each failed on a
 copy of the test with one bound, cycle or operation changed on purpose, and
 those copies were not kept. The upper bound of ``guard_own_write`` failed
 only when cut to the guard end itself, because no held write came near it.
+The top-level list was then run at its listed seeds with the runner of
+``make test-top``, and all 76 runs passed. The unit list was not run again.
 
 The netlist tests passed with ``make synth``, and every test of the
 top-level list of that time (the 46 tests before the AXI and rule tests)
