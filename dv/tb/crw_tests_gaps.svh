@@ -1285,13 +1285,16 @@ class crw_test_reset_exact extends crw_test_gaps;
   endtask
 
   // An AMO at a busy bank with r anywhere from its C2 to C10 leaves either
-  // its whole result or the old word, and its result once it has answered
+  // its whole result or the old word. It leaves its result once it has
+  // answered, and the old word when its commit came in r or later, because
+  // the commit is then ignored.
   task automatic amo_busy_round(int n, ref int outcomes[2]);
     bit [4:0]  ops[3] = '{CRW_OP_AMOADD, CRW_OP_AMOXOR, CRW_OP_AMOSWAP};
     bit [31:0] word   = BASE + 32'hd00 + 32 * n + 4 * (n % 8);
     crw_op     o      = mk(ops[n % 3], word, operand(ops[n % 3], known[word]));
     bit [31:0] result = crw_amo_apply(o.op, known[word], o.sdata);
     bit [31:0] seen;
+    longint    r;
     drain(0);
     stop = 0;
     fork bank_noise(word[4:2]); join_none
@@ -1299,7 +1302,8 @@ class crw_test_reset_exact extends crw_test_gaps;
     o.data_delay = 0;
     h[0].push(o);
     while (!o.issued) step();
-    reset_at(o.t_issue + 2 + $urandom_range(0, 8));
+    r = o.t_issue + 2 + $urandom_range(0, 8);
+    reset_at(r);
 
     hart_word(1, word, seen);
     crw_log::checks++;
@@ -1307,6 +1311,7 @@ class crw_test_reset_exact extends crw_test_gaps;
       crw_log::fail("AMO cut by reset left a partial or other value", 0, o.tag, o.name(), word,
                     $sformatf("0x%08h or 0x%08h", known[word], result), $sformatf("0x%08h", seen));
     if (o.answered) check_value("AMO answered before reset lost", 0, o, result, seen);
+    if (!o.committed || o.t_commit >= r) check_value("AMO performed without a commit before reset", 0, o, known[word], seen);
     outcomes[seen === result]++;
     known[word] = seen;
     check_word_everywhere("AMO outcome not the same for every agent", word, seen);
