@@ -50,8 +50,8 @@ failing netlist test would be listed here and would fail ``make synth``.
                                                                           worst cases of E + 5 and E + 7 are not reached
    20   A commit presented in the first reset cycle r may count as taken  Section 9 of the interface specification ignores every commit
         in the testbench                                                  from r on, while the hart agents and the reference model let such
-                                                                          a store or atomic be performed. The busy-bank AMO rounds of
-                                                                          reset_exact accept either whole value in that case too
+                                                                          a store or atomic be performed. Only the busy-bank AMO rounds of
+                                                                          reset_exact require the old word in that case
    21   The reference model accepts any value for a cut AMO other than a  Section 9 allows only the old word or the AMO's result.
         swap                                                              reset_exact checks this for its own AMOs, the random reset tests
                                                                           do not

@@ -212,7 +212,8 @@ The top-level tests are listed below with the seed they run at.
                                  Writes answered before reset, stores committed by r - 6 and
                                  stores ahead of a FENCE W accepted in r - 1 kept. An AMO granted
                                  in r carried out, one granted in r + 1 dropped whole, one cut at
-                                 a busy bank whole either way. Every word read exactly
+                                 a busy bank whole, and unchanged when committed in r or later.
+                                 Every word read exactly
    merged_store_event      159   Back-to-back stores to one word seen by hart 1 and DMA only as
                                  program-order prefixes
    ======================= ===== ===============================================================
