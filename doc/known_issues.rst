@@ -55,7 +55,4 @@ failing netlist test would be listed here and would fail ``make synth``.
    21   The reference model accepts any value for a cut AMO other than a  Section 9 allows only the old word or the AMO's result.
         swap                                                              reset_exact checks this for its own AMOs, the random reset tests
                                                                           do not
-   22   The split-store guard rounds ended by an SC stop reading before   Reads are judged up to two cycles after the guard end of section
-        the SC is issued                                                  5.4, but in these rounds the last read comes about 30 cycles
-                                                                          after the LR, so the cycles around the SC are not read
    ==== ================================================================= =================================================================

@@ -247,10 +247,20 @@ class crw_test_split_store_order extends crw_test_gaps;
       end
       env.cycles(1);
     end
+
+    // polls queued behind the SC read the free half in the cycles around
+    // the end of the guard
     if (by_sc) begin
       crw_op sc = mk(CRW_OP_SC, guarded, $urandom());
+      crw_op l;
       sc.data_delay = 0;
-      h[1].exec(sc);
+      h[1].push(sc);
+      for (int i = 0; i < 10; i++) begin
+        l = mk(CRW_OP_LBU, free);
+        polls.push_back(l);
+        h[1].push(l);
+      end
+      h[1].wait_done(l);
       check_value("SC with the guard holding a split store half", 1, sc, 0, sc.rdata);
       ends = sc.t_rsp - 2 + 2;
     end
