@@ -221,6 +221,7 @@ class crw_test_split_store_order extends crw_test_gaps;
     crw_op        st       = mk(CRW_OP_SW, low, {8'h5a, 8'ha5, 8'(n + 1), 8'(n + 129)});
     crw_op        polls[$];
     crw_axi_burst reads[$];
+    longint       guard_end;
     longint       ends;
     int           checked  = 0;
     int           seen_new = 0;
@@ -236,7 +237,7 @@ class crw_test_split_store_order extends crw_test_gaps;
 
     // hart 1 and DMA read the free half while the other is held, and the
     // SC comes well inside the guard's 64 cycles
-    ends = lr.t_rsp + 62 + 2;
+    guard_end = lr.t_rsp + 62;
     for (int i = 0; crw_log::now < lr.t_rsp + (by_sc ? 30 : 70); i++) begin
       crw_op l = mk(CRW_OP_LBU, free);
       polls.push_back(l);
@@ -262,8 +263,9 @@ class crw_test_split_store_order extends crw_test_gaps;
       end
       h[1].wait_done(l);
       check_value("SC with the guard holding a split store half", 1, sc, 0, sc.rdata);
-      ends = sc.t_rsp - 2 + 2;
+      guard_end = sc.t_rsp - 2;
     end
+    ends = guard_end + 2;
     env.axi.wait_idle();
     wait_quiet();
 
