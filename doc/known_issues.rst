@@ -34,26 +34,28 @@ failing netlist test would be listed here and would fail ``make synth``.
         boundary that lasts under two cycles would not be seen            only the rounds with one half held by a guard show the order
    8    Merging is not seen at the ports                                  The merge test makes merges possible and checks what readers
                                                                           see, and only the coverage run counts the merges
-   9    The cycle in which an atomic takes the issue slot is not checked  The rule is in section 4.7 of the interface specification. The
-        exactly                                                           test requires a refused request between commit and response only
-   10   A committed store that is not held at reset is not checked        The grant bounds are in sections 5.6 and 9 of the interface
-        exactly                                                           specification. Only held writes and answered writes are checked
-   11   The time in which a held write follows the end of its guard is    The bound is in section 5.4 of the interface specification. The
-        not checked exactly                                               guard test allows 24 cycles after the commit of the ending op
+   9    The held-write bounds of the guard are checked but never          In guard_own_write one other agent keeps the held write's bank
+        approached                                                        busy, and every held write was granted in E + 1 or E + 2, so the
+                                                                          worst cases of E + 5 and E + 7 are not reached
+   10   A commit presented in the first reset cycle r may count as taken  Section 9 of the interface specification ignores every commit
+        in the testbench                                                  from r on, while the hart agents and the reference model let such
+                                                                          a store or atomic be performed. Only the busy-bank AMO rounds of
+                                                                          reset_exact require the old word in that case
+   11   The reference model accepts any value for a cut AMO other than a  Section 9 allows only the old word or the AMO's result.
+        swap                                                              reset_exact checks this for its own AMOs, the random reset tests
+                                                                          do not
    12   The netlist tests run without cell delays and without the bound   Timing is left to the path reports, and the checkers bind to
         checkers                                                          units that the flat netlist does not have
    13   A held SC or AMO does not keep a new guard off its granule        Found by reading the RTL and seen in a probe simulation. Another
                                                                           LR of the guard's hart re-arms in the cycle it ends the guard,
                                                                           so that hart can hold the other hart's SC or AMO for as long as
                                                                           it repeats LR, against section 5.4. No test in the lists yet
-   14   An AMO cut by reset is not tested                                 Section 9 of the interface specification drops an AMO granted
-                                                                          in the cycle before the internal reset whole. No test aims at it
-   15   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
+   14   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
         margin of the hold repair (RMW operand register to macro data)    and the extracted wires take part of it back
-   16   The equivalence proof of the routed netlist pairs no registers,   A run with paired registers gave no answer: 66 constant register
+   15   The equivalence proof of the routed netlist pairs no registers,   A run with paired registers gave no answer: 66 constant register
         and checks the form of clock and reset controls on a best-effort  bits of the RTL, and 36 that no output depends on, have no
         basis only                                                        partner in the netlist
-   17   The merged GDS has been through neither a full DRC nor LVS        Not part of ``make pnr``. A run of the flow's minimal deck was
+   16   The merged GDS has been through neither a full DRC nor LVS        Not part of ``make pnr``. A run of the flow's minimal deck was
                                                                           stopped after 25 minutes, see section 14 of the synthesis and
                                                                           layout results
    ==== ================================================================= =================================================================
