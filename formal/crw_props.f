@@ -2,3 +2,4 @@ formal/crw_bxb_props.sv
 formal/crw_amo_props.sv
 formal/crw_stb_props.sv
 formal/crw_axs_props.sv
+formal/crw_ldq_props.sv
