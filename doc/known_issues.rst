@@ -24,7 +24,10 @@ failing.
         the SRAM pins is not reported on its own                          is timed at layout
    6    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
         AXI write and read at depth 14                                    and k-induction needs invariants not yet written
-   7    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
+   7    The load-queue proofs copy the issue-slot rules of crw_agu and    The grant bound follows from the crossbar proof by the argument
+        assume a grant within seven offers, and the ready bound restarts  of the architecture's latency section, not by a proof. Simulation
+        when a load is sent back to wait                                  checks the grant bound and the stage timing but not the slot
+                                                                          rules, and waits depend on the hart
    8    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
    9    The instruction-set traces hold no misaligned access              The instruction-set simulator traps misaligned loads and stores

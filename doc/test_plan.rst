@@ -13,7 +13,7 @@ checks every load, LR, SC, AMO and DMA read against RVWMO. A scoreboard checks
 the response rules of the hart ports, a cycle watchdog ends a test that hangs,
 and every test ends by reading back each word it wrote. Bound checkers add
 concurrent assertions and cover points inside the units. Three unit
-testbenches, proofs on four units and two Murphi models complete the set.
+testbenches, proofs on five units and two Murphi models complete the set.
 
 The kinds of check and the make target that runs each are listed below.
 
@@ -26,7 +26,7 @@ The kinds of check and the make target that runs each are listed below.
    Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
    Checker            Assertions and cover points bound into the units           ``make test``
    Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
-                      ``crw_stb``
+                      ``crw_ldq``, ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
    ================== ========================================================== ==============
 
@@ -147,10 +147,38 @@ the run.
                                             a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
                                             a_gave_way, a_load_first, a_full_first, a_ld_bound,
                                             a_st_bound
+   crw_ldq    order   k-induction    1      a_order_read, a_order_free, a_alloc_free, a_free_once,
+                                            a_occupancy
+   crw_ldq    ready   k-induction    1      a_oldest, a_ready_bound
    crw_stb    ctrl    k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
                                             a_committed_kept, a_lane_live
    crw_stb    bytes   bounded        7      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound
    ========== ======= ============== ====== ===========================================================
+
+The load-queue tasks run at the shipped depth of eight entries. The harness
+drives ``crw_ldq`` through the issue-slot priority and the bank and writeback
+stage registers of the hart pipeline (architecture, section 3.2), with tags
+in program order inside the window of 32. A reference queue is kept from the
+allocation, writeback and squash calls alone, and ``a_occupancy`` holds the
+queue's entries equal to it. Same-word order is checked on 32-bit words, which
+implies the byte rule of the interface specification. A bank read that the
+load keeps finds every older live load that covers a word read already
+performed, and a load freed without a fault leaves no older overlapping load
+in the queue. A faulting load may end before an older overlapping load,
+because it returns no data.
+
+The ready task assumes that an offered word loses at most six times in a row
+and is granted at its seventh offer. This is the worst case of the
+architecture's latency section, in which a load first offered in C0 is
+granted by C6. Under it the oldest unperformed load that is ready or
+retained reaches its banks within 13 counted cycles: up to six behind a
+younger retained load and up to seven of its own. A bound of 12 fails. A
+cycle in which the slot goes to an atomic at the store-buffer head is not
+counted, and the count restarts when the bank stage sends the load back to
+wait, because those waits depend on the hart. The ready task takes the
+properties of the order task as given. In simulation both assumptions of the
+harness are checked as assertions (``p_bank_pass``, ``p_fair_grant0`` and
+``p_fair_grant1``).
 
 2.4 Protocol models
 -------------------
@@ -209,7 +237,7 @@ The acceptance rules of the request channel are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-06  Load accepted only with a free load-queue      --                              --         --               --
+   F-06  Load accepted only with a free load-queue      --                              --         crw_ldq          --
          entry (4.2)
    F-07  Store accepted only with one or two free slots r2_dead_slot                    crw_stb_tb --               --
          (4.2)
@@ -235,7 +263,7 @@ The store-data, commit and squash features are listed below.
          aligned to its lanes (4.3)
    F-13  Commits in program order, stores after the     every test                      crw_stb_tb crw_stb          --
          response, atomics before (4.4)
-   F-14  Squash removes the tag and every younger       squash, random_*                crw_stb_tb --               crw_pipeline
+   F-14  Squash removes the tag and every younger       squash, random_*                crw_stb_tb crw_ldq          crw_pipeline
          uncommitted op (4.4)
    F-15  Commit and squash in one cycle, commit first   squash                          crw_stb_tb --               crw_pipeline
          (4.4)
@@ -284,7 +312,7 @@ The ordering features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    F-27  Byte-wise forwarding from the youngest older   fwd_two_stores, dr1_drain       crw_stb_tb --               crw_protocol
          store (5.1)
-   F-28  Overlapping loads of one hart in program order random_*, corr_split_load       --         --               crw_protocol
+   F-28  Overlapping loads of one hart in program order random_*, corr_split_load       --         crw_ldq          crw_protocol
          (5.1)
    F-29  Stores visible after commit, in program order  fence, dr4_mailbox              crw_stb_tb crw_stb          crw_protocol
          (5.1)
@@ -383,7 +411,7 @@ line with the figure and its target.
          misaligned (7)
    F-60  Worst-case load latency of 8 (7)               latency, latency_amo,           --         crw_bxb          --
                                                         r2_amo_window
-   F-61  A waiting load keeps the issue slot (7)        latency                         --         --               --
+   F-61  A waiting load keeps the issue slot (7)        latency                         --         crw_ldq          --
    F-62  0.85 accesses per cycle per hart (7)           throughput                      --         --               --
    ===== ============================================== =============================== ========== ================ ============
 
@@ -533,7 +561,10 @@ test makes sure they happen.
    G-02  WLAST not used to end a burst (8)                               No test drives a wrong WLAST
    G-03  Store over a 64-bit boundary performed lower half first (5.1)   No check of the order of the two writes
    G-04  Merged store seen by other agents as one event (5.1)            No check
-   G-05  Ninth load refused with eight in the queue (4.2)                Cover point C-19 only
+   G-05  Ninth load refused with eight in the queue (4.2)                Cover point C-19, and the free flag of
+                                                                         ``crw_ldq`` is proved low with eight
+                                                                         entries live, but the refusal at the
+                                                                         port is not checked
    G-06  Store over a 64-bit boundary needs two free slots (4.2)         No check of the refusal
    G-07  Ready low while the slot is taken by a replay or atomic (4.2)   No direct check
    G-08  New PMP value applies to the first request after the CSR        Top-level probes wait for the hart to be
@@ -561,6 +592,10 @@ The top-level list and the unit list were run at their listed seeds with
 ``make test``, and every test passed. The new top-level tests (the ``r2_``
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
-at further seeds. The proofs, the protocol
-models and the coverage run were not run for this plan, and the cover points
-were not counted.
+at further seeds. When the load-queue assertions were bound, both lists were
+run again and every test passed.
+
+The load-queue proofs were run on their own with the runner of
+``make formal`` (``formal/run.sh``) on two cores and passed, the order task in 65 s and the ready task in 88 s. The
+other proofs, the protocol models and the coverage run were not run for this
+plan, and the cover points were not counted.

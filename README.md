@@ -72,7 +72,7 @@ make lint test elab formal coverage mutants
 | lint | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | test | Unit and top-level tests in the simulator, with bound assertions on |
 | elab | Whole-design elaboration refusing latches, loops, undriven and multiply driven nets |
-| formal | SymbiYosys proofs of the crossbar, AMO unit, store buffer and AXI slave |
+| formal | SymbiYosys proofs of the crossbar, AMO unit, load queue, store buffer and AXI slave |
 | coverage | Line and branch coverage of the RTL over every test, built with Verilator |
 | mutants | The mutant table's rows of the enabled units, each against its catching test |
 | model | Murphi protocol models (outside CI) |
