@@ -25,7 +25,7 @@ The kinds of check and the make target that runs each are listed below.
    Top-level          Directed, random and measuring tests of ``crw_top``        ``make test``
    Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
    Checker            Assertions and cover points bound into the units           ``make test``
-   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
+   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           ``make formal``
                       ``crw_ldq``, ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
    ================== ========================================================== ==============
@@ -179,6 +179,13 @@ wait, because those waits depend on the hart. The ready task takes the
 properties of the order task as given. In simulation both assumptions of the
 harness are checked as assertions (``p_bank_pass``, ``p_fair_grant0`` and
 ``p_fair_grant1``).
+
+Planted faults, applied to copies of ``crw_ldq.v``, were found by the
+load-queue tasks in bounded runs: an overlap check on the first word only
+(``a_order_read``), the youngest instead of the oldest ready load
+(``a_oldest``), a free that misses single-word loads and a squash compare on
+the wrong tag bit (``a_occupancy``), and a select that prefers a woken load to
+the retained one (``h_lost``, a helper of the ready task).
 
 2.4 Protocol models
 -------------------
@@ -596,6 +603,9 @@ at further seeds. When the load-queue assertions were bound, both lists were
 run again and every test passed.
 
 The load-queue proofs were run on their own with the runner of
-``make formal`` (``formal/run.sh``) on two cores and passed, the order task in 65 s and the ready task in 88 s. The
-other proofs, the protocol models and the coverage run were not run for this
-plan, and the cover points were not counted.
+``make formal`` (``formal/run.sh``) on two cores and passed, the order task
+in 65 s and the ready task in 88 s. In a later run of ``make formal`` with two
+jobs on a build machine shared with other work, every task of table 2.3
+passed, the two load-queue tasks in 127 s and 123 s. The protocol models and
+the coverage run were not run for this plan, and the cover points were not
+counted.
