@@ -20,7 +20,10 @@ failing netlist test would be listed here and would fail ``make synth``.
    ==== ================================================================= =================================================================
    1    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
         AXI write and read at depth 14                                    and k-induction needs invariants not yet written
-   2    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
+   2    The load-queue proofs copy the issue-slot rules of crw_agu and    The grant bound follows from the crossbar proof by the argument
+        assume a grant within seven offers, and the ready bound restarts  of the architecture's latency section, not by a proof. Simulation
+        when a load is sent back to wait                                  checks the grant bound and the stage timing but not the slot
+                                                                          rules, and waits depend on the hart
    3    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
    4    The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of

@@ -13,7 +13,7 @@ checks every load, LR, SC, AMO and DMA read against RVWMO. A scoreboard checks
 the response rules of the hart ports, a cycle watchdog ends a test that hangs,
 and every test ends by reading back each word it wrote. Bound checkers add
 concurrent assertions and cover points inside the units. Three unit
-testbenches, proofs on four units and two Murphi models complete the set.
+testbenches, proofs on five units and two Murphi models complete the set.
 
 The kinds of check and the make target that runs each are listed below.
 
@@ -27,8 +27,8 @@ The kinds of check and the make target that runs each are listed below.
    Checker            Assertions and cover points bound into the units           ``make test``
    Netlist            Top-level tests of ``dv/gate/crw_gate_tests.list`` on the  ``make synth``
                       synthesized netlist, without the bound checkers
-   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
-                      ``crw_stb``
+   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           ``make formal``
+                      ``crw_ldq``, ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
    ================== ========================================================== ==============
 
@@ -263,10 +263,45 @@ the run.
                                             a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
                                             a_gave_way, a_load_first, a_full_first, a_ld_bound,
                                             a_st_bound
+   crw_ldq    order   k-induction    1      a_order_read, a_order_free, a_alloc_free, a_free_once,
+                                            a_occupancy
+   crw_ldq    ready   k-induction    1      a_oldest, a_ready_bound
    crw_stb    ctrl    k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
                                             a_committed_kept, a_lane_live
    crw_stb    bytes   bounded        7      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound
    ========== ======= ============== ====== ===========================================================
+
+The load-queue tasks run at the shipped depth of eight entries. The harness
+drives ``crw_ldq`` through the issue-slot priority and the bank and writeback
+stage registers of the hart pipeline (architecture, section 3.2), with tags
+in program order inside the window of 32. A reference queue is kept from the
+allocation, writeback and squash calls alone, and ``a_occupancy`` holds the
+queue's entries equal to it. Same-word order is checked on 32-bit words, which
+implies the byte rule of the interface specification. A bank read that the
+load keeps finds every older live load that covers a word read already
+performed, and a load freed without a fault leaves no older overlapping load
+in the queue. A faulting load may end before an older overlapping load,
+because it returns no data.
+
+The ready task assumes that an offered word loses at most six times in a row
+and is granted at its seventh offer. This is the worst case of the
+architecture's latency section, in which a load first offered in C0 is
+granted by C6. Under it the oldest unperformed load that is ready or
+retained reaches its banks within 13 counted cycles: up to six behind a
+younger retained load and up to seven of its own. A bound of 12 fails. A
+cycle in which the slot goes to an atomic at the store-buffer head is not
+counted, and the count restarts when the bank stage sends the load back to
+wait, because those waits depend on the hart. The ready task takes the
+properties of the order task as given. In simulation both assumptions of the
+harness are checked as assertions (``p_bank_pass``, ``p_fair_grant0`` and
+``p_fair_grant1``).
+
+Planted faults, applied to copies of ``crw_ldq.v``, were found by the
+load-queue tasks in bounded runs: an overlap check on the first word only
+(``a_order_read``), the youngest instead of the oldest ready load
+(``a_oldest``), a free that misses single-word loads and a squash compare on
+the wrong tag bit (``a_occupancy``), and a select that prefers a woken load to
+the retained one (``h_lost``, a helper of the ready task).
 
 2.4 Protocol models
 -------------------
@@ -326,7 +361,7 @@ The acceptance rules of the request channel are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-06  Load accepted only with a free load-queue      ldq_full                        --         --               --
+   F-06  Load accepted only with a free load-queue      ldq_full                        --         crw_ldq          --
          entry (4.2)
    F-07  Store accepted only with one or two free slots r2_dead_slot, split_store_slots crw_stb_tb --               --
          (4.2)
@@ -354,7 +389,7 @@ The store-data, commit and squash features are listed below.
          aligned to its lanes (4.3)
    F-13  Commits in program order, stores after the     every test                      crw_stb_tb crw_stb          --
          response, atomics before (4.4)
-   F-14  Squash removes the tag and every younger       squash, random_*                crw_stb_tb --               crw_pipeline
+   F-14  Squash removes the tag and every younger       squash, random_*                crw_stb_tb crw_ldq          crw_pipeline
          uncommitted op (4.4)
    F-15  Commit and squash in one cycle, commit first   squash                          crw_stb_tb --               crw_pipeline
          (4.4)
@@ -403,7 +438,7 @@ The ordering features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    F-27  Byte-wise forwarding from the youngest older   fwd_two_stores, dr1_drain       crw_stb_tb --               crw_protocol
          store (5.1)
-   F-28  Overlapping loads of one hart in program order random_*, corr_split_load       --         --               crw_protocol
+   F-28  Overlapping loads of one hart in program order random_*, corr_split_load       --         crw_ldq          crw_protocol
          (5.1)
    F-29  Stores visible after commit, in program order  fence, dr4_mailbox              crw_stb_tb crw_stb          crw_protocol
          (5.1)
@@ -508,7 +543,7 @@ line with the figure and its target.
          misaligned (7)
    F-60  Worst-case load latency of 8 (7)               latency, latency_amo,           --         crw_bxb          --
                                                         r2_amo_window
-   F-61  A waiting load keeps the issue slot (7)        latency, slot_busy              --         --               --
+   F-61  A waiting load keeps the issue slot (7)        latency, slot_busy              --         crw_ldq          --
    F-62  0.85 accesses per cycle per hart (7)           throughput                      --         --               --
    ===== ============================================== =============================== ========== ================ ============
 
