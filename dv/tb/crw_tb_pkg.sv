@@ -34,6 +34,7 @@ package crw_tb_pkg;
   `include "crw_tests_isa.svh"
   `include "crw_tests_axi.svh"
   `include "crw_tests_gaps.svh"
+  `include "crw_tests_guard.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -85,6 +86,7 @@ package crw_tb_pkg;
       default: begin
         crw_test t = crw_make_test_axi(name, env);
         if (t == null) t = crw_make_test_gaps(name, env);
+        if (t == null) t = crw_make_test_guard(name, env);
         return t;
       end
     endcase
