@@ -373,6 +373,12 @@ write is offered again in the next cycle, and because it is waiting, the next
 LR cannot arm before it is granted. Every write is therefore held by one
 guard at most.
 
+A held SC or AMO is kept off the store lane, and after the hold it may still
+wait for its issue slot. The store buffer therefore reports a ready atomic at
+its head to the crossbar on its own (``st_atom``), and the crossbar counts it
+as a write of its hart for the guards in every cycle until it is granted,
+like a held store on the lane.
+
 10. Responses and faults
 ========================
 

@@ -50,12 +50,13 @@ failing netlist test would be listed here and would fail ``make synth``.
                                                                           specification, and the test is not yet tightened to it
    16   The netlist tests run without cell delays and without the bound   Timing is left to the path reports, and the checkers bind to
         checkers                                                          units that the flat netlist does not have
-   17   A held SC or AMO does not keep a new guard off its granule        Found by reading the RTL and seen in a probe simulation. Another
-                                                                          LR of the guard's hart re-arms in the cycle it ends the guard,
-                                                                          so that hart can hold the other hart's SC or AMO for as long as
-                                                                          it repeats LR, against section 5.4. No test in the lists yet
-   18   An AMO granted in the second cycle of reset loses its write       Found by reading the RTL and seen in a probe simulation. The
+   17   An AMO granted in the second cycle of reset loses its write       Found by reading the RTL and seen in a probe simulation. The
                                                                           synchronized reset clears the write cycle of the AMO before
                                                                           it happens, against section 9 of the interface specification. No
                                                                           test in the lists yet
+   18   A further write of the same agent that directly follows a held    Found by reading the RTL. The guard logic sees the end of a
+        write of one 32-bit word does not keep a new guard off            held store, SC or AMO of one word at its grant, so an LR in a
+                                                                          later cycle can arm over the next write of that hart to the
+                                                                          granule. Section 5.4 lists such a write among the cases in
+                                                                          which an LR does not arm. No test in the lists yet
    ==== ================================================================= =================================================================

@@ -205,6 +205,8 @@ The top-level tests are listed below with the seed they run at.
                                  writes answered before reset kept, read exactly
    merged_store_event      159   Back-to-back stores to one word seen by hart 1 and DMA only as
                                  program-order prefixes
+   held_atomic_guard       200   AMO or SC of hart 1 held by hart 0's guard is granted in the
+                                 cycle after hart 0's next LR ends it, that LR arms no guard
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -243,12 +245,13 @@ the run.
    ========== ======= ============== ====== ===========================================================
    Unit       Task    Mode           Depth  Properties
    ========== ======= ============== ====== ===========================================================
-   crw_amo    prove   k-induction    4      a_one_guard, a_guard_ends, a_sc_reserved, a_sc_exact,
-                                            a_resv_state, a_guard_count
+   crw_amo    prove   k-induction    4      a_one_guard, a_guard_ends, a_no_arm_held, a_sc_reserved,
+                                            a_sc_exact, a_resv_state, a_guard_count, a_held_state
    crw_axs    write   bounded        18     a_w_in_burst, a_b_after_data, a_b_order, a_w_outst
    crw_axs    read    bounded        16     a_r_in_burst, a_r_order, a_r_last, a_r_outst
    crw_bxb    prove   unbounded      --     a_ld_presented, a_st_presented, a_dma_presented,
-                                            a_st_held0, a_st_held1, a_dma_held, a_one_grant,
+                                            a_st_held0, a_st_held1, a_dma_held, a_wr_valid0,
+                                            a_wr_valid1, a_one_grant,
                                             a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
                                             a_gave_way, a_load_first, a_full_first, a_ld_bound,
                                             a_st_bound
@@ -427,8 +430,8 @@ The LR/SC features are listed below.
          agents (5.4)
    F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff,       --         crw_amo          --
          expiry (5.4)                                   guard_own_write
-   F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff     --         crw_amo          crw_protocol
-         write, same-cycle LRs alternate (5.4)
+   F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff,    --         crw_amo          crw_protocol
+         write, same-cycle LRs alternate (5.4)          held_atomic_guard
    F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*  --         --               crw_protocol
          (5.4)
    ===== ============================================== =============================== ========== ================ ============
@@ -571,6 +574,7 @@ DR-10 of the design review are listed below.
    F-85  DR-4 own drain behind own polling loads                   dr4_mailbox, dr4_mailbox_dma         crw_bxb
    F-86  DR-5 same-cycle LRs to one granule                        lr_same_cycle                        crw_amo
    F-87  DR-6 lock hand-off under the guard                        lock_handoff                         crw_protocol
+   F-96  Held SC or AMO against repeated LRs of the guard's hart   held_atomic_guard                    crw_amo
    F-88  DR-7 latency with AMOs of the other hart                  latency_amo, r2_amo_window           crw_bxb
    F-89  DR-8 misaligned load in one issue slot                    load_to_use, latency                 --
    F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset                --

@@ -5,6 +5,7 @@
 module crw_amo_formal (
     input logic         clk,
     input logic [3:0]   st_valid,
+    input logic [1:0]   st_atom,
     input logic [3:0]   st_kind,
     input logic [27:0]  st_dwaddr,
     input logic [1:0]   lr_gnt,
@@ -14,8 +15,9 @@ module crw_amo_formal (
     input logic [2:0]   wr_gnt
 );
 
-  localparam logic [1:0] KIND_LR = 2'd1;
-  localparam logic [1:0] KIND_SC = 2'd2;
+  localparam logic [1:0] KIND_STORE = 2'd0;
+  localparam logic [1:0] KIND_LR    = 2'd1;
+  localparam logic [1:0] KIND_SC    = 2'd2;
 
   // ---------------------------------------------------------------- reset
   logic started = 1'b0;
@@ -87,7 +89,10 @@ module crw_amo_formal (
       for (int h = 0; h < 2; h++) begin
         assume (!lr_gnt[h] || (lane_busy[h] && lane_lr[h]));
         assume (!sc_gnt[h] || (lane_busy[h] && lane_sc[h]));
-        assume (wr_valid[h] == (lane_busy[h] && !lane_lr[h]));
+        // a ready SC or AMO is a write also while it is held off the lane
+        assume (wr_valid[h] == ((lane_busy[h] || st_atom[h]) && !lane_lr[h]));
+        assume (!st_atom[h] || st_kind[h*2+:2] != KIND_STORE);
+        assume (!(lane_busy[h] && st_kind[h*2+:2] != KIND_STORE) || st_atom[h]);
         assume (!(wr_gnt[h] && (lr_gnt[h] || (sc_gnt[h] && !sc_ok[h]))));
         assume (!(sc_gnt[h] && sc_ok[h]) || wr_gnt[h]);
         // an atomic uses one half of the lane
@@ -107,6 +112,41 @@ module crw_amo_formal (
   logic [1:0]  resv_valid_q;
   logic [27:0] resv_dwaddr_q;
   logic [6:0]  guard_age_q [0:1];
+
+  // ---------------------------------------------------------------- held writes still waiting
+  // A write held by a guard waits from then on while it is presented at the
+  // same granule and has not been granted.
+  logic [2:0]  held_wait_q;
+  logic [41:0] held_dwaddr_q;
+  logic [1:0]  lr_blocked;
+  logic [1:0]  lr_blocked_q;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      lr_blocked[h] = 1'b0;
+      for (int a = 0; a < 3; a++) begin
+        if (wr_valid[a] && wr_dwaddr[a*14+:14] == st_dwaddr[h*14+:14] &&
+            (wr_held[a] || (held_wait_q[a] && held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]))) begin
+          lr_blocked[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      held_wait_q  <= '0;
+      lr_blocked_q <= '0;
+    end else begin
+      for (int a = 0; a < 3; a++) begin
+        held_wait_q[a] <= wr_valid[a] && !wr_gnt[a] &&
+                          (wr_held[a] || (held_wait_q[a] &&
+                                          held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]));
+      end
+      lr_blocked_q <= lr_gnt & lr_blocked;
+    end
+    held_dwaddr_q <= wr_dwaddr;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -156,11 +196,24 @@ module crw_amo_formal (
     end
   end
 
+  for (genvar a = 0; a < 3; a++) begin : g_agent
+    always_comb begin
+      if (rst_ni) begin
+        // ---------------------------------------------------------------- induction helper
+        a_held_state: assert (!held_wait_q[a] ||
+                              (dut.wait_q[a] && dut.wait_dwaddr_q[a*14+:14] == held_dwaddr_q[a*14+:14]));
+      end
+    end
+  end
+
   for (genvar h = 0; h < 2; h++) begin : g_hart
     always_comb begin
       if (rst_ni) begin
         // ---------------------------------------------------------------- guard length
         a_guard_ends: assert (!guard_valid[h] || guard_age_q[h] <= 7'd63);
+
+        // ---------------------------------------------------------------- no guard over a held write
+        a_no_arm_held: assert (!(lr_blocked_q[h] && guard_valid[h]));
 
         // ---------------------------------------------------------------- SC success
         a_sc_reserved: assert (!sc_ok[h] ||

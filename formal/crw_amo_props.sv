@@ -11,6 +11,7 @@ module crw_amo_props (
     input logic [1:0]  sc_ok,
     input logic [1:0]  lr_gnt,
     input logic [1:0]  sc_gnt,
+    input logic [2:0]  wr_valid,
     input logic [41:0] wr_dwaddr,
     input logic [2:0]  wr_gnt,
     input logic [1:0]  guard_valid,
@@ -93,12 +94,55 @@ module crw_amo_props (
     end
   end
 
+  // ---------------------------------------------------------------- held writes still waiting
+  // A write held by a guard waits from then on while it is presented at the
+  // same granule and has not been granted.
+  logic [2:0]  wr_held;
+  logic [2:0]  held_wait_q;
+  logic [41:0] held_dwaddr_q;
+  logic [1:0]  lr_blocked;
+
+  always_comb begin
+    for (int a = 0; a < 3; a++) begin
+      wr_held[a] = 1'b0;
+      for (int g = 0; g < 2; g++) begin
+        if (g != a && guard_valid[g] && guard_dwaddr[g*14+:14] == wr_dwaddr[a*14+:14]) begin
+          wr_held[a] = 1'b1;
+        end
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      lr_blocked[h] = 1'b0;
+      for (int a = 0; a < 3; a++) begin
+        if (wr_valid[a] && wr_dwaddr[a*14+:14] == st_dwaddr[h*14+:14] &&
+            (wr_held[a] || (held_wait_q[a] && held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]))) begin
+          lr_blocked[h] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_wait_q <= '0;
+    end else begin
+      for (int a = 0; a < 3; a++) begin
+        held_wait_q[a] <= wr_valid[a] && !wr_gnt[a] &&
+                          (wr_held[a] || (held_wait_q[a] &&
+                                          held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) held_dwaddr_q <= wr_dwaddr;
+
   // ---------------------------------------------------------------- properties
   p_one_guard: assert property (!(guard_valid == 2'b11 &&
                                   guard_dwaddr[13:0] == guard_dwaddr[27:14]));
 
   for (genvar h = 0; h < 2; h++) begin : g_hart
     p_guard_ends:  assert property (guard_valid[h] |-> guard_age_q[h] <= 7'd63);
+    p_no_arm_held: assert property (lr_gnt[h] && lr_blocked[h] |=> !guard_valid[h]);
     p_sc_reserved: assert property (sc_ok[h] |-> resv_valid_q[h] &&
                                     resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]);
     p_sc_exact:    assert property (sc_ok[h] == (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
@@ -116,6 +160,7 @@ bind crw_amo crw_amo_props u_amo_props (
     .sc_ok       (sc_ok),
     .lr_gnt      (lr_gnt),
     .sc_gnt      (sc_gnt),
+    .wr_valid    (wr_valid),
     .wr_dwaddr   (wr_dwaddr),
     .wr_gnt      (wr_gnt),
     .guard_valid (guard_valid),

@@ -7,6 +7,7 @@ module crw_bxb_formal (
     input logic [3:0]   ld_valid,
     input logic [59:0]  ld_waddr,
     input logic [3:0]   st_valid,
+    input logic [1:0]   st_atom,
     input logic [27:0]  st_dwaddr,
     input logic [127:0] st_wdata,
     input logic [15:0]  st_wmask,
@@ -39,6 +40,7 @@ module crw_bxb_formal (
   logic [3:0]  st_gnt;
   logic [1:0]  st_held;
   logic [1:0]  dma_gnt;
+  logic [2:0]  wr_valid;
   logic [7:0]  bank_req;
   logic [7:0]  bank_rmw;
 
@@ -51,6 +53,7 @@ module crw_bxb_formal (
       .ld_rvalid   (),
       .ld_rdata    (),
       .st_valid    (st_valid),
+      .st_atom     (st_atom),
       .st_dwaddr   (st_dwaddr),
       .st_wdata    (st_wdata),
       .st_wmask    (st_wmask),
@@ -74,7 +77,7 @@ module crw_bxb_formal (
       .guard_dwaddr(guard_dwaddr),
       .lr_gnt      (),
       .sc_gnt      (),
-      .wr_valid    (),
+      .wr_valid    (wr_valid),
       .wr_dwaddr   (),
       .wr_gnt      (),
       .bank_req    (bank_req),
@@ -351,6 +354,12 @@ module crw_bxb_formal (
       a_st_held0:      assert (!(held[0] && st_gnt[1:0] != 2'b00));
       a_st_held1:      assert (!(held[1] && st_gnt[3:2] != 2'b00));
       a_dma_held:      assert (!(dma_held && dma_gnt != 2'b00));
+
+      // ---------------------------------------------------------------- writes seen by the guards
+      a_wr_valid0:     assert (wr_valid[0] == ((st_valid[1:0] != 2'b00 || st_atom[0]) &&
+                                               st_kind[1:0] != KIND_LR));
+      a_wr_valid1:     assert (wr_valid[1] == ((st_valid[3:2] != 2'b00 || st_atom[1]) &&
+                                               st_kind[3:2] != KIND_LR));
     end
   end
 

@@ -9,6 +9,7 @@ module crw_bxb_props (
     input logic [59:0] ld_waddr,
     input logic [3:0]  ld_gnt,
     input logic [3:0]  st_valid,
+    input logic [1:0]  st_atom,
     input logic [27:0] st_dwaddr,
     input logic [3:0]  st_kind,
     input logic [1:0]  st_full,
@@ -19,6 +20,7 @@ module crw_bxb_props (
     input logic [1:0]  dma_gnt,
     input logic [1:0]  guard_valid,
     input logic [27:0] guard_dwaddr,
+    input logic [2:0]  wr_valid,
     input logic [7:0]  bank_req
 );
 
@@ -187,6 +189,12 @@ module crw_bxb_props (
   p_st_held1:      assert property (held[1] |-> st_gnt[3:2] == 2'b00);
   p_dma_held:      assert property (dma_held |-> dma_gnt == 2'b00);
 
+  // ---------------------------------------------------------------- writes seen by the guards
+  p_wr_valid0:     assert property (wr_valid[0] == ((st_valid[1:0] != 2'b00 || st_atom[0]) &&
+                                                    st_kind[1:0] != KIND_LR));
+  p_wr_valid1:     assert property (wr_valid[1] == ((st_valid[3:2] != 2'b00 || st_atom[1]) &&
+                                                    st_kind[3:2] != KIND_LR));
+
   for (genvar b = 0; b < 8; b++) begin : g_bank
     p_one_grant:   assert property (grants[b] <= 3'd1);
     p_rmw_quiet:   assert property (rmw_cycle_q[b] |-> grants[b] == 3'd0 && !bank_req[b]);
@@ -216,6 +224,7 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .ld_waddr    (ld_waddr),
     .ld_gnt      (ld_gnt),
     .st_valid    (st_valid),
+    .st_atom     (st_atom),
     .st_dwaddr   (st_dwaddr),
     .st_kind     (st_kind),
     .st_full     (st_full),
@@ -226,5 +235,6 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .dma_gnt     (dma_gnt),
     .guard_valid (guard_valid),
     .guard_dwaddr(guard_dwaddr),
+    .wr_valid    (wr_valid),
     .bank_req    (bank_req)
 );

@@ -11,6 +11,7 @@ module crw_bxb (
     ld_rvalid,
     ld_rdata,
     st_valid,
+    st_atom,
     st_dwaddr,
     st_wdata,
     st_wmask,
@@ -62,6 +63,7 @@ module crw_bxb (
 
   // ---------------------------------------------------------------- hart store lanes
   input wire [CRW_NUM_HARTS*2-1:0] st_valid;
+  input wire [CRW_NUM_HARTS-1:0] st_atom;
   input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
   input wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
   input wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
@@ -264,8 +266,10 @@ module crw_bxb (
   assign sc_gnt[0] = (|st_gnt_d[1:0]) & st_sc[0];
   assign sc_gnt[1] = (|st_gnt_d[3:2]) & st_sc[1];
 
-  assign wr_valid[0] = (|st_valid[1:0]) & st_write[0];
-  assign wr_valid[1] = (|st_valid[3:2]) & st_write[1];
+  // A ready SC or AMO off the lane, held or waiting for its slot, is still a
+  // write for the guards.
+  assign wr_valid[0] = (|st_valid[1:0] | st_atom[0]) & st_write[0];
+  assign wr_valid[1] = (|st_valid[3:2] | st_atom[1]) & st_write[1];
   assign wr_valid[2] = (|dma_valid) & dma_we;
   assign wr_dwaddr = {dma_dwaddr, st_dwaddr};
   assign wr_gnt[0] = (|st_gnt_d[1:0]) & st_write[0] & (~st_sc[0] | sc_ok[0]);

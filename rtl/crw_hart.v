@@ -40,6 +40,7 @@ module crw_hart (
     ld_gnt_is,
     ld_rdata_wb,
     st_valid_is,
+    st_atom_is,
     st_dwaddr_is,
     st_wdata_is,
     st_wmask_is,
@@ -104,6 +105,7 @@ module crw_hart (
 
   // ---------------------------------------------------------------- store lane
   output wire [1:0] st_valid_is;
+  output wire st_atom_is;
   output wire [CRW_DWADDR_W-1:0] st_dwaddr_is;
   output wire [2*CRW_XLEN-1:0] st_wdata_is;
   output wire [CRW_DW_BYTES-1:0] st_wmask_is;
@@ -446,6 +448,7 @@ module crw_hart (
       .atom_kind      (atom_kind),
       .atom_slot_is   (atom_slot_is),
       .st_valid_is    (st_valid_is),
+      .st_atom_is     (st_atom_is),
       .st_dwaddr_is   (st_dwaddr_is),
       .st_wdata_is    (st_wdata_is),
       .st_wmask_is    (st_wmask_is),

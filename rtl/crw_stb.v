@@ -45,6 +45,7 @@ module crw_stb (
     atom_kind,
     atom_slot_is,
     st_valid_is,
+    st_atom_is,
     st_dwaddr_is,
     st_wdata_is,
     st_wmask_is,
@@ -116,6 +117,7 @@ module crw_stb (
 
   // ---------------------------------------------------------------- store lane
   output wire [1:0] st_valid_is;
+  output wire st_atom_is;
   output wire [CRW_DWADDR_W-1:0] st_dwaddr_is;
   output wire [2*CRW_XLEN-1:0] st_wdata_is;
   output wire [CRW_DW_BYTES-1:0] st_wmask_is;
@@ -277,6 +279,11 @@ module crw_stb (
   assign st_wmask_is = mask_q[head_idx*DW_BYTES+:DW_BYTES];
   assign st_kind_is = head_kind;
   assign st_func_is = func_q[head_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+
+  // A ready SC or AMO stays off the lane while it is held or waits for its
+  // slot. The guards must still count it as a waiting write, or an LR of the
+  // guard's own hart arms again over it.
+  assign st_atom_is = head_atom & amo_spaced;
 
   // ---------------------------------------------------------------- head release
   wire [      1:0] lane_grant = st_gnt_is & st_valid_is;

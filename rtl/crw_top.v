@@ -258,6 +258,7 @@ module crw_top (
   wire [             CRW_NUM_HARTS*2-1:0] ld_gnt;
   wire [    CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
   wire [             CRW_NUM_HARTS*2-1:0] st_valid;
+  wire [               CRW_NUM_HARTS-1:0] st_atom;
   wire [  CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
   wire [    CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
   wire [  CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
@@ -364,6 +365,7 @@ module crw_top (
       .ld_gnt_is    (ld_gnt[0*2+:2]),
       .ld_rdata_wb  (ld_rdata[0*2*CRW_XLEN+:2*CRW_XLEN]),
       .st_valid_is  (st_valid[0*2+:2]),
+      .st_atom_is   (st_atom[0]),
       .st_dwaddr_is (st_dwaddr[0*CRW_DWADDR_W+:CRW_DWADDR_W]),
       .st_wdata_is  (st_wdata[0*2*CRW_XLEN+:2*CRW_XLEN]),
       .st_wmask_is  (st_wmask[0*CRW_DW_BYTES+:CRW_DW_BYTES]),
@@ -414,6 +416,7 @@ module crw_top (
       .ld_gnt_is    (ld_gnt[1*2+:2]),
       .ld_rdata_wb  (ld_rdata[1*2*CRW_XLEN+:2*CRW_XLEN]),
       .st_valid_is  (st_valid[1*2+:2]),
+      .st_atom_is   (st_atom[1]),
       .st_dwaddr_is (st_dwaddr[1*CRW_DWADDR_W+:CRW_DWADDR_W]),
       .st_wdata_is  (st_wdata[1*2*CRW_XLEN+:2*CRW_XLEN]),
       .st_wmask_is  (st_wmask[1*CRW_DW_BYTES+:CRW_DW_BYTES]),
@@ -436,6 +439,7 @@ module crw_top (
       .ld_rvalid   (ld_rvalid),
       .ld_rdata    (ld_rdata),
       .st_valid    (st_valid),
+      .st_atom     (st_atom),
       .st_dwaddr   (st_dwaddr),
       .st_wdata    (st_wdata),
       .st_wmask    (st_wmask),

@@ -69,6 +69,7 @@ module crw_stb_tb;
   logic [1:0]  atom_kind;
   logic        atom_slot_is;
   logic [1:0]  st_valid_is;
+  logic        st_atom_is;
   logic [13:0] st_dwaddr_is;
   logic [63:0] st_wdata_is;
   logic [7:0]  st_wmask_is;
@@ -121,6 +122,7 @@ module crw_stb_tb;
       .atom_kind      (atom_kind),
       .atom_slot_is   (atom_slot_is),
       .st_valid_is    (st_valid_is),
+      .st_atom_is     (st_atom_is),
       .st_dwaddr_is   (st_dwaddr_is),
       .st_wdata_is    (st_wdata_is),
       .st_wmask_is    (st_wmask_is),
@@ -340,6 +342,12 @@ module crw_stb_tb;
     else if (want_req && (atom_tag !== m_ent[m_head&7].tag || atom_kind !== m_ent[m_head&7].kind))
       fail($sformatf("atom tag/kind=%0d/%0d, expected %0d/%0d", atom_tag, atom_kind,
                      m_ent[m_head&7].tag, m_ent[m_head&7].kind));
+
+    // a ready atomic counts for the guards also while held or without its slot
+    if (st_atom_is !== expect_atom_req(1'b0, cycle))
+      fail($sformatf("st_atom_is=%b, expected %b (head %0d)", st_atom_is, expect_atom_req(1'b0, cycle), m_head));
+    else if (st_atom_is && st_held_is && m_ent[m_head&7].kind != K_LR)
+      lane_cases["held atomic"]++;
 
     l = expect_lane(atom_slot_is);
     if (st_valid_is !== l.valid) begin
@@ -822,7 +830,7 @@ module crw_stb_tb;
     foreach (fwd_cases[s]) $display("crw_stb_tb: forward %s: %0d", s, fwd_cases[s]);
     foreach (lane_cases[s]) $display("crw_stb_tb: lane %s: %0d", s, lane_cases[s]);
     if (merges == 0 || sq_with_cmt == 0 || sq_same_tag == 0 || n_kill == 0 || !fwd_cases.exists("several entries") ||
-        !fwd_cases.exists("wait") || !lane_cases.exists("atomic"))
+        !fwd_cases.exists("wait") || !lane_cases.exists("atomic") || !lane_cases.exists("held atomic"))
       fail("a required case was never exercised");
     if (errors == 0) begin
       $display("crw_stb_tb: PASS");
