@@ -54,9 +54,12 @@ failing netlist test would be listed here and would fail ``make synth``.
                                                                           synchronized reset clears the write cycle of the AMO before
                                                                           it happens, against section 9 of the interface specification. No
                                                                           test in the lists yet
-   18   A further write of the same agent that directly follows a held    Found by reading the RTL. The guard logic sees the end of a
-        write of one 32-bit word does not keep a new guard off            held store, SC or AMO of one word at its grant, so an LR in a
-                                                                          later cycle can arm over the next write of that hart to the
-                                                                          granule. Section 5.4 lists such a write among the cases in
-                                                                          which an LR does not arm. No test in the lists yet
+   18   A write that follows a held write of one 32-bit word in           Found by reading the RTL and seen in a probe simulation. A held
+        program order may be held by the next guard                       store, SC or AMO of one word stops counting as waiting at its
+                                                                          grant. In the probe, the store of hart 1 behind its held AMO to
+                                                                          the granule was committed after the AMO's response, reached the
+                                                                          lane four cycles after the AMO's grant, and was held by the
+                                                                          guard of an LR of hart 0 granted in between until hart 0's SC.
+                                                                          Section 5.4 does not say whether "follows it directly" covers
+                                                                          such a write. No test in the lists yet
    ==== ================================================================= =================================================================

@@ -680,3 +680,8 @@ unit list was not run again.
 The netlist tests passed with ``make synth``, and every test of the
 top-level list of that time (the 46 tests before the AXI and rule tests)
 also passed on the netlist with ``make synth GATE_TESTS=dv/tests/tests.list``.
+
+The test ``held_atomic_guard`` failed in each of its six rounds on the RTL
+before a held SC or AMO was counted as a waiting write, and passed after that
+change. With it the top-level and unit lists were run with ``make test``, and
+all 86 tests passed. The netlist tests were not run again.
