@@ -49,16 +49,20 @@ failing netlist test would be listed here and would fail ``make synth``.
                                                                           do not
    12   The netlist tests run without cell delays and without the bound   Timing is left to the path reports, and the checkers bind to
         checkers                                                          units that the flat netlist does not have
-   13   A held SC or AMO does not keep a new guard off its granule        Found by reading the RTL and seen in a probe simulation. Another
-                                                                          LR of the guard's hart re-arms in the cycle it ends the guard,
-                                                                          so that hart can hold the other hart's SC or AMO for as long as
-                                                                          it repeats LR, against section 5.4. No test in the lists yet
-   14   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
+   13   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
         margin of the hold repair (RMW operand register to macro data)    and the extracted wires take part of it back
-   15   The equivalence proof of the routed netlist pairs no registers,   A run with paired registers gave no answer: 66 constant register
+   14   The equivalence proof of the routed netlist pairs no registers,   A run with paired registers gave no answer: 66 constant register
         and checks the form of clock and reset controls on a best-effort  bits of the RTL, and 36 that no output depends on, have no
         basis only                                                        partner in the netlist
-   16   The merged GDS has been through neither a full DRC nor LVS        Not part of ``make pnr``. A run of the flow's minimal deck was
+   15   The merged GDS has been through neither a full DRC nor LVS        Not part of ``make pnr``. A run of the flow's minimal deck was
                                                                           stopped after 25 minutes, see section 14 of the synthesis and
                                                                           layout results
+   16   A write that follows a held write of one 32-bit word in           Found by reading the RTL and seen in a probe simulation. A held
+        program order may be held by the next guard                       store, SC or AMO of one word stops counting as waiting at its
+                                                                          grant. In the probe, the store of hart 1 behind its held AMO to
+                                                                          the granule was committed after the AMO's response, reached the
+                                                                          lane four cycles after the AMO's grant, and was held by the
+                                                                          guard of an LR of hart 0 granted in between until hart 0's SC.
+                                                                          Section 5.4 does not say whether "follows it directly" covers
+                                                                          such a write. No test in the lists yet
    ==== ================================================================= =================================================================
