@@ -43,15 +43,15 @@ The overall results of ``make synth`` are listed below.
    ===================================== ============================
    Figure                                Value
    ===================================== ============================
-   Cells                                 77,767
+   Cells                                 78,145
    Registers                             7,586
    SRAM macros                           16
    Area, macros included                 5.147 mm2
    Area, standard cells only             1.025 mm2
    Area, macros only                     4.122 mm2
-   Worst slack, path report (sign-off)   +2.51 ns
+   Worst slack, path report (sign-off)   +1.88 ns
    Total negative slack, path report     0.00 ns
-   Shortest period, layout estimate      10.90 ns
+   Shortest period, layout estimate      10.79 ns
    ===================================== ============================
 
 4. Worst slack by stage
@@ -59,7 +59,7 @@ The overall results of ``make synth`` are listed below.
 
 The worst path of each pipeline stage in the path report is listed below.
 In C1 the AMO path of the two-cycle read-modify-write comes first, because it
-holds the macro clock-to-output (8.95 ns), the AMO ALU and the macro data
+holds the macro clock-to-output (8.97 ns), the AMO ALU and the macro data
 setup in one cycle. The CSR rows are the paths of the PMP registers, whose
 region bounds are loaded one cycle after a CSR write.
 
@@ -68,21 +68,22 @@ region bounds are loaded one cycle after a CSR write.
    ===== =============================================================== ==========
    Stage Path                                                            Slack (ns)
    ===== =============================================================== ==========
-   C0    ``h0_req_op`` through IS to the store-buffer data of hart 0     +2.77
-   C0    request inputs to a macro write enable (bank 3)                 +4.26
-   C0    registers to a macro data input (bank 2)                        +4.47
-   C1    AMO: macro output, AMO ALU, macro data input (bank 2)           +4.47
-   C1    BK address (``crw_agu``) to the store buffer of hart 0          +3.27
-   C1    BK address (``crw_agu``) to the load queue of hart 0            +4.06
-   C1    macro output to the bank output register (bank 6)               +5.41
-   C2    registers to ``h1_req_ready``                                   +5.67
-   C2    bank output register to ``h0_rsp_data``                         +7.40
-   CSR   PMP address to region base register of hart 0 (``crw_mpu``)     +2.51
-   CSR   ``h1_csr_req_*`` inputs to the PMP address registers            +6.38
+   C0    ``h1_req_op`` to the store-buffer state of hart 0               +3.00
+   C0    request inputs to a macro write enable (bank 2)                 +4.09
+   C0    registers to a macro address input (bank 2)                     +4.57
+   C0    ``h1_req_op`` to ``h1_req_ready``, no register                  +4.73
+   C1    AMO: macro output, AMO ALU, macro data input (bank 6)           +4.58
+   C1    BK address (``crw_agu``) to the store buffer of hart 0          +3.15
+   C1    BK index (``crw_agu``) to the load queue of hart 1              +3.61
+   C1    macro output to the bank output register (bank 5)               +5.42
+   C2    crossbar registers to ``h1_rsp_data``                           +5.89
+   C2    bank output register to ``h0_rsp_data``                         +7.05
+   CSR   PMP address to region base register of hart 1 (``crw_mpu``)     +1.88
+   CSR   ``h1_csr_req_*`` inputs to the PMP address registers            +5.93
    ===== =============================================================== ==========
 
 With the 0.85 ns setup of the architecture in place of the Liberty value, the
-AMO path would keep +2.96 ns.
+AMO path would keep +3.06 ns.
 
 5. Top paths
 ============
@@ -95,20 +96,21 @@ worst first. Each line gives the worst endpoint of the group.
    ==== ============================================ ================================ ==========
    Rank Start                                        End                              Slack (ns)
    ==== ============================================ ================================ ==========
-   1    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.base_q``         +2.51
-   2    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.base_q``         +2.73
-   3    ``h0_req_op``                                ``u_hart0.u_stb.data_q``         +2.77
-   4    ``h1_req_op``                                ``u_hart0.u_stb.done_q``         +2.99
-   5    ``h1_req_op``                                ``u_hart0.u_stb.data_q``         +3.08
-   6    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.top_q``          +3.22
-   7    ``u_hart0.u_agu.bk_addr_q``                  ``u_hart0.u_stb.tail_ptr_q``     +3.27
-   8    ``h1_req_op``                                ``u_hart0.u_ldq.state_q``        +3.32
-   9    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.top_q``          +3.37
+   1    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.base_q``         +1.88
+   2    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.top_q``          +2.46
+   3    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.base_q``         +2.59
+   4    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.top_q``          +2.78
+   5    ``h1_req_op``                                ``u_hart0.u_stb.done_q``         +3.00
+   6    ``u_hart0.u_agu.bk_addr_q``                  ``u_hart0.u_stb.tail_ptr_q``     +3.15
+   7    ``h1_req_op``                                ``u_hart1.u_stb.done_q``         +3.31
+   8    ``h1_req_op``                                ``u_hart0.u_stb.head_ptr_q``     +3.35
+   9    ``h1_req_op``                                ``u_axs.rb_pend``                +3.39
    ==== ============================================ ================================ ==========
 
-Paths 4, 5 and 8 start at the request port of hart 1 and end in the state of
-hart 0. The two harts meet only at the crossbar, so these paths pass through
-the bank arbitration in C0.
+Paths 5 and 8 start at the request port of hart 1 and end in the state of
+hart 0, and path 9 ends in the read buffer of the AXI slave. The two harts and
+the AXI slave meet only at the crossbar, so these paths pass through the bank
+arbitration in C0.
 
 6. Netlist reset check
 ======================
@@ -141,12 +143,12 @@ does not apply to it. The tests and their results are listed below.
    ================ ===== =============================================== ======== ======
    Test             Seed  Traffic                                         Cycles   Result
    ================ ===== =============================================== ======== ======
-   random_shared    37    Both harts with AMOs, LR/SC, fences and         4,691    pass
+   random_shared    37    Both harts with AMOs, LR/SC, fences and         4,745    pass
                           squashes, and DMA bursts, in one shared region
-   random_shared    38    The same at another seed                        4,693    pass
-   amo_contention   24    AMOs at one bank alone, with DMA, with the      4,064    pass
+   random_shared    38    The same at another seed                        4,732    pass
+   amo_contention   24    AMOs at one bank alone, with DMA, with the      4,063    pass
                           other hart and with both
-   reset            32    Reset asserted three times inside traffic       1,575    pass
+   reset            32    Reset asserted three times inside traffic       1,650    pass
    ================ ===== =============================================== ======== ======
 
 Each test printed the same lines on the netlist as on the RTL with the same
@@ -160,12 +162,14 @@ second edge, so the macro inputs are known from the third edge on, and the
 model makes the macro contents unknown before the first write. No unknown
 enable or address was seen after that. With the macro model of the PDK in
 place of the one in ``dv/gate``, ``random_shared`` at seed 37 printed the same
-lines.
+lines on the netlist of an earlier RTL revision. That run was not repeated.
 
 The netlist also ran every test of ``dv/tests/tests.list`` (46 tests) with
 ``make synth GATE_TESTS=dv/tests/tests.list``, outside the normal run. All 46
 passed in about 4 minutes after synthesis, two at a time, and each printed
-the same lines, measured figures included, as in ``make test``.
+the same lines, measured figures included, as in ``make test``. This run was
+made on the netlist of an earlier RTL revision and was not repeated on the
+final one.
 
 8. Layout
 =========
@@ -229,17 +233,18 @@ layout are listed below.
 
 .. table:: Overall layout results (``make pnr``)
 
-   ===================================== ============================
+   ===================================== ========================================
    Figure                                Value
-   ===================================== ============================
-   Routed nets                           100,024
+   ===================================== ========================================
+   Routed nets                           99,376
    Unrouted nets                         0
    Router DRC violations                 0
    Core area                             6.741 mm2
    Utilization, macros included          79.8 %
-   Cells, macros included                99,441
-   Flow run time (4 threads)             244 s to 318 s in three runs
-   ===================================== ============================
+   Cells, macros included                98,779
+   Flow run time (4 threads)             198 s, sum of the flow's stages
+   Run time of ``make pnr``              401 s, synthesis and checks included
+   ===================================== ========================================
 
 The cell count includes the clock tree, the buffers and the hold buffers
 added by the layout, and leaves out fill cells. The timing figures of each
@@ -250,18 +255,20 @@ corner are listed below.
    ===================================== ========== ==========
    Figure                                Slow       Fast
    ===================================== ========== ==========
-   Worst setup slack                     +2.37 ns   +5.58 ns
+   Worst setup slack                     +2.55 ns   +5.61 ns
    Total negative setup slack            0.00 ns    0.00 ns
-   Worst hold slack                      +0.30 ns   +0.08 ns
+   Worst hold slack                      +0.26 ns   +0.085 ns
    Total negative hold slack             0.00 ns    0.00 ns
-   Worst recovery slack                  +9.58 ns   +12.92 ns
-   Worst removal slack                   +0.93 ns   +0.20 ns
+   Worst recovery slack                  +10.31 ns  +13.19 ns
+   Worst removal slack                   +0.89 ns   +0.20 ns
    ===================================== ========== ==========
 
-Note that the worst hold slack at the fast corner (+0.08 ns) is less than the
-0.2 ns margin of the hold repair. The repair meets the margin on the timing
-estimate of global routing, and the extracted wires of the routed layout take
-part of it back.
+Note that the worst hold slack at the fast corner (+0.085 ns) is less than
+the 0.2 ns margin of the hold repair. The repair did not reach the margin on
+the AXI write data paths. After it, the timing estimate of global routing
+still gave 0.00 ns at the fast corner from ``s_axi_wdata[57]`` to
+``u_axs.wb_data`` and counted one hold violation. The routed layout with
+extracted wires meets hold on every path.
 
 10. Worst paths by corner
 =========================
@@ -273,26 +280,27 @@ The three worst paths of each check and corner are listed below.
    ====== ====== ============================================ ============================================ ==========
    Corner Check  Start                                        End                                          Slack (ns)
    ====== ====== ============================================ ============================================ ==========
-   slow   setup  ``g_bank[4]`` macro 0 ``A_DOUT`` (AMO)        ``g_bank[4]`` macro 1 ``A_DIN[6]``           +2.37
-   slow   setup  ``g_bank[7]`` macro 1 ``A_DOUT`` (AMO)        ``g_bank[7]`` macro 1 ``A_DIN``              +2.38
-   slow   setup  ``h1_csr_req_addr[2]``                       ``u_hart1.u_mpu.pmpaddr_q``                  +2.49
-   fast   setup  ``rst_ni``                                   ``s_axi_arready``                            +5.58
-   fast   setup  ``rst_ni``                                   ``s_axi_rvalid``                             +5.64
-   fast   setup  ``h1_req_op[2]``                             ``h1_req_ready``                             +5.66
-   slow   hold   ``s_axi_wdata[58]``                          ``u_axs.wb_data``                            +0.30
-   slow   hold   ``s_axi_wdata[24]``                          ``u_axs.wb_data``                            +0.34
-   slow   hold   ``s_axi_wdata[20]``                          ``u_axs.wb_data``                            +0.34
-   fast   hold   ``g_bank[4].u_bank.rmw_operand_q``           ``g_bank[4]`` macro 0 ``A_DIN``              +0.08
-   fast   hold   ``g_bank[0].u_bank.rmw_operand_q``           ``g_bank[0]`` macro 0 ``A_DIN``              +0.10
-   fast   hold   ``g_bank[3].u_bank.rmw_operand_q``           ``g_bank[3]`` macro 1 ``A_DIN``              +0.10
+   slow   setup  ``g_bank[7]`` macro 0 ``A_DOUT[2]`` (AMO)    ``g_bank[7]`` macro 0 ``A_DIN[15]``          +2.55
+   slow   setup  ``g_bank[0]`` macro 0 ``A_DOUT[1]`` (AMO)    ``g_bank[0]`` macro 0 ``A_DIN[6]``           +2.57
+   slow   setup  ``g_bank[4]`` macro 1 ``A_DOUT[4]`` (AMO)    ``g_bank[4]`` macro 0 ``A_DIN[5]``           +2.76
+   fast   setup  ``h0_req_addr[0]``                           ``h0_req_ready``                             +5.61
+   fast   setup  ``h1_req_op[2]``                             ``h1_req_ready``                             +5.95
+   fast   setup  ``rst_ni``                                   ``h0_rsp_valid``                             +6.13
+   slow   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.26
+   slow   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.28
+   slow   hold   ``s_axi_wdata[45]``                          ``u_axs.wb_data``                            +0.28
+   fast   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.085
+   fast   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.09
+   fast   hold   ``s_axi_wdata[45]``                          ``u_axs.wb_data``                            +0.10
    ====== ====== ============================================ ============================================ ==========
 
 The worst setup paths at the slow corner are the AMO write of the second RMW
-cycle. The clock-to-output of the macro takes 8.83 ns of the 13.59 ns of the
-path, and the carry of the low half of the word reaches the data inputs of the
-high half. The path kept +4.47 ns in the path report of synthesis, with ideal
-clocks and wire loads by fan-out. The worst hold paths at the fast corner run
-from the RMW operand register to the data inputs of its own macro.
+cycle. The clock-to-output of the macro takes 8.95 ns of the 13.21 ns of the
+worst path, which runs from bit 2 of the low half of the word to the data
+input of bit 15 of the same half. The AMO path kept +4.58 ns in the path
+report of synthesis, with ideal clocks and wire loads by fan-out. The worst
+hold paths at both corners run from the AXI write data input to the write
+buffer of the AXI slave.
 
 11. Hold on macro pins
 ======================
@@ -307,12 +315,12 @@ below.
    ========== ====== ========== ==========
    Pins       Count  Slow (ns)  Fast (ns)
    ========== ====== ========== ==========
-   ``A_DIN``  256    +0.58      +0.08
-   ``A_ADDR`` 192    +0.73      +0.17
-   ``A_BM``   256    +0.79      +0.20
-   ``A_REN``  16     +0.92      +0.20
-   ``A_WEN``  16     +1.11      +0.27
-   ``A_MEN``  16     +1.13      +0.28
+   ``A_DIN``  256    +0.67      +0.11
+   ``A_ADDR`` 192    +0.71      +0.13
+   ``A_BM``   256    +0.67      +0.17
+   ``A_MEN``  16     +0.91      +0.18
+   ``A_WEN``  16     +1.03      +0.23
+   ``A_REN``  16     +1.02      +0.25
    ========== ====== ========== ==========
 
 12. Reset path
@@ -328,21 +336,23 @@ worst paths are listed below.
    ============================== ====== ============================================== ==========
    Check                          Corner Worst path                                     Slack (ns)
    ============================== ====== ============================================== ==========
-   Reset to SRAM pins, setup      slow   clear of ``u_hart1.u_ldq.state_q`` to          +2.59
-                                         ``g_bank[7]`` macro 1 ``A_ADDR[9]``
-   Reset to SRAM pins, setup      fast   to ``g_bank[7]`` macro 0                       +9.96
-   Reset to SRAM pins, hold       slow   clear of ``g_bank[0].u_bank.rmw_active_q`` to  +2.22
-                                         ``g_bank[0]`` macro 1
-   Reset to SRAM pins, hold       fast   clear of ``g_bank[0].u_bank.rmw_active_q`` to  +0.77
-                                         ``g_bank[0]`` macro 1 ``A_ADDR[8]``
-   Recovery                       slow   ``u_hart1.u_mpu.pmpaddr_q``                    +9.58
-   Recovery                       fast   ``u_hart1.u_mpu.pmpaddr_q``                    +12.92
-   Removal                        slow   ``u_hart0.u_ldq.addr_q``                       +0.93
-   Removal                        fast   ``u_hart0.u_mpu.pmpaddr_q``                    +0.20
+   Reset to SRAM pins, setup      slow   clear of ``u_hart0.u_stb.head_ptr_q`` to       +3.57
+                                         ``g_bank[3]`` macro 0 ``A_ADDR[6]``
+   Reset to SRAM pins, setup      fast   clear of ``u_hart0.u_stb.head_ptr_q`` to       +10.33
+                                         ``g_bank[3]`` macro 0 ``A_ADDR[6]``
+   Reset to SRAM pins, hold       slow   clear of ``g_bank[3].u_bank.rmw_active_q`` to  +2.79
+                                         ``g_bank[3]`` macro 1 ``A_DIN[0]``
+   Reset to SRAM pins, hold       fast   clear of ``g_bank[3].u_bank.rmw_active_q`` to  +1.01
+                                         ``g_bank[3]`` macro 1 ``A_DIN[0]``
+   Recovery                       slow   ``u_hart0.u_mpu.cfg_q``                        +10.31
+   Recovery                       fast   ``u_hart0.u_mpu.cfg_q``                        +13.19
+   Removal                        slow   ``u_axs.rb_data``                              +0.89
+   Removal                        fast   ``u_axs.rb_data``                              +0.20
    ============================== ====== ============================================== ==========
 
-At the slow corner the latest clear is reached 6.49 ns after the clock edge,
-against 8.90 ns in the first layout.
+At the slow corner the clear of the worst recovery path is reached 5.80 ns
+after the clock edge, against 8.90 ns for the latest clear in the first
+layout.
 
 13. Routed netlist checks
 =========================
@@ -350,7 +360,7 @@ against 8.90 ns in the first layout.
 The routed netlist is proved equal to the RTL by the equivalence checker,
 with the 16 macros compared at their pins. The reference is the RTL with
 ``SYNTHESIS`` defined, and only exit status 0 of the checker passes. The check
-passed in about two minutes. What the pass claims is listed below.
+passed in just over one minute. What the pass claims is listed below.
 
 .. table:: Claims of the equivalence check (``make pnr``)
 
@@ -378,9 +388,9 @@ The following checks were not run:
 - A full design rule check and LVS of the merged GDS. The router reports no
   violation, and the power grid analysis of the flow finds every shape of VDD
   and VSS connected. The minimal KLayout deck of the flow's platform was run
-  once by hand on the GDS of ``make pnr`` and stopped after 25 minutes, within
-  its density rules. The width and spacing rules of Activ, GatPoly, Cont and
-  Metal1 to Metal5 found no violation. The global density rules of Activ and
+  once by hand on the GDS of an earlier ``make pnr`` run and stopped after 25
+  minutes, within its density rules. The width and spacing rules of Activ,
+  GatPoly, Cont and Metal1 to Metal5 found no violation. The global density rules of Activ and
   of Metal1 to Metal5 each reported one violation, as no fill was inserted.
   The rules after them (local coverage, vias, top metals and pins) were not
   reached.
