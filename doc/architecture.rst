@@ -202,7 +202,7 @@ An AMO holds its bank for a two-cycle read-modify-write. The read is granted
 in t. In t+1 the ALU in crw_amo computes from the macro output, the new value
 is written at the end of t+1, and the bank grants nothing else in t+1. The
 old value is loaded into the output register at the end of t+1 and returns
-in WB like a load. This path holds the SRAM clock-to-output of 8.95 ns at the
+in WB like a load. This path holds the SRAM clock-to-output of 8.97 ns at the
 slow corner, a 32-bit ALU and the data setup of the macro in one cycle, so it
 is the first path checked in synthesis. LR and SC use one bank cycle.
 

@@ -49,8 +49,9 @@ failing netlist test would be listed here and would fail ``make synth``.
                                                                           do not
    12   The netlist tests run without cell delays and without the bound   Timing is left to the path reports, and the checkers bind to
         checkers                                                          units that the flat netlist does not have
-   13   Hold slack at the fast corner is +0.08 ns, less than the 0.2 ns   The hold repair meets the margin on the global-route estimate,
-        margin of the hold repair (RMW operand register to macro data)    and the extracted wires take part of it back
+   13   Hold slack at the fast corner is +0.085 ns, less than the 0.2 ns  The hold repair does not reach the margin on these paths. After
+        margin of the hold repair (AXI write data input to the write      it the global-route estimate still gave 0.00 ns at the fast
+        buffer of the AXI slave)                                          corner and one hold violation. The routed layout meets hold
    14   The equivalence proof of the routed netlist pairs no registers,   A run with paired registers gave no answer: 66 constant register
         and checks the form of clock and reset controls on a best-effort  bits of the RTL, and 36 that no output depends on, have no
         basis only                                                        partner in the netlist

@@ -744,4 +744,5 @@ also passed on the netlist with ``make synth GATE_TESTS=dv/tests/tests.list``.
 The test ``held_atomic_guard`` failed in each of its six rounds on the RTL
 before a held SC or AMO was counted as a waiting write, and passed after that
 change. With it the top-level and unit lists were run with ``make test``, and
-all 86 tests passed. The netlist tests were not run again.
+all 86 tests passed. The netlist tests were then run again on the final RTL
+by ``make synth`` within ``make pnr``, and all four passed.

@@ -52,14 +52,14 @@ reset check of the routed netlist.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Unrouted nets | 0 | 0 of 100,024 |
+| Unrouted nets | 0 | 0 of 99,376 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, slow corner | 0 ns or more | +2.37 ns |
-| Worst hold slack, slow corner | 0 ns or more | +0.30 ns |
-| Worst setup slack, fast corner | 0 ns or more | +5.58 ns |
-| Worst hold slack, fast corner | 0 ns or more | +0.08 ns |
-| Reset through the flop clears to the SRAM pins, setup and hold | 0 ns or more | +2.59 ns, +0.77 ns |
-| Core area, utilization, cells | | 6.741 mm2, 79.8 %, 99,441 |
+| Worst setup slack, slow corner | 0 ns or more | +2.55 ns |
+| Worst hold slack, slow corner | 0 ns or more | +0.26 ns |
+| Worst setup slack, fast corner | 0 ns or more | +5.61 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.085 ns |
+| Reset through the flop clears to the SRAM pins, setup and hold | 0 ns or more | +3.57 ns, +1.01 ns |
+| Core area, utilization, cells | | 6.741 mm2, 79.8 %, 98,779 |
 | Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
 | Reset check of the routed netlist | pass | pass |
 
