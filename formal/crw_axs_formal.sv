@@ -236,4 +236,180 @@ module crw_axs_formal #(
     end
   end
 
+  // ==========================================================================
+  // Induction helpers
+  // ==========================================================================
+
+`ifdef CRW_FORMAL_WRITE
+  // ---------------------------------------------------------------- write side
+  // Accepted bursts wait in the address queue, then one is in the engine, and
+  // those with every beat taken wait for their response in order. The last
+  // beats still in the beat buffer or on the lane are the bursts not yet
+  // marked done.
+  logic       wr_busy;
+  logic [2:0] wr_outst;
+  logic [2:0] wr_data_resp;
+  logic [2:0] wr_queued;
+  logic [2:0] wr_marked;
+  logic [2:0] wr_lasts;
+
+  always_comb begin
+    wr_busy      = dut.u_wr_agen.busy_q;
+    wr_outst     = wq_tail_q - wq_resp_q;
+    wr_data_resp = wq_data_q - wq_resp_q;
+    wr_queued    = wq_tail_q - wq_data_q - 3'(wr_busy);
+    wr_marked    = '0;
+    for (int k = 0; k < 4; k++) wr_marked = wr_marked + 3'(dut.bq_done[k]);
+    wr_lasts = 3'(dut.lane_we_q && dut.lane_valid_q != 2'b00 && dut.lane_last_q);
+    for (int k = 0; k < 2; k++) begin
+      if (2'(k) < dut.wb_count_q) wr_lasts = wr_lasts + 3'(dut.wb_last[dut.wb_head_q^1'(k)]);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_w_count:   assert (dut.wr_outst_q == wr_outst && wr_data_resp <= wr_outst &&
+                           (!wr_busy || wq_tail_q != wq_data_q));
+      h_w_ready:   assert ((!dut.awready_q || dut.wr_outst_q < 3'd4) &&
+                           dut.wready_q == (wr_busy && dut.wb_count_q != 2'd2));
+      h_awq_count: assert (dut.awq_count_q == wr_queued &&
+                           dut.awq_tail_q == dut.awq_head_q + wr_queued[1:0]);
+      h_w_beat:    assert (wr_busy ? (w_beat_q <= wq_len[wq_data_q] &&
+                                      dut.u_wr_agen.left_q == wq_len[wq_data_q] - w_beat_q &&
+                                      dut.wr_id_q == wq_id[wq_data_q])
+                                   : w_beat_q == 8'd0);
+      h_wb_count:  assert (dut.wb_count_q <= 2'd2 &&
+                           dut.wb_tail_q == (dut.wb_head_q ^ dut.wb_count_q[0]));
+      h_bq_tail:   assert (dut.bq_tail_q == dut.bq_head_q + wr_data_resp[1:0] &&
+                           dut.bq_mark_q == dut.bq_head_q + wr_marked[1:0] &&
+                           wr_marked + wr_lasts == wr_data_resp);
+    end
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : g_write_entry
+    always_comb begin
+      if (rst_ni) begin
+        h_awq_entry: assert (3'(k) >= wr_queued ||
+                             (dut.awq_id[dut.awq_head_q+2'(k)] ==
+                                  wq_id[wq_data_q+3'(wr_busy)+3'(k)] &&
+                              dut.awq_len[dut.awq_head_q+2'(k)] ==
+                                  wq_len[wq_data_q+3'(wr_busy)+3'(k)]));
+        h_bq_entry:  assert (3'(k) >= wr_data_resp ||
+                             dut.bq_id[dut.bq_head_q+2'(k)] == wq_id[wq_resp_q+3'(k)]);
+        h_bq_done:   assert (dut.bq_done[dut.bq_head_q+2'(k)] == (3'(k) < wr_marked));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- write reach
+  // A queue counts as wrapped once its head has passed the last entry, so
+  // every entry has been used and freed at least once.
+  logic awq_wrapped_q;
+  logic bq_wrapped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      awq_wrapped_q <= 1'b0;
+      bq_wrapped_q  <= 1'b0;
+    end else begin
+      if (dut.wr_load && dut.awq_head_q == 2'd3) awq_wrapped_q <= 1'b1;
+      if (b_hs && dut.bq_head_q == 2'd3) bq_wrapped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_w_outst: cover (dut.wr_outst_q == 3'd4 && awq_wrapped_q && bq_wrapped_q);
+      c_w_done:  cover (dut.bq_done == 4'hf && bq_wrapped_q);
+      c_wb_full: cover (dut.wb_count_q == 2'd2 && dut.lane_write);
+    end
+  end
+`endif
+
+`ifdef CRW_FORMAL_READ
+  // ---------------------------------------------------------------- read side
+  // The beats in the read buffer, the beat in the engine and the queued
+  // bursts continue the reference stream from its head in order.
+  logic       rd_busy;
+  logic [2:0] rb_burst [0:3];
+  logic [7:0] rb_beat  [0:3];
+  logic [2:0] rd_burst;
+  logic [7:0] rd_beat;
+  logic [2:0] rd_base;
+  logic [2:0] rd_queued;
+
+  always_comb begin
+    rd_busy  = dut.u_rd_agen.busy_q;
+    rd_burst = rq_head_q;
+    rd_beat  = r_beat_q;
+    for (int p = 0; p < 4; p++) begin
+      rb_burst[p] = rd_burst;
+      rb_beat[p]  = rd_beat;
+      if (3'(p) < dut.rb_count_q) begin
+        if (dut.rb_last[dut.rb_head_q+2'(p)]) begin
+          rd_burst = rd_burst + 3'd1;
+          rd_beat  = 8'd0;
+        end else begin
+          rd_beat = rd_beat + 8'd1;
+        end
+      end
+    end
+    rd_base   = rd_burst + 3'(rd_busy);
+    rd_queued = rq_tail_q - rd_base;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_r_count:   assert (dut.rd_outst_q == 3'(rq_tail_q - rq_head_q) &&
+                           (!dut.arready_q || dut.rd_outst_q < 3'd4) &&
+                           3'(rd_base - rq_head_q) <= 3'(rq_tail_q - rq_head_q));
+      h_rb_count:  assert (dut.rb_count_q <= 3'd4 &&
+                           dut.rb_tail_q == dut.rb_head_q + dut.rb_count_q[1:0]);
+      h_r_beat:    assert (rd_busy ? (rd_beat <= rq_len[rd_burst] &&
+                                      dut.u_rd_agen.left_q == rq_len[rd_burst] - rd_beat &&
+                                      dut.rd_id_q == rq_id[rd_burst])
+                                   : rd_beat == 8'd0);
+      h_arq_count: assert (dut.arq_count_q == rd_queued &&
+                           dut.arq_tail_q == dut.arq_head_q + rd_queued[1:0]);
+    end
+  end
+
+  for (genvar k = 0; k < 4; k++) begin : g_read_entry
+    always_comb begin
+      if (rst_ni) begin
+        h_rb_entry:  assert (3'(k) >= dut.rb_count_q ||
+                             (rb_beat[k] <= rq_len[rb_burst[k]] &&
+                              dut.rb_id[dut.rb_head_q+2'(k)] == rq_id[rb_burst[k]] &&
+                              dut.rb_last[dut.rb_head_q+2'(k)] ==
+                                  (rb_beat[k] == rq_len[rb_burst[k]])));
+        h_arq_entry: assert (3'(k) >= rd_queued ||
+                             (dut.arq_id[dut.arq_head_q+2'(k)] == rq_id[rd_base+3'(k)] &&
+                              dut.arq_len[dut.arq_head_q+2'(k)] == rq_len[rd_base+3'(k)]));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- read reach
+  // Wrapped as on the write side.
+  logic arq_wrapped_q;
+  logic rb_wrapped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      arq_wrapped_q <= 1'b0;
+      rb_wrapped_q  <= 1'b0;
+    end else begin
+      if (dut.rd_load && dut.arq_head_q == 2'd3) arq_wrapped_q <= 1'b1;
+      if (r_hs && dut.rb_head_q == 2'd3) rb_wrapped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      c_r_outst: cover (dut.rd_outst_q == 3'd4 && arq_wrapped_q);
+      c_r_full:  cover (dut.rb_count_q == 3'd4 && rb_wrapped_q && !rready);
+    end
+  end
+`endif
+
 endmodule
