@@ -3,7 +3,7 @@
 // ============================================================================
 
 module crw_axs_formal #(
-    parameter int ID_W = 2
+    parameter int ID_W = 4
 ) (
     input logic            clk,
     input logic [ID_W-1:0] awid,
@@ -132,21 +132,13 @@ module crw_axs_formal #(
       if (aw_wait_q) assume (awvalid && {awid, awaddr, awlen, awsize, awburst} == aw_q);
       if (ar_wait_q) assume (arvalid && {arid, araddr, arlen, arsize, arburst} == ar_q);
       assume ((dma_gnt & ~dma_valid) == 2'b00);
+      assume (dma_rvalid == read_gnt_q[1]);
+
       // Data, high address bits and lengths past 16 beats change no count or
       // order, so they are fixed to keep the check fast.
       assume (awaddr[31:8] == 24'd0 && araddr[31:8] == 24'd0);
       assume (awlen[7:4] == 4'd0 && arlen[7:4] == 4'd0);
       assume (wdata == 64'd0 && dma_rdata == 64'd0);
-
-      // Each side is checked with the other side idle, which keeps the depth
-      // reachable. Both sides together run in simulation.
-`ifdef CRW_FORMAL_WRITE
-      assume (!arvalid);
-`endif
-`ifdef CRW_FORMAL_READ
-      assume (!awvalid && !wvalid);
-`endif
-      assume (dma_rvalid == read_gnt_q[1]);
     end else begin
       assume (!awvalid && !wvalid && !arvalid);
     end
@@ -218,21 +210,17 @@ module crw_axs_formal #(
 
   always_comb begin
     if (rst_ni) begin
-`ifdef CRW_FORMAL_WRITE
       // ---------------------------------------------------------------- write side
       a_w_in_burst:   assert (!w_hs || wq_data_q != wq_tail_q);
       a_b_after_data: assert (!bvalid || wq_resp_q != wq_data_q);
       a_b_order:      assert (!bvalid || bid == wq_id[wq_resp_q]);
       a_w_outst:      assert (3'(wq_tail_q - wq_resp_q) <= 3'd4);
-`endif
-`ifdef CRW_FORMAL_READ
 
       // ---------------------------------------------------------------- read side
       a_r_in_burst:   assert (!rvalid || rq_head_q != rq_tail_q);
       a_r_order:      assert (!rvalid || rid == rq_id[rq_head_q]);
       a_r_last:       assert (!rvalid || rlast == (r_beat_q == rq_len[rq_head_q]));
       a_r_outst:      assert (3'(rq_tail_q - rq_head_q) <= 3'd4);
-`endif
     end
   end
 
@@ -240,7 +228,6 @@ module crw_axs_formal #(
   // Induction helpers
   // ==========================================================================
 
-`ifdef CRW_FORMAL_WRITE
   // ---------------------------------------------------------------- write side
   // Accepted bursts wait in the address queue, then one is in the engine, and
   // those with every beat taken wait for their response in order. The last
@@ -324,9 +311,7 @@ module crw_axs_formal #(
       c_wb_full: cover (dut.wb_count_q == 2'd2 && dut.lane_write);
     end
   end
-`endif
 
-`ifdef CRW_FORMAL_READ
   // ---------------------------------------------------------------- read side
   // The beats in the read buffer, the beat in the engine and the queued
   // bursts continue the reference stream from its head in order.
@@ -410,6 +395,5 @@ module crw_axs_formal #(
       c_r_full:  cover (dut.rb_count_q == 3'd4 && rb_wrapped_q && !rready);
     end
   end
-`endif
 
 endmodule
