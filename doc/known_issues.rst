@@ -22,8 +22,8 @@ failing.
    4    No top-level test runs on the synthesized netlist                 Only the reset check of ``make synth`` simulates the netlist
    5    The path from the synchronized reset through the flop clears to   The synthesis report times data paths only, and the reset tree
         the SRAM pins is not reported on its own                          is timed at layout
-   6    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
-        AXI write and read at depth 14                                    and k-induction needs invariants not yet written
+   6    The store-buffer byte properties are proved to depth 7 only, and  The inductive step of the queue of committed bytes did not finish
+        with no squash or failed check                                    within the time limit of ``make formal``
    7    crw_ldq has no formal harness                                     Not yet written; its ordering is covered by top-level tests
    8    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run

@@ -25,7 +25,7 @@ The kinds of check and the make target that runs each are listed below.
    Top-level          Directed, random and measuring tests of ``crw_top``        ``make test``
    Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
    Checker            Assertions and cover points bound into the units           ``make test``
-   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           no target yet
+   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           ``make formal``
                       ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
    ================== ========================================================== ==============
@@ -129,30 +129,91 @@ model and fails if a required case was never reached.
 ----------
 
 The proof tasks of ``make formal`` are listed below with their mode and
-depth. A bounded task proves its properties for the stated number of cycles
-after reset only. The depths are those that finish within the time limit of
-the run.
+depth. The crw_axs and crw_stb proofs run at the shipped queue sizes. A
+k-induction task holds in every reachable state, and its depth is the
+induction length. The unbounded
+task is proved by PDR. A bounded task holds for the stated number of cycles
+after reset only. A cover task shows, by a trace from reset, that the
+assumptions of the proofs of its unit let the unit reach the states listed
+in section 2.4. Every task finished within the time limit of the run, as
+given in section 7.
 
 .. table:: Proofs
 
-   ========== ======= ============== ====== ===========================================================
-   Unit       Task    Mode           Depth  Properties
-   ========== ======= ============== ====== ===========================================================
-   crw_amo    prove   k-induction    4      a_one_guard, a_guard_ends, a_sc_reserved, a_sc_exact,
-                                            a_resv_state, a_guard_count
-   crw_axs    write   bounded        18     a_w_in_burst, a_b_after_data, a_b_order, a_w_outst
-   crw_axs    read    bounded        16     a_r_in_burst, a_r_order, a_r_last, a_r_outst
-   crw_bxb    prove   unbounded      --     a_ld_presented, a_st_presented, a_dma_presented,
-                                            a_st_held0, a_st_held1, a_dma_held, a_one_grant,
-                                            a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
-                                            a_gave_way, a_load_first, a_full_first, a_ld_bound,
-                                            a_st_bound
-   crw_stb    ctrl    k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
-                                            a_committed_kept, a_lane_live
-   crw_stb    bytes   bounded        7      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound
-   ========== ======= ============== ====== ===========================================================
+   ========== =========== ============== ====== ===========================================================
+   Unit       Task        Mode           Depth  Properties or cover points
+   ========== =========== ============== ====== ===========================================================
+   crw_amo    prove       k-induction    4      a_one_guard, a_guard_ends, a_sc_reserved, a_sc_exact,
+                                                a_resv_state, a_guard_count
+   crw_axs    prove       k-induction    2      a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
+                                                a_r_in_burst, a_r_order, a_r_last, a_r_outst
+   crw_axs    reach       cover          24     c_w_outst, c_w_done, c_wb_full, c_r_outst, c_r_full
+   crw_bxb    prove       unbounded      --     a_ld_presented, a_st_presented, a_dma_presented,
+                                                a_st_held0, a_st_held1, a_dma_held, a_one_grant,
+                                                a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
+                                                a_gave_way, a_load_first, a_full_first, a_ld_bound,
+                                                a_st_bound
+   crw_stb    ctrl        k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
+                                                a_committed_kept, a_lane_live
+   crw_stb    slots       k-induction    1      Byte check invariants of the slot fields and the merge
+                                                target
+   crw_stb    groups      k-induction    1      Byte check invariants of the merge groups
+   crw_stb    bytes       bounded        7      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound
+   crw_stb    reach       cover          16     c_full, c_squash_full
+   crw_stb    bytes_reach cover          16     c_byte_full, c_byte_merged
+   ========== =========== ============== ====== ===========================================================
 
-2.4 Protocol models
+The crw_axs proof runs reads and writes together with an ID width of 4. It
+fixes data to zero, addresses to the low 256 bytes and lengths to 16 beats
+or fewer, because these change no count or order.
+
+The crw_stb byte check watches two bytes in different 64-bit words and runs
+on plain stores with no squash and no failed check. Squash, dead entries and
+atomics are left to the ctrl task and to simulation. Its invariants of the
+slot fields, the merge target and the merge groups are proved by the slots
+and groups tasks. Each of these takes the invariants of the tasks before it
+as assumptions (ctrl, then slots, then groups), and the byte tasks only
+narrow the assumptions of ctrl, so every state they reach is one that ctrl
+reaches. The byte properties themselves are proved by the bytes task to a
+bounded depth only, with all of these invariants assumed. This depth does
+not reach a full buffer after a head wrap, which takes 10 cycles (section
+2.4). The inductive step of the queue of committed bytes did not finish
+within the time limit of the run.
+
+The k-induction proofs of crw_axs and of the crw_stb byte invariants rest on
+invariants that tie the queues and slots of the design to the reference kept
+by the proof harness. These invariants are checked by the proofs only and
+are not bound into simulation.
+
+2.4 Proof reach
+---------------
+
+The cover points of the reach tasks are listed below. A queue counts as
+wrapped once its head pointer has passed the last entry, so every entry has
+been used and freed at least once. The step is the cycle after reset at
+which ``make formal`` reached the point.
+
+.. table:: Proof reach
+
+   ========== ============== ===== ================================================================
+   Unit       Cover point    Step  State reached
+   ========== ============== ===== ================================================================
+   crw_axs    c_w_outst      14    Four write bursts outstanding after the address and response
+                                   queues wrapped
+   crw_axs    c_w_done       20    Four write responses waiting after the response queue wrapped
+   crw_axs    c_wb_full      7     Beat buffer full while the lane holds a write
+   crw_axs    c_r_outst      10    Four read bursts outstanding after the address queue wrapped
+   crw_axs    c_r_full       12    Read buffer full with RREADY low after the buffer wrapped
+   crw_stb    c_full         10    All eight slots in use after the head wrapped
+   crw_stb    c_squash_full  10    Squash that removes entries of a full buffer after the head
+                                   wrapped
+   crw_stb    c_byte_full    10    Full buffer after the head wrapped, with two or more watched
+                                   bytes committed and not yet drained
+   crw_stb    c_byte_merged  5     Drain of a watched byte that passes over an older value merged
+                                   into the same slot
+   ========== ============== ===== ================================================================
+
+2.5 Protocol models
 -------------------
 
 The Murphi models and their properties are listed below.
@@ -561,6 +622,7 @@ The top-level list and the unit list were run at their listed seeds with
 ``make test``, and every test passed. The new top-level tests (the ``r2_``
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
-at further seeds. The proofs, the protocol
-models and the coverage run were not run for this plan, and the cover points
-were not counted.
+at further seeds. The proofs were run with ``make formal`` at two jobs, and
+every task of section 2.3 passed. The whole run took 365 s, and the longest
+task (crw_stb groups) took 172 s. The protocol models and the coverage run
+were not run for this plan, and the cover points were not counted.

@@ -438,8 +438,8 @@ module crw_stb_formal (
 
       // allocation within the room and the tag window
 `ifdef CRW_FORMAL_BYTES
-      // The byte check runs on plain stores without squash or failed checks,
-      // which the control proof covers, so that it reaches its depth.
+      // The byte check runs on plain stores without squash or failed checks.
+      // The control proof and simulation cover those.
       assume (!sq_valid && !kill_valid_bk && alloc_kind_is == KIND_STORE);
 `endif
 
@@ -562,5 +562,191 @@ module crw_stb_formal (
       end
     end
   end
+
+  // ---------------------------------------------------------------- reach
+  // The head counts as wrapped once it has passed the last slot, so every
+  // slot has been used and freed at least once.
+  logic wrapped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) wrapped_q <= 1'b0;
+    else if (stb_head_ptr[3]) wrapped_q <= 1'b1;
+  end
+
+`ifndef CRW_FORMAL_BYTES
+  always_comb begin
+    if (rst_ni) begin
+      c_full:        cover (st_full && wrapped_q);
+      c_squash_full: cover (st_full && wrapped_q && sq_valid && dut.squashed != 8'h00);
+    end
+  end
+`endif
+
+`ifdef CRW_FORMAL_BYTES
+  always_comb begin
+    if (rst_ni) begin
+      c_byte_full:   cover (st_full && wrapped_q && queue_count_q >= 4'd2);
+      c_byte_merged: cover ((seen[0] && seen_pop[0] >= 4'd2) || (seen[1] && seen_pop[1] >= 4'd2));
+    end
+  end
+
+  // ---------------------------------------------------------------- byte helpers
+  // A committed slot with bytes holds a group: itself and the merged slots
+  // that follow it. A watched byte stays queued while the holder of its group
+  // still holds the byte, and the holder carries the youngest value. Stamps
+  // rise in slot order, so the youngest is the only match. Every term is
+  // written per slot, so no index depends on the head.
+  logic [2:0] position    [0:7];
+  logic [7:0] holds;
+  logic [7:0] bytes_slot;
+  logic [7:0] holder_of   [0:7];
+  logic [7:0] queued;
+  logic [3:0] group_count [0:7];
+  logic [7:0] group_byte  [0:7];
+  logic [7:0] stamp_age   [0:7];
+
+  function automatic logic [2:0] watch_byte_of(input logic which);
+    return which ? watch_byte1 : watch_byte0;
+  endfunction
+
+  function automatic logic [13:0] watch_dwaddr_of(input logic which);
+    return which ? watch_dwaddr1 : watch_dwaddr0;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      logic       which;
+      logic [2:0] byte_at;
+      which         = dut.dwaddr_q[i*14+:14] == watch_dwaddr1;
+      byte_at       = watch_byte_of(which);
+      position[i]   = 3'(i) - head_idx;
+      holds[i]      = dut.dwaddr_q[i*14+:14] == watch_dwaddr_of(which) &&
+                      dut.mask_q[i*8+byte_at] && !dut.done_q[i*2+byte_at[2]];
+      bytes_slot[i] = waiting[i] && !dut.empty_q[i];
+      stamp_age[i]  = stamp_q - slot_stamp_q[i];
+    end
+
+    // holder: back from the slot over merged slots, never past the head
+    for (int i = 0; i < 8; i++) begin
+      logic open;
+      open         = 1'b1;
+      holder_of[i] = '0;
+      for (int k = 0; k < 8; k++) begin
+        int back;
+        back = (i + 8 - k) % 8;
+        if (open) begin
+          if (bytes_slot[back]) begin
+            holder_of[i][back] = 1'b1;
+            open               = 1'b0;
+          end else if (!waiting[back] || !dut.empty_q[back] || position[back] == 3'd0) begin
+            open = 1'b0;
+          end
+        end
+      end
+      queued[i] = waiting[i] && slot_watch_q[i] && (holder_of[i] & holds) != 8'h00;
+    end
+
+    // group: forward from its holder over merged slots
+    for (int j = 0; j < 8; j++) begin
+      logic open;
+      group_count[j] = 4'(queued[j]);
+      group_byte[j]  = queued[j] ? slot_byte_q[j] : 8'h00;
+      open           = 1'b1;
+      for (int k = 1; k < 8; k++) begin
+        int ahead;
+        ahead = (j + k) % 8;
+        if (!waiting[ahead] || !dut.empty_q[ahead] || position[ahead] == 3'd0) open = 1'b0;
+        if (open && queued[ahead]) begin
+          group_count[j] = group_count[j] + 4'd1;
+          group_byte[j]  = slot_byte_q[ahead];
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < 8; i++) begin : g_byte
+    localparam int Next = (i + 1) % 8;
+
+    logic        which;
+    logic [2:0]  byte_at;
+    logic [13:0] holder_dwaddr;
+    logic        holder_bit;
+
+    always_comb begin
+      which         = slot_which_q[i];
+      byte_at       = watch_byte_of(which);
+      holder_dwaddr = '0;
+      holder_bit    = 1'b0;
+      for (int j = 0; j < 8; j++) begin
+        if (holder_of[i][j]) begin
+          holder_dwaddr = holder_dwaddr | dut.dwaddr_q[j*14+:14];
+          holder_bit    = holder_bit | dut.mask_q[j*8+byte_at];
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        // committed slots and their groups
+        b_member:  assert (!waiting[i] || !dut.empty_q[i] ||
+                           (holder_of[i] != 8'h00 && dut.dwaddr_q[i*14+:14] == holder_dwaddr));
+        b_watched: assert (!waiting[i] || !slot_watch_q[i] ||
+                           (dut.dwaddr_q[i*14+:14] == watch_dwaddr_of(which) && holder_bit &&
+                            slot_byte_q[i] == slot_stamp_q[i]));
+        b_group:   assert (!bytes_slot[i] ||
+                           (holds[i] == (group_count[i] != 4'd0) &&
+                            (!holds[i] ||
+                             dut.data_q[i*64+watch_byte_of(dut.dwaddr_q[i*14+:14] == watch_dwaddr1)*8+:8]
+                                 == group_byte[i])));
+
+        // uncommitted slots keep their allocation fields
+        b_store:   assert (!live[i] || (slot_store_q[i] &&
+                                        (dut.empty_q[i] || dut.mask_q[i*8+:8] != 8'h00)));
+        b_fresh:   assert (!live[i] || slot_cmt_q[i] ||
+                           (!dut.empty_q[i] &&
+                            dut.done_q[i*2+:2] == {~|dut.mask_q[i*8+4+:4], ~|dut.mask_q[i*8+:4]} &&
+                            slot_watch_q[i] ==
+                                ((dut.dwaddr_q[i*14+:14] == watch_dwaddr0 && dut.mask_q[i*8+watch_byte0]) ||
+                                 (dut.dwaddr_q[i*14+:14] == watch_dwaddr1 && dut.mask_q[i*8+watch_byte1])) &&
+                            slot_which_q[i] ==
+                                (dut.dwaddr_q[i*14+:14] == watch_dwaddr1 && dut.mask_q[i*8+watch_byte1]) &&
+                            (!slot_dv_q[i] ||
+                             (slot_byte_q[i] == slot_stamp_q[i] &&
+                              dut.data_q[i*64+:64] == {8{slot_stamp_q[i]}}))));
+
+        // the two slots of one store share stamp, tag and data state
+        b_pair:    assert (!live[i] || !live[Next] || Next == int'(tail_q[2:0]) ||
+                           ((slot_stamp_q[i] != slot_stamp_q[Next] ||
+                             (slot_tag_q[i] == slot_tag_q[Next] &&
+                              dut.dwaddr_q[Next*14+:14] == dut.dwaddr_q[i*14+:14] + 14'd1 &&
+                              slot_cmt_q[i] == slot_cmt_q[Next] &&
+                              (slot_cmt_q[i] || slot_dv_q[i] == slot_dv_q[Next]))) &&
+                            (slot_cmt_q[i] || slot_cmt_q[Next] ||
+                             slot_tag_q[i] != slot_tag_q[Next] ||
+                             slot_stamp_q[i] == slot_stamp_q[Next])));
+
+        // stamps fall in age from head to tail, equal only for the two
+        // slots of one store, and no older than the slots behind them
+        b_stamp:   assert (!live[i] ||
+                           (stamp_age[i] != 8'd0 &&
+                            stamp_age[i] <= 8'(4'(tail_q - stb_head_ptr) - 4'(position[i])) &&
+                            (!live[Next] || Next == int'(tail_q[2:0]) ||
+                             stamp_age[Next] < stamp_age[i] ||
+                             (stamp_age[Next] == stamp_age[i] &&
+                              dut.dwaddr_q[Next*14+:14] != dut.dwaddr_q[i*14+:14]))));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // merge target is the youngest committed slot with bytes
+      b_last:  assert (dut.last_valid_q
+                       ? (bytes_slot[dut.last_idx_q] &&
+                          (holder_of[3'(cmt_q - 4'd1)] == (8'h01 << dut.last_idx_q)))
+                       : cmt_q == stb_head_ptr);
+    end
+  end
+`endif
 
 endmodule
