@@ -623,6 +623,6 @@ The top-level list and the unit list were run at their listed seeds with
 tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
 further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
 at further seeds. The proofs were run with ``make formal`` at two jobs, and
-every task of section 2.3 passed. The whole run took 365 s, and the longest
-task (crw_stb groups) took 172 s. The protocol models and the coverage run
+every task of section 2.3 passed. The whole run took 280 s, and the longest
+task (crw_stb groups) took 124 s, on a machine shared with other jobs. The protocol models and the coverage run
 were not run for this plan, and the cover points were not counted.
