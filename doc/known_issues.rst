@@ -18,8 +18,9 @@ failing netlist test would be listed here and would fail ``make synth``.
    ==== ================================================================= =================================================================
    No.  Item                                                              Reason or state
    ==== ================================================================= =================================================================
-   1    Three bounded proofs are shallow: store-buffer bytes at depth 6,  Deeper runs do not finish within the time of ``make formal``,
-        AXI write and read at depth 14                                    and k-induction needs invariants not yet written
+   1    The store-buffer byte properties are proved to depth 7 only, and  The inductive step of the queue of committed bytes did not finish
+        with no squash or failed check. Depth 7 does not reach a full     within the time limit of ``make formal``, and the unit takes no
+        buffer after a head wrap, which takes 10 cycles                   depth parameter for a run at a smaller size
    2    The load-queue proofs copy the issue-slot rules of crw_agu and    The grant bound follows from the crossbar proof by the argument
         assume a grant within seven offers, and the ready bound restarts  of the architecture's latency section, not by a proof. Simulation
         when a load is sent back to wait                                  checks the grant bound and the stage timing but not the slot

@@ -1,23 +1,28 @@
 # ============================================================================
 # crw_axs.sby : AXI slave proofs
 # ============================================================================
+#
+# The prove task is a complete proof by k-induction on the shipped queue
+# sizes, with reads and writes running together. The reach task shows that
+# the assumptions let every queue fill after its head pointer has wrapped:
+# four write bursts outstanding, four responses waiting, a full beat buffer,
+# four read bursts outstanding and a full read buffer.
 
 [tasks]
-write
-read
+prove
+reach
 
 [options]
-mode bmc
-write: depth 18
-read: depth 16
+prove: mode prove
+prove: depth 2
+reach: mode cover
+reach: depth 24
 
 [engines]
 smtbmc bitwuzla
-abc bmc3
 
 [script]
-write: read_slang -I include -D CRW_FORMAL_WRITE crw_axs_agen.v crw_axs.v crw_axs_formal.sv --top crw_axs_formal
-read: read_slang -I include -D CRW_FORMAL_READ crw_axs_agen.v crw_axs.v crw_axs_formal.sv --top crw_axs_formal
+read_slang -I include crw_axs_agen.v crw_axs.v crw_axs_formal.sv --top crw_axs_formal
 prep -top crw_axs_formal
 
 [files]
