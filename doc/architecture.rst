@@ -245,7 +245,11 @@ youngest committed entry when all of these hold:
 
 * both cover the same 64-bit word;
 * that entry has no half granted in an earlier cycle or in the commit cycle;
-* no FENCE or atomic lies between them in program order.
+* no LR, SC or AMO lies between them in program order.
+
+A FENCE with W in its predecessor set needs no rule here, because it is
+accepted only with an empty store buffer, so the older store has drained
+before the younger one can commit. Other FENCEs do not order two stores.
 
 The merged slot is left empty and is freed when the head passes it. Commit
 and squash in the same cycle apply the commit first, and squash never
