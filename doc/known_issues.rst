@@ -27,7 +27,7 @@ failing netlist test would be listed here and would fail ``make synth``.
                                                                           rules, and waits depend on the hart
    3    Mutants M10 and M30 are waived                                    Each is equivalent only together with a neighbouring unit, and
                                                                           no proof at that level was run
-   4    The write order check skips reads whose write it cannot name      1,240 of 754,735 reads of the tests of ``make test-top``, 2 of
+   4    The write order check skips reads whose write it cannot name      1,381 of 947,037 reads of the tests of ``make test``, 2 of
                                                                           them in the random tests, where values repeat or an AMO result
                                                                           matches the bytes of another write
    5    The unit checkers see a request withdrawn by a port reset as      They check only the payload of a request that stays presented,

@@ -812,3 +812,15 @@ The proofs were run with ``make formal`` at two jobs after the crw_axs and
 crw_stb invariants were added, and every task of section 2.3 passed. The
 whole run took 280 s, and the longest task (crw_stb groups) took 124 s, on a
 machine shared with other jobs.
+
+The final state of the lists was run with ``.ci/run`` on a clean clone, on a
+machine with 8 cores. All six targets passed, side by side, in 1,213 s. The
+test target ran the 86 tests of both lists in 142 s, and every test passed
+with no order error. The model named the write behind 945,620 reads, narrowed
+36 reads to an AMO and the write it read, and left 1,381 reads undecided, 2
+of them in the random tests, in 5,790,948 order checks. The 12 proof tasks
+of section 2.3 passed in 232 s. The coverage run reached 99.9 % of the lines
+(1,057 of 1,058) and of the branches (893 of 894) of ``rtl/`` and hit all 39
+cover points, in 1,213 s. The mutant run killed 25 of its 30 rows, with three
+rows equivalent by their proofs and two waived, in 905 s. The protocol models
+(``make model``) were not run for this plan.

@@ -111,11 +111,17 @@ from the PyPI package `spike`, run with `--log-commits` on programs built
 by `gcc-riscv64-unknown-elf` for rv32imac. The package needs Debian's
 `device-tree-compiler`. The simulator of that package has no option of its
 own for misaligned accesses, so the ISA string adds Zicclsm, with which it
-performs misaligned loads and stores instead of trapping them. The `isa_*` tests replay the committed traces, so
-CI does not need either tool.
+performs misaligned loads and stores instead of trapping them. The `isa_*`
+tests replay the committed traces, so CI does not need either tool.
 
 The tools that run each step and their versions are listed in `tools/README.rst`.
-`.ci/run` installs what CI needs and runs the CI command on a clean clone.
+`.ci/run` installs what CI needs and runs the six CI targets side by side on a
+clean clone, each with its own log in `build/ci`, and prints every log when
+all have ended. The coverage and mutant runs take a lower priority, so that
+the proofs stay inside their time limit. On a machine with 8 cores the whole
+run took 1,213 s, set by the coverage run (test 142 s, formal 232 s, mutants
+905 s, lint and elab under a minute). On 2 cores it will take about four
+times as long.
 
 ## Known issues
 
