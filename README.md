@@ -120,8 +120,7 @@ clean clone, each with its own log in `build/ci`, and prints every log when
 all have ended. The coverage and mutant runs take a lower priority, so that
 the proofs stay inside their time limit. On a machine with 8 cores the whole
 run took 1,213 s, set by the coverage run (test 142 s, formal 232 s, mutants
-905 s, lint and elab under a minute). On 2 cores it will take about four
-times as long.
+905 s, lint and elab under a minute). It was not timed on fewer cores.
 
 ## Known issues
 
