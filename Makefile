@@ -62,8 +62,13 @@ isa:
 	dv/isa/run_isa.sh $(BUILD)/isa
 
 # ---------------------------------------------------------------- formatting
+# The non-ANSI port declarations are kept in hand-aligned columns between
+# format-off markers, because the formatter aligns only ANSI port lists.
+FORMAT_FLAGS := --module_net_variable_alignment=align --named_port_alignment=align \
+                --named_parameter_alignment=align --case_items_alignment=align
+
 format:
-	verible-verilog-format --inplace $(filter-out +incdir+%,$(shell cat $(RTL_F)))
+	verible-verilog-format --inplace $(FORMAT_FLAGS) $(filter-out +incdir+%,$(shell cat $(RTL_F)))
 
 clean:
 	rm -rf $(BUILD)

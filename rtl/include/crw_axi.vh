@@ -9,6 +9,13 @@ localparam integer CRW_AXI_LEN_W     = 8;
 localparam integer CRW_AXI_MAX_BEATS = 16;
 localparam integer CRW_AXI_RD_OUTST  = 4;
 
+// ---------------------------------------------------------------- field widths
+localparam integer CRW_AXI_SIZE_W    = 3;
+localparam integer CRW_AXI_BURST_W   = 2;
+localparam integer CRW_AXI_CACHE_W   = 4;
+localparam integer CRW_AXI_PROT_W    = 3;
+localparam integer CRW_AXI_RESP_W    = 2;
+
 // ---------------------------------------------------------------- burst type
 localparam [1:0]   CRW_AXI_FIXED     = 2'b00;
 localparam [1:0]   CRW_AXI_INCR      = 2'b01;

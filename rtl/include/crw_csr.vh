@@ -2,6 +2,8 @@
 // crw_csr.vh : PMP CSR numbers and pmpcfg fields
 // ============================================================================
 
+localparam integer CRW_CSR_ADDR_W    = 12;
+
 localparam [11:0]  CRW_CSR_PMPCFG0   = 12'h3a0;
 localparam [11:0]  CRW_CSR_PMPCFG3   = 12'h3a3;
 localparam [11:0]  CRW_CSR_PMPADDR0  = 12'h3b0;

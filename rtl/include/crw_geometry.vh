@@ -6,6 +6,7 @@
 localparam integer CRW_XLEN          = 32;
 localparam integer CRW_DW_BYTES      = 8;
 localparam integer CRW_WORD_BYTES    = 4;
+localparam integer CRW_DW_WORDS      = 2;
 
 // ---------------------------------------------------------------- TCM window
 localparam [31:0]  CRW_TCM_BASE      = 32'h0000_0000;

@@ -27,11 +27,14 @@ localparam [4:0]   CRW_OP_AMOMINU    = 5'h19;
 localparam [4:0]   CRW_OP_AMOMAXU    = 5'h1a;
 
 // ---------------------------------------------------------------- access size (op[1:0] of loads and stores)
+localparam integer CRW_ACC_SIZE_W    = 2;
+localparam integer CRW_BYTE_OFF_W    = 2;
 localparam [1:0]   CRW_SIZE_B        = 2'd0;
 localparam [1:0]   CRW_SIZE_H        = 2'd1;
 localparam [1:0]   CRW_SIZE_W        = 2'd2;
 
 // ---------------------------------------------------------------- fence set bits
+localparam integer CRW_FENCE_SET_W   = 4;
 localparam integer CRW_FENCE_W_BIT   = 0;
 localparam integer CRW_FENCE_R_BIT   = 1;
 localparam integer CRW_FENCE_O_BIT   = 2;
