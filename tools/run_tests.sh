@@ -31,7 +31,7 @@ run_one() {
   timeout 1200 "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" \
     --cache "$out/cache" "${args[@]}" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
-     && ! grep -qE "^$top: FAIL|Assertion failed|\\\$error|Error:" "$log"; then
+     && ! grep -qE "^$top: FAIL|Assertion failed|\\\$error|Error:|^(ERROR|FATAL): " "$log"; then
     echo "PASS $name $seed" >"$log.result"
   else
     echo "FAIL $name $seed (exit $status)" >"$log.result"
