@@ -13,10 +13,12 @@ architecture, and the fixes are part of the Crowthorne-LSU microarchitecture
 document and the interface specification.
 
 The findings are listed below with their severity, their fix and the test or
-run that covers them. Tests are top-level tests of ``make test``, and model
-runs are those of ``make model``. Every test named here is in the test list
-and passed in the last run of ``make test``, and both models passed in the
-last run of ``make model``.
+run that covers them. Tests are top-level tests of ``make test``, proofs are
+tasks of ``make formal``, and model runs are those of ``make model``. Every
+test named here is in the top-level test list and passed in the last CI run,
+as did the proofs. The timing named here was met in the last runs of
+``make synth`` and ``make pnr``. Both models passed in the last run of
+``make model``, which was made on their present files.
 
 .. list-table:: Design-review findings
    :header-rows: 1
@@ -47,8 +49,8 @@ last run of ``make model``.
      - The RMW takes exactly two cycles. The ALU works from the macro output,
        the write is at the end of t+1 and the bank grants nothing else in
        t+1.
-     - Tests ``amo_lw`` and ``amo_lrsc_counter``; the AMO path is timed by
-       ``make synth``
+     - Tests ``amo_lw`` and ``amo_lrsc_counter``; crw_bxb proof
+       (``a_rmw_quiet``); the AMO path is timed by ``make synth``
    * - DR-3
      - A byte store is committed at the head and its even half is granted in
        cycle c. A second byte store to the same word is committed in c and
@@ -68,7 +70,7 @@ last run of ``make model``.
      - A drain half that has given way once to its own hart's load at a bank
        goes first there, so a load loses at most one turn to its own drain.
      - Tests ``dr4_mailbox`` and ``dr4_mailbox_dma`` under the cycle
-       watchdog
+       watchdog; crw_bxb proof (``a_gave_way``, ``a_st_bound``)
    * - DR-5
      - LRs of hart 0 to x and of hart 1 to x+4 (one granule, two banks) are
        granted in one cycle. Both arm a guard, each holds the other's SC, and
@@ -76,7 +78,8 @@ last run of ``make model``.
      - Missed target
      - At most one guard per granule. Same-cycle LRs to one granule
        alternate the right to arm.
-     - Test ``lr_same_cycle``; crw_protocol model, ``make model``
+     - Test ``lr_same_cycle``; crw_amo proof (``a_one_guard``);
+       crw_protocol model, ``make model``
    * - DR-6
      - Hart 0 polls a lock with ``lr.w`` and ``bnez`` while hart 1's releasing
        store is held by the guard. When the guard expires, hart 0's next LR
@@ -96,7 +99,8 @@ last run of ``make model``.
      - A load that lost arbitration keeps the IS slot until granted. An
        atomic held by a guard leaves the rotation. AMO traffic is limited as
        in R2-5. The bound is C7 with plain traffic and C8 with AMOs.
-     - Tests ``latency`` and ``latency_amo``
+     - Tests ``latency``, ``latency_amo`` and ``r2_amo_window``; crw_bxb
+       proof (``a_ld_bound``) and crw_ldq ready proof (``a_ready_bound``)
    * - DR-8
      - A misaligned load takes two IS slots, the second below replays, and its
        halves wait one after the other. It answers in C10 under contention,
@@ -105,7 +109,7 @@ last run of ``make model``.
      - Missed target
      - Both words go in one IS slot as two bank requests, with two PMP
        lookups in the same BK stage.
-     - Tests ``load_to_use``, ``misaligned`` and ``latency``
+     - Tests ``load_to_use`` and ``latency``, which time misaligned loads
    * - DR-9
      - Reset asserts asynchronously while a write's enable and address are
        presented to the SRAM, inside its setup window, and can corrupt a word
@@ -113,7 +117,8 @@ last run of ``make model``.
      - Minor
      - First fixed by allowing that word to be undefined, then replaced by
        the synchronous assertion of R2-3, which keeps every word.
-     - Tests ``reset``, ``reset_late`` and ``r2_reset_write``
+     - Tests ``reset``, ``reset_late`` and ``r2_reset_write``; reset path
+       timing of ``make pnr``
    * - DR-10
      - A 32-bit store whose entry has bytes in one half only waits for a
        grant of the empty half. A store-only stream falls to about 0.80
@@ -147,7 +152,7 @@ last run of ``make model``.
      - The internal reset is asserted and released synchronously through two
        flops, ``rst_ni`` must be held low for 4 cycles, and every ready and
        valid output is forced low by ``rst_ni``. Every word is kept.
-     - Test ``r2_reset_write``
+     - Test ``r2_reset_write``; reset path timing of ``make pnr``
    * - R2-4
      - A hart writes a granule every few cycles while the other hart runs an
        LR/SC loop on it. Each waiting write blocks the LR from arming, so

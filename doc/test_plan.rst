@@ -253,8 +253,8 @@ induction length. The unbounded
 task is proved by PDR. A bounded task holds for the stated number of cycles
 after reset only. A cover task shows, by a trace from reset, that the
 assumptions of the proofs of its unit let the unit reach the states listed
-in section 2.4. Every task finished within the time limit of the run, as
-given in section 7.
+in section 2.4. Every task finished within the time limit of 540 s per task
+of ``make formal`` (section 7).
 
 .. table:: Proofs
 
@@ -276,7 +276,9 @@ given in section 7.
                                                 a_occupancy
    crw_ldq    ready       k-induction    1      a_oldest, a_ready_bound
    crw_stb    ctrl        k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
-                                                a_committed_kept, a_lane_live
+                                                a_committed_kept, a_lane_live, a_slot_free,
+                                                a_slot_record, a_slot_tag, a_slot_three,
+                                                a_slot_pair
    crw_stb    slots       k-induction    1      Byte check invariants of the slot fields and the merge
                                                 target
    crw_stb    groups      k-induction    1      Byte check invariants of the merge groups
@@ -662,7 +664,9 @@ The reset features are listed below.
 -----------------------------------------
 
 The invariants and corner cases of the requirements and the cases DR-1 to
-DR-10 of the design review are listed below.
+DR-10 of the design review are listed below. For DR-9 the last column names
+``make pnr``, which times the reset path through the flop clears to the SRAM
+pins.
 
 .. table:: Requirements and design review cases
 
@@ -679,16 +683,19 @@ DR-10 of the design review are listed below.
    F-79  Squash in the cycle a store is committed                  squash                               crw_stb_tb
    F-80  DMA write to the granule between LR and SC                lrsc_dma                             crw_protocol
    F-81  Full store buffer with FENCE and AMO.rl, bank hammered    full_stb                             --
-   F-82  DR-1 load against the drain of its own older store        dr1_drain                            --
+   F-82  DR-1 load against the drain of its own older store        dr1_drain, random_shared             crw_pipeline
    F-83  DR-2 two-cycle read-modify-write                          amo_lw, amo_lrsc_counter             crw_bxb
-   F-84  DR-3 commit in the head's grant cycle                     dr3_merge                            --
+   F-84  DR-3 commit in the head's grant cycle                     dr3_merge                            crw_pipeline,
+                                                                                                        crw_protocol
    F-85  DR-4 own drain behind own polling loads                   dr4_mailbox, dr4_mailbox_dma         crw_bxb
-   F-86  DR-5 same-cycle LRs to one granule                        lr_same_cycle                        crw_amo
+   F-86  DR-5 same-cycle LRs to one granule                        lr_same_cycle                        crw_amo,
+                                                                                                        crw_protocol
    F-87  DR-6 lock hand-off under the guard                        lock_handoff                         crw_protocol
    F-98  Held SC or AMO against repeated LRs of the guard's hart   held_atomic_guard                    crw_amo
-   F-88  DR-7 latency with AMOs of the other hart                  latency_amo, r2_amo_window           crw_bxb
+   F-88  DR-7 latency with AMOs of the other hart                  latency, latency_amo, r2_amo_window  crw_bxb,
+                                                                                                        crw_ldq
    F-89  DR-8 misaligned load in one issue slot                    load_to_use, latency                 --
-   F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset                --
+   F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset, reset_late    ``make pnr``
    F-91  DR-10 store-heavy throughput                              throughput                           --
    ===== ========================================================= ==================================== ===============
 
@@ -700,8 +707,9 @@ checkers. A checker bound into a per-hart unit has two instances, the bank
 checker eight, and the crossbar points inside the bank and hart loops one
 per bank or per bank and hart. There are 39 statements with 116 instances.
 The testbench has no covergroups. The simulator of ``make test`` does not
-report cover hits, so they are counted by the coverage run. The cover points
-are listed below.
+report cover hits, so they are counted by the coverage run, which fails if a
+statement is never hit. A statement counts as hit when any of its instances
+is hit. The cover points are listed below.
 
 .. table:: Cover points
 
@@ -764,63 +772,81 @@ No test of the lists fails. A failing test would be named in
 7. Runs behind this plan
 ========================
 
-The top-level list and the unit list were run at their listed seeds with
-``make test``, and every test passed. The new top-level tests (the ``r2_``
-tests, ``squash_with_request`` and the ``isa_`` tests) were also run at six
-further seeds each and passed, except ``r2_dead_slot_c2``, which was not run
-at further seeds. The AXI tests (``axi_``) were run at their listed seeds
-with ``make test``, and each run took under ten seconds. They were also run
-at three further seeds each, ``axi_reset`` and ``axi_mix`` at four, and in
-the Verilator build of the coverage run, with the same outcome. There
-``axi_stall`` and ``axi_mix`` reached cover point C-09 (read data stalled
-with the read buffer full).
+The runs of this section were made before named widths were added to the
+include files, and no logic uses those widths yet. After they were added,
+``make lint`` passed, and ``load_to_use``, ``latency``, ``latency_amo`` and
+``throughput`` were run with the runner of ``make test-top`` and printed the
+same figures as before.
 
-After the write order check was added, the top-level list was run again with
-``make test-top`` and every test passed without an order error. Over the
-list the model named the write behind 753,469 reads, narrowed 26 reads to an
-AMO and the write it read, and left 1,240 reads undecided, in 5,705,184
-order checks. The random tests with unique values left 2 of their 32,617
-reads undecided.
+7.1 CI run
+----------
 
-The tests from ``isa_misaligned`` to ``merged_store_event`` in table 2.1
-were run at the ten seeds 151 to 160 each and passed. They were also built
-and run once in Verilator at seed 160 and passed. The top-level list with
-these tests was then run at its listed seeds and every test passed. The
-unit list was not run again.
+The present state of the lists was run with ``.ci/run`` on a clean clone, on
+a machine with 8 cores. The six CI targets ran side by side, the coverage and
+mutant runs at a lower priority, and all passed. The whole run took 1,213 s.
+The result of each target is listed below.
 
-The tightened tests ``slot_busy``, ``guard_own_write``, ``reset_exact``,
-``ldq_full`` and ``split_store_order`` were run at their listed seeds and at
-the five seeds 301 to 305 each, and every run passed. They were also built and run once in Verilator
-at their listed seeds and passed. Their new bound checks each failed on a
-copy of the test with one bound, cycle or operation changed on purpose, and
-those copies were not kept. The upper bound of ``guard_own_write`` failed
-only when cut to the guard end itself, because no held write came near it.
-The top-level list was then run at its listed seeds with the runner of
-``make test-top``, and all 76 runs passed. The unit list was not run again.
+.. table:: CI run
 
-The netlist tests passed with ``make synth``, and every test of the
-top-level list of that time (the 46 tests before the AXI and rule tests)
-also passed on the netlist with ``make synth GATE_TESTS=dv/tests/tests.list``.
+   ================= =============================================================== ========
+   Target            Result                                                          Time
+   ================= =============================================================== ========
+   ``make lint``     Passed                                                          < 1 min
+   ``make elab``     Passed                                                          < 1 min
+   ``make test``     86 of 86 tests passed, no order error                           142 s
+   ``make formal``   12 of 12 tasks of section 2.3 passed, each within its limit     232 s
+                     of 540 s
+   ``make coverage`` Lines 99.9 % (1,057 of 1,058) and branches 99.9 % (893 of 894)  1,213 s
+                     of ``rtl/``, 39 of 39 cover points hit
+   ``make mutants``  25 of 30 rows killed, 3 equivalent by their proofs, 2 waived    905 s
+   ================= =============================================================== ========
 
-The test ``held_atomic_guard`` failed in each of its six rounds on the RTL
-before a held SC or AMO was counted as a waiting write, and passed after that
-change. With it the top-level and unit lists were run with ``make test``, and
-all 86 tests passed. The netlist tests were then run again on the final RTL
-by ``make synth`` within ``make pnr``, and all four passed.
+In ``make test`` the reference model named the write behind 945,620 reads,
+narrowed 36 reads to an AMO and the write it read, and left 1,381 reads
+undecided, 2 of them in the random tests, in 5,790,948 order checks.
 
-The proofs were run with ``make formal`` at two jobs after the crw_axs and
-crw_stb invariants were added, and every task of section 2.3 passed. The
-whole run took 280 s, and the longest task (crw_stb groups) took 124 s, on a
-machine shared with other jobs.
+7.2 Other runs
+--------------
 
-The final state of the lists was run with ``.ci/run`` on a clean clone, on a
-machine with 8 cores. All six targets passed, side by side, in 1,213 s. The
-test target ran the 86 tests of both lists in 142 s, and every test passed
-with no order error. The model named the write behind 945,620 reads, narrowed
-36 reads to an AMO and the write it read, and left 1,381 reads undecided, 2
-of them in the random tests, in 5,790,948 order checks. The 12 proof tasks
-of section 2.3 passed in 232 s. The coverage run reached 99.9 % of the lines
-(1,057 of 1,058) and of the branches (893 of 894) of ``rtl/`` and hit all 39
-cover points, in 1,213 s. The mutant run killed 25 of its 30 rows, with three
-rows equivalent by their proofs and two waived, in 905 s. The protocol models
-(``make model``) were not run for this plan.
+The netlist tests passed on the synthesized netlist in ``make synth``, run
+by ``make pnr``. The figures of both targets are given in the synthesis and
+layout results.
+
+The bound checks of ``slot_busy``, ``guard_own_write``, ``reset_exact``,
+``ldq_full`` and ``split_store_order`` each failed on a copy of the test with
+one bound, cycle or operation changed, and the copies were not kept. The test
+``held_atomic_guard`` failed in each of its six rounds on the RTL from before
+a held SC or AMO was counted as a waiting write.
+
+The following were not run for this state of the RTL and the lists:
+
+- ``make model``. The model files have not changed since the run given in
+  the microarchitecture document, section 16.3, in which both models passed.
+- The whole top-level list on the netlist. It last ran with
+  ``make synth GATE_TESTS=dv/tests/tests.list`` on the netlist of an earlier
+  RTL revision, when the list held 46 tests, and all passed.
+- Seeds other than the listed ones. Tests were run at further seeds while
+  they were added, on earlier RTL revisions, and those runs were not
+  repeated.
+
+7.3 Release run
+---------------
+
+The table below is filled from the release run, which runs every target on
+the released state of the lists and the RTL.
+
+.. table:: Release run
+
+   ================= =============================================================== ========
+   Target            Result                                                          Time
+   ================= =============================================================== ========
+   ``make lint``
+   ``make elab``
+   ``make test``
+   ``make formal``
+   ``make coverage``
+   ``make mutants``
+   ``make model``
+   ``make synth``
+   ``make pnr``
+   ================= =============================================================== ========
