@@ -72,7 +72,7 @@ simulate() {
   if [ "$status" -eq 124 ]; then
     echo timeout
   elif [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
-       && ! grep -qE "^$top: FAIL|Assertion failed|\\\$error|Error:" "$log"; then
+       && ! grep -qE "^$top: FAIL|Assertion failed|\\\$error|Error:|^(ERROR|FATAL): " "$log"; then
     echo pass
   else
     echo fail
