@@ -59,12 +59,12 @@ logic is split into sub-modules of its unit. The units are listed below.
    Unit      Per     Role
    ========= ======= ====================================================================
    crw_agu   hart    Request port, slot select, address decode, split of misaligned
-                     accesses into two word requests
+                     accesses into two word requests, IS, BK and WB stage registers
    crw_mpu   hart    PMP registers and CSR path, check of both words of an access in BK
-   crw_ldq   hart    8-entry load queue, bank tags, replay select, same-word order, waits
+   crw_ldq   hart    8-entry load queue, replay select, same-word order, waits
    crw_stb   hart    8-entry store buffer, store-data alignment, forwarding, merge,
                      in-order drain, atomics at the head, dead entries
-   crw_ord   hart    FENCE and aq barrier, squash fan-out, commit check, fault cause
+   crw_ord   hart    FENCE and aq barrier, fault cause
    crw_wb    hart    Return select, forwarding merge, lane select, sign extension,
                      misaligned join, one response per cycle
    crw_bxb   block   Per-bank request select, drain-first rules, 3-agent round robin,
@@ -74,11 +74,12 @@ logic is split into sub-modules of its unit. The units are listed below.
    crw_axs   block   AXI4 slave, burst address generation, DMA lane, read buffer
    ========= ======= ====================================================================
 
-The SRAM, the reset synchronizer and any clock gate sit behind wrappers
-(``crw_ram_*``, ``crw_rst_sync``). Each bank instantiates
-``RM_IHPSG13_1P_4096x16_c3_bm_bist`` twice, with the BIST pins tied off and
-``A_DLY`` tied high. The bit mask of the macro gives byte writes without a
-read.
+crw_hart holds the units of one hart and crw_top the rest. crw_stb_fwd and
+crw_axs_agen are sub-modules of crw_stb and crw_axs. The SRAM and the reset
+synchronizer sit behind wrappers (``crw_ram_4096x32``, ``crw_rst_sync``). The
+SRAM wrapper of each bank holds two ``RM_IHPSG13_1P_4096x16_c3_bm_bist``
+macros side by side, with the BIST pins tied off and ``A_DLY`` tied high. The
+bit mask of the macro gives byte writes without a read.
 
 3. Per-hart pipeline
 ====================
@@ -105,9 +106,9 @@ A load granted in C0 has its bank output register loaded at the end of C1 and
 answers in C2, so load-to-use is 2 cycles. PMP and forwarding run in BK beside
 the SRAM read and add no cycle. The bank request in C0 is not gated by the BK
 checks. A read whose BK checks find a hazard is discarded and the load waits
-in the load queue. Stage registers carry the tag and a valid bit, and squash
-clears them. Bank data has no authority of its own and is dropped when its WB
-stage is invalid.
+in the load queue. Stage registers carry the tag and a valid bit. A squash
+drops an operation in IS or BK, but a response already in WB is given. Bank
+data has no authority of its own and is dropped when its WB stage is invalid.
 
 3.2 Issue slot
 --------------
@@ -145,7 +146,7 @@ one into two word requests to ``waddr`` and ``waddr + 1``, which fall in
 adjacent banks. Both words are carried in one IS slot and checked by two PMP
 lookups in the same BK stage. A misaligned load to two free banks therefore
 answers in C2. If one word is granted and the other loses, the granted bytes
-are kept with the load-queue entry and the other word replays alone. A store
+are kept in the load queue and the other word replays alone. A store
 within one 64-bit word uses one store-buffer entry and a store that crosses a
 64-bit boundary uses two entries with the same tag.
 
@@ -226,10 +227,12 @@ Entries from commit to tail are speculative. An entry covers one aligned
    data, mask   8 data bytes and their byte mask
    low address  byte offset of the store, for store-data alignment
    tag          tag of the store (two entries of a crossing store share it)
-   kind         store, LR, SC or AMO with its function, aq and rl
+   kind         store, LR, SC or AMO, with the AMO function
+   valid        the slot is allocated
+   committed    the entry has been committed
    dv           store data has arrived
    done         one bit per half, set when the half is granted
-   yielded      one bit per half, set when its own load went ahead of it
+   empty        the store was merged into an earlier entry
    dead         the BK check of the operation failed
    ============ ===========================================================
 
@@ -283,10 +286,12 @@ when it is granted.
 6.5 Dead entries and squash
 ---------------------------
 
-A store, SC or AMO whose BK check fails (PMP, TCM window or atomic
+A store, LR, SC or AMO whose BK check fails (PMP, TCM window or atomic
 alignment) answers with a fault in its WB cycle. Its entry (one or two slots)
 is kept and marked dead at the end of BK. A dead entry neither forwards, holds
-any load waiting, nor drains. Removing it at once would leave a hole in the
+any load waiting, nor drains. A commit of a dead entry is ignored, also in
+the cycle in which its check fails, so the entry stays uncommitted for the
+squash. Removing it at once would leave a hole in the
 FIFO behind younger entries allocated in the meantime.
 
 After a fault response the hart squashes from the faulting tag. Squash takes
@@ -297,10 +302,12 @@ dead entry with every younger one.
 7. Load queue
 =============
 
-The load queue has eight entries per hart, and the entry index is the bank tag
-carried through the crossbar. An entry records the operation, the address, the
-store-buffer tail at issue, the kept bytes of a split load and a state of
-waiting, ready, granted or half-done. A load is held in order behind every
+The load queue has eight entries per hart. The entry index travels with a load
+through the BK and WB stage registers, and the crossbar returns read data by
+hart and word. An entry records the operation, the address, the store-buffer
+tail at issue and a state of free, waiting, ready, retrying or in flight. The
+first word of a split load is kept in one buffer of the queue, because only
+the retrying load can be half done. A load is held in order behind every
 older unperformed load that overlaps the same word. A waiting load names what
 it waits on: a store-buffer entry, an older load or the barrier of the hart.
 Replay selects the oldest ready entry. Loads complete out of order, and an
@@ -356,26 +363,29 @@ other word in every LR grant cycle the guarded SC would fail every time
 9.2 Guard
 ---------
 
-An LR arms a guard of 64 cycles (``CRW_GUARD_CYCLES``) on its granule. At
-most one guard is active per granule. An LR does not arm a guard in these
-cases:
+An LR arms a guard of 64 cycles (``CRW_GUARD_CYCLES``) on its granule, at
+most one per granule, in the cases that section 5.4 of the interface
+specification gives. While the guard is active the crossbar holds back writes
+of other agents to the granule. The guard ends when its hart's SC is granted,
+when its hart performs any other write or another LR, or when the count runs
+out. A guard that ends in a cycle no longer counts as active for an LR of
+that cycle. The turn for same-cycle LRs alternates between the harts, and it
+changes only in a cycle in which one of two same-cycle LRs arms a guard.
 
-* a guard is already active on the granule;
-* a write that was held by an earlier guard on the granule is still waiting;
-* the LR of the other hart to the same granule is granted in the same cycle
-  and has the turn.
-
-Writes that start waiting after the earlier guard ended are held by the new
-guard like any other. The turn for same-cycle LRs alternates between the
-harts, and it changes only in a cycle in which one of two same-cycle LRs
-arms a guard.
-
-While the guard is active the crossbar holds back writes of other agents to
-the granule. The guard ends when its hart's SC is granted, when its hart
-performs any other write or another LR, or when the count runs out. A held
-write is offered again in the next cycle, and because it is waiting, the next
-LR cannot arm before it is granted. Every write is therefore held by one
-guard at most.
+crw_amo keeps one wait record per agent, the granule of its last blocking
+write. A write blocks new guards on its granule while a guard holds it, and
+afterwards while its agent keeps presenting a write to the same granule with
+the record set. The record is cleared at the grant of a hart write with only
+one half left (a one-word store, the last half of a two-word store, an AMO or
+a successful SC), and when the agent presents no write to the granule.
+Because a held write is offered again in the next cycle with its record set,
+the next LR cannot arm before it is granted, and every write is held by one
+guard at most. The record stays set after the grant of a DMA beat, of both
+halves of a store in one cycle and of a failed SC, which writes nothing, so
+a write to the same granule that the agent presents in the next cycle keeps
+blocking. The record then stays set through every further write that the
+agent presents to the granule without a gap, which goes beyond the
+specification and is listed among the known issues.
 
 A held SC or AMO is kept off the store lane, and after the hold it may still
 wait for its issue slot. The store buffer therefore reports a ready atomic at
@@ -386,48 +396,26 @@ like a held store on the lane.
 10. Responses and faults
 ========================
 
-Every tag that is not squashed gets exactly one response. The cycle of each
-response is listed below.
-
-.. table:: Response timing
-
-   =========================== ================================================
-   Operation                   Response
-   =========================== ================================================
-   Load                        When its data is complete, C2 at the earliest
-   Plain store                 WB (C2), data 0, with or without a fault
-   FENCE, FENCE.TSO            WB (C2), data 0
-   LR, SC, AMO, check passed   After commit and perform at the head: LR the
-                               word, SC 0 or 1, AMO the old word
-   LR, SC, AMO, check failed   WB (C2), fault
-   =========================== ================================================
-
-A fault response carries data 0, causes no state change and names one of the
-causes listed below.
-
-.. table:: Fault causes
-
-   ===================================================== =====
-   Case                                                  Cause
-   ===================================================== =====
-   LR not aligned to 4 bytes                             4
-   Load or LR denied by PMP or outside the TCM           5
-   SC or AMO not aligned to 4 bytes                      6
-   Store, SC or AMO denied by PMP or outside the TCM     7
-   ===================================================== =====
+Every response leaves from WB, in the slot of the operation that held IS two
+cycles earlier. A load answers when its data is complete. A plain store, a
+FENCE and every fault answer in their own WB cycle (C2). An LR, SC or AMO
+that passed its check answers from its perform pass at the store-buffer head,
+with the word read by the bank or the SC result. crw_ord ranks the
+misalignment of an atomic above an access fault when it picks the cause.
+Response cycles, data and causes are given in sections 4.5 and 4.6 of the
+interface specification.
 
 11. PMP
 =======
 
 crw_mpu implements 16 entries per hart with a grain of 4 bytes, so NA4 is
-available. ``pmpaddr`` holds address bits [33:2]. TOR, NA4 and NAPOT are
-supported and the lowest-numbered match decides. Locked entries ignore writes
-and apply in M mode, and a locked TOR entry also locks the ``pmpaddr`` below
-it. In U mode an access with no match is denied, and in M mode only locked
-entries apply. LR needs R, SC needs W and an AMO needs R and W. Both words of
-a split access are checked in the same BK stage, and the operation faults if
-either word is denied. The hart writes PMP CSRs only while it has no LSU
-operation in flight.
+available. Each region is kept as a pair of word bounds, computed from the
+stored registers and loaded one cycle after a CSR write, which keeps the CSR
+input path off the bound adders. A request accepted in the cycle after the
+write is checked one cycle later still and sees the new regions. Both words
+of a split access are matched against every entry in the same BK stage, and
+the lowest-numbered match of each word decides by the rules of section 6 of
+the interface specification.
 
 12. AXI slave
 =============
@@ -443,19 +431,17 @@ engine without loss.
 13. Reset
 =========
 
-``rst_ni`` is the raw active-low reset. crw_rst_sync asserts and releases the
-internal reset synchronously to ``clk`` through two flops with no
-asynchronous clear, so the SRAM inputs never change inside a setup window.
-Every unit flop uses the synchronized reset as its active-low asynchronous
-reset. ``rst_ni`` must be held low for at least 4 cycles of a running clock.
-Every ready and valid output of ``crw_top`` is forced low combinationally by
-the raw ``rst_ni``, so no port accepts or presents a transfer while reset is
-asserted.
-
-Reset empties every queue, drops operations in flight without responses,
-clears the PMP registers to OFF and unlocked, clears reservations and guards
-and drops AXI transactions in flight. The TCM contents are kept, including a
-word whose write was granted in the cycle reset asserted.
+``rst_ni`` is the raw active-low reset. crw_rst_sync takes it through two
+flops with no asynchronous clear, on assertion and on release, so the SRAM
+inputs never change inside a setup window. The synchronized reset is the
+active-low asynchronous reset of every unit flop. It reaches the units two
+edges after ``rst_ni`` is first sampled low, so the units run on for two
+cycles. A write granted in those cycles is made at its grant edge, but an AMO
+granted in the second loses its write, because ``rmw_active_q`` of the bank
+is cleared before the write edge. Every ready and valid output of
+``crw_top``, and every valid input, is gated with both the raw and the
+synchronized reset, so the ports are closed from the moment ``rst_ni`` falls
+until the units have left reset. The SRAM contents are not reset.
 
 14. Worst-case load latency
 ===========================
@@ -629,21 +615,21 @@ checks the following:
 
 The writer had to decide that a store's data may arrive in its request cycle
 and is seen by a BK lookup from the next cycle, that a load whose IS slot
-offer was replaced by a drain half counts as having lost, that the other
-agent may win a bank in any cycle, and that after two fault responses the
-hart squashes from the older faulting tag. Tags are counted back from the next tag
-in the stored states, so the modular compare is exercised only inside a
-window of three.
+offer was replaced by a drain half counts as having lost, that the other agent
+may win a bank in any cycle, and that after two fault responses the hart
+squashes from the older faulting tag. Tags are counted back from the next tag
+in the stored states, so the modular compare is exercised only inside a window
+of three.
 
 The model found no fault of the architecture. Its two counterexamples during
-writing were faults of the model itself (the reference was not renumbered on
-a drain, and a second fault response replaced the first squash tag). Planted
+writing were faults of the model itself (the reference was not renumbered on a
+drain, and a second fault response replaced the first squash tag). Planted
 faults, applied to copies of the model, were caught: a half that leaves the
 view at its grant (DR-1), merge in the head's grant cycle (DR-3), forwarding
 from an entry without data, squash keeping a dead entry and squash removing a
-committed entry. A dead entry that still forwards survives, because every
-load younger than it is squashed and its value is never checked. The known cases DR-1 (a half that leaves the view at its grant)
-and DR-3 (merge in the head's grant cycle) are in
+committed entry. A dead entry that still forwards survives, because every load
+younger than it is squashed and its value is never checked. The directed
+cases of DR-1 and DR-3 are in
 ``dv/tests/cases/model_dr1_drain_after_load.txt`` and
 ``dv/tests/cases/model_dr3_merge_in_grant_cycle.txt``.
 

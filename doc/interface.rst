@@ -1,6 +1,6 @@
-=====================================
+======================================
 Crowthorne-LSU interface specification
-=====================================
+======================================
 
 1. Overview
 ===========
@@ -189,7 +189,7 @@ ready is low, except that it may withdraw the request in a cycle in which it
 squashes. Ready is computed from registered state and may depend on the
 operation class and address of the presented request. The conditions for
 ready are listed below. In addition, ready is low while the issue slot is
-taken by the block itself (section 4.7) and while reset is asserted.
+taken by the block itself (section 4.7) and during reset (section 9).
 
 .. table:: Request acceptance
 
@@ -201,10 +201,12 @@ taken by the block itself (section 4.7) and while reset is asserted.
    Store crossing a 64-bit word     Two store-buffer slots are free
    LR, SC, AMO                      One store-buffer slot is free, and no barrier is pending
                                     when the op has aq
-   FENCE with W in its pred set     The store buffer of the hart is empty
+   FENCE with W in its pred set     Every store-buffer slot of the hart is free
    FENCE with R in its succ set     No earlier barrier is pending
    Other FENCE                      Always
    ================================ ==========================================================
+
+A FENCE must meet every row that applies to it.
 
 A load-queue entry is free again from the cycle after the response of its
 load, or from the cycle after the squash that removes the load. A
@@ -212,9 +214,9 @@ store-buffer slot is free again from the cycle after the write of its store
 has been granted in every 32-bit word it writes (section 5.6). The slot of an
 LR, SC or AMO is free from the cycle after its grant, which is the cycle
 before its response. A store merged into an earlier one (section 5.1) frees
-its slot together with that store. The slots of a store, SC or AMO that
-faulted are freed by the squash that follows the fault, from the cycle after
-the squash.
+its slot together with that store. The slots of a store, LR, SC or AMO that
+faulted stay taken until the squash that follows the fault and are free from
+the cycle after it.
 
 A barrier is pending from the cycle after the acceptance of a FENCE with R
 in its successor set, or of an LR, SC or AMO with aq. It stops being pending
@@ -229,9 +231,9 @@ operation.
    LR, SC or AMO with aq            Its response cycle (for a fault response, the cycle after
                                     the squash that follows it)
    FENCE with R in its succ set     The second cycle after the latest of these: its
-                                    acceptance, the grant of the write of every older store,
-                                    and, when R is in its pred set, the response of every
-                                    older load
+                                    acceptance, the grant of every older store in every word
+                                    it writes and of every older LR, SC and AMO, and, when R
+                                    is in its pred set, the response of every older load
    ================================ ==========================================================
 
 4.3 Store-data channel
@@ -246,19 +248,23 @@ Data must be given exactly once per operation.
 4.4 Commit and squash
 ---------------------
 
-``X_cmt_valid`` names a store, LR, SC or AMO that is now non-speculative. Commits
-arrive in program order. A plain store is committed after its response. LR,
-SC and AMO are committed when they are the oldest unretired instruction of
-the hart, before their response. Loads and FENCEs are never committed.
+``X_cmt_valid`` names a store, LR, SC or AMO that is now non-speculative.
+Commits arrive in program order. A plain store is committed after its
+response. LR, SC and AMO are committed when they are the oldest unretired
+instruction of the hart, before their response. Loads and FENCEs are never
+committed.
 
 ``X_sq_valid`` removes the operation with tag ``X_sq_from`` and every younger
 uncommitted operation. It takes effect at the end of its cycle. A request
 accepted in the cycle of a squash whose tag is at or after ``X_sq_from`` is
 squashed with it and gets no response, so the hart presents its first
-request after a squash in the following cycle. A commit of an LR, SC or AMO
-whose response is a fault is ignored. When commit
-and squash arrive in the same cycle the commit takes effect first, and a
-squash never removes a committed operation. After a fault response the hart
+request after a squash in the following cycle. When commit and squash
+arrive in the same cycle the commit takes effect first, and a squash never
+removes a committed operation.
+
+A commit is given in a cycle after the one in which its operation was
+accepted. A commit of an operation whose response is a fault is ignored,
+also when it arrives before that response. After a fault response the hart
 must squash from the faulting tag before it issues anything younger that
 depends on it.
 
@@ -295,15 +301,15 @@ holds for misaligned loads whose two words lie in free banks, for loads that
 take bytes from the store buffer, and with the PMP check. A load that must
 wait (section 5) answers later. Loads complete out of order.
 
-A load returns the TCM contents read in the cycle two before its response.
-A misaligned load that spans two words reads each of them in the cycle in
-which that word is granted. When both are granted in one cycle, that is the cycle two
-before the response, and otherwise the word granted first was read in an
+A load returns the TCM contents read in the cycle two before its response. A
+misaligned load that spans two words reads each of them in the cycle in which
+that word is granted. When both are granted in one cycle, that is the cycle
+two before the response, and otherwise the word granted first was read in an
 earlier cycle, at C0 or later. A read granted in cycle t returns every write
 granted at its bank before t and none granted later (section 5.6). Bytes of
-older stores of the same hart whose write had not been granted before the
-read are taken from the store buffer instead. A load that waits (section 4.7)
-drops what it has read and reads both words again when it replays.
+older stores of the same hart whose write had not been granted before the read
+are taken from the store buffer instead. A load that waits (section 4.7) drops
+what it has read and reads both words again when it replays.
 
 4.6 Faults
 ----------
@@ -378,9 +384,9 @@ LR, SC or AMO of its hart left to write and not held, takes the slot from
 t + 1. When it is granted at once it answers in t + 3, and ready is low in
 t + 1 only for this reason.
 
-A load that waits (section 5.5) drops its read in C1 and replays in the cycle
-listed below, or later while the slot is taken by an operation of higher
-priority. It is then granted like any other load.
+A load that waits drops its read in C1 and replays in the cycle listed
+below, or later while the slot is taken by an operation of higher priority.
+It is then granted like any other load.
 
 .. table:: Replay of a waiting load
 
@@ -457,18 +463,14 @@ the order of a hart access and a DMA access that are both in flight.
 5.3 Fences and atomics
 ----------------------
 
-A FENCE whose predecessor set contains W is accepted only while the store
-buffer of the hart is empty. Every older store has then been performed, so a
-write of the hart outside the block after the FENCE response is ordered after
-them. A FENCE whose successor set contains R holds every younger load until
-every older store has performed and, when the predecessor set contains R,
-until every older load has answered. FENCE.TSO is treated as FENCE RW,RW. A
-FENCE is answered in C2.
-
-LR, SC and AMO perform only after their commit and after every older store of
-the hart has performed. An operation with aq holds every younger load of the
-hart until it has performed. The rl bit is met by the commit rule and needs
-no further action.
+A FENCE with W in its predecessor set is accepted only with an empty store
+buffer (section 4.2). Every older store, LR, SC and AMO of the hart has then
+performed, so a write of the hart outside the block after the FENCE response
+is ordered after them. A FENCE with R in its successor set and an LR, SC or
+AMO with aq set the barrier of section 4.2, which younger loads wait for
+(section 4.7). LR, SC and AMO perform in program order with the stores of
+their hart and only after their commit (section 4.7), which also meets the rl
+bit.
 
 5.4 LR and SC
 -------------
@@ -480,7 +482,9 @@ nothing and answers 1. Either outcome clears the reservation. A write of the
 other hart or of the DMA port to the granule clears the reservation. A write
 performed in the same cycle as an LR to the granule is ordered before the LR
 and leaves the new reservation valid. Such a write always goes to the other
-word of the granule, because the LR occupies the bank of its own word.
+word of the granule, because the LR occupies the bank of its own word. A
+write performed in the same cycle as an SC to the granule is ordered after
+the SC.
 
 An LR also arms a guard on its granule when it performs. The guard holds
 back every write of the other agents to that granule (a store, SC or AMO of
@@ -498,7 +502,7 @@ ends the guard, the guard ends in cycle R - 2, or in L + 62 when it runs out.
 When a plain store of its hart ends the guard, the end is the grant of that
 store's write, which the ports do not show, and never later than L + 62.
 
-A held write is offered again from the cycle after the guard ends. It is then
+A held write is offered again from the cycle after the guard ends and is then
 granted within the bounds of section 5.6, counted from that cycle, because
 no new guard can hold it (below). With E the cycle in which the guard ends,
 the worst cases are listed below.
@@ -506,31 +510,39 @@ the worst cases are listed below.
 .. table:: Held write after the guard
 
    ==================================== ============================== ===============
-   Held write                           Granted in both words by       Seen from ports
+   Held write                           Granted in every word by       Seen from ports
    ==================================== ============================== ===============
    DMA write beat                       E + 5                          R + 3, L + 67
    Store of the other hart (one write   E + 7                          R + 5, L + 69
    of section 5.1)
    ==================================== ============================== ===============
 
-A load of another agent granted after that cycle returns the written value
-unless a later write has replaced it. B of a DMA burst follows the grant of
-its last beat as section 8 states. An SC or AMO that was held is offered
-again from the cycle after the guard ends and is then issued as section 4.7
-states.
-
 An LR does not arm a guard in any of these cases:
 
 * a guard is already active on the granule;
-* a write that was held by an earlier guard on the granule is still
-  waiting, or a further write of the same agent to the granule follows it
-  directly;
+* a write to the granule counts as waiting (below);
 * the LR of the other hart to the same granule performs in the same cycle and
   has the turn.
 
 Hart 0 has the turn first after reset. The turn passes to the other hart
 after each cycle in which the LRs of both harts to one granule perform and
 both could arm a guard.
+
+A write counts as waiting from the first cycle in which a guard holds it up to
+and including the cycle in which its last 32-bit word is granted. For a held
+SC or AMO that is the cycle two before its response, so an LR that performs
+after the SC or AMO was first held arms no guard when it answers in or before
+the response of that SC or AMO, and can arm one when it answers later. For a
+held store or DMA beat that cycle lies within the bounds of the table above.
+
+A later write of the same agent to the granule counts only from the first
+cycle in which a guard holds it, so an LR that performs after that grant can
+arm a guard that holds it. After a held DMA beat, a held store that writes
+both words of the granule or a held SC that fails, the agent's next write to
+the granule may count as well when it is offered in the cycle after that
+grant. No further write counts without being held. Every write is therefore
+held by one guard at most and is granted within the bounds of the table
+above, counted from the end of the guard that held it.
 
 A constrained LR/SC loop as defined by the RISC-V unprivileged specification
 therefore succeeds within a bounded time even when other agents write the
@@ -539,29 +551,30 @@ granule every cycle.
 5.5 Outcomes where requests meet
 --------------------------------
 
-The outcome, or that the order is free, where requests meet on one address
-or resource is listed below.
+The cases in which requests meet on one address or resource are listed
+below, each with the section that gives the outcome or states that the order
+is free.
 
 .. table:: Requests on one resource
 
-   ============================================= =============================================================
-   Case                                          Outcome
-   ============================================= =============================================================
-   Load and older own store to the same bytes    The load returns the store's bytes, whether the store is
-                                                 still buffered, being written, or written
-   Load and older own store, store data late     The load waits for the data, then answers
-   Load and older own unperformed LR, SC, AMO    The load waits until the atomic has performed
-   to overlapping bytes
-   Two harts on one bank in one cycle            Round robin (section 5.6)
-   DMA and hart write to one word                Order free; every agent sees the same order
-   DMA write and a hart's LR/SC on the granule   The DMA write clears the reservation unless held by the guard
-   Other hart's store to a guarded granule       Held until the guard ends
-   Commit of a store and drain of the entry it   The store is not merged into an entry with a half already
-   would merge into                              written; it is written separately, after it
-   Commit and squash in one cycle                Commit first; the committed entry is never removed
-   Squash and response in one cycle              The response is real
-   Two barrier operations                        The second waits at the request port for the first
-   ============================================= =============================================================
+   ======================================================== ===========
+   Case                                                     Section
+   ======================================================== ===========
+   Load and older own store to the same bytes               4.5, 5.1
+   Load and older own store whose data is late              4.7
+   Load and older own unperformed LR, SC or AMO             4.7
+   Two agents on one bank in one cycle                      5.6
+   Writes of two agents to one word                         5.2
+   DMA access and hart access in flight to one address      5.2
+   Write of another agent and a reservation or guard        5.4
+   Write in the cycle of an LR or SC to the granule         5.4
+   LRs of both harts to one granule in one cycle            5.4
+   Commit of a store and the write it would merge into      5.1
+   Request, commit or response in the cycle of a squash     4.4, 4.5
+   Two barrier operations                                   4.2
+   CSR write and a request of the same hart                 6
+   Write granted around a reset                             9
+   ======================================================== ===========
 
 5.6 Bank arbitration and write timing
 -------------------------------------
@@ -582,14 +595,15 @@ A hart offers one access per bank per cycle. When one of its loads and the
 write of its oldest store both need a bank, the load is offered, except that
 the write is offered when the hart's store buffer is full, or when one of the
 hart's loads has already been granted at that bank while that write was
-waiting there. A hart offers an AMO only from the sixth cycle after the
-grant of its previous AMO. A write held by a guard is not offered (section
-5.4).
+waiting there. LR, SC and AMO are first offered as section 4.7 states, and a
+write held by a guard is not offered (section 5.4).
 
 A hart writes its committed stores one at a time in program order. A write
 (section 5.1) is first offered in the later of the cycle after its commit and
 the cycle after the grant of every word of the hart's previous write, LR, SC
 or AMO, and it is offered until every word it writes has been granted. The
+AXI port likewise offers one write beat at a time, in the order of its bursts
+and beats (section 8), each until every word it writes has been granted. The
 worst case from the first offer is listed below, for every traffic the
 design allows on the same banks.
 
@@ -646,16 +660,17 @@ The fields of a configuration byte are listed below.
 
 The rules are those of the RISC-V privileged specification. The lowest
 numbered matching entry decides. A locked entry ignores writes to its
-configuration and address and applies in M mode as well. A locked TOR entry
-also locks the address register below it. In U mode an access with no match
-is denied. In M mode an access is checked only against locked entries and is
-allowed when none matches. The combination R = 0, W = 1 is reserved and is
-stored as R = 0, W = 0. LR needs R, SC needs W, and an AMO needs R and W.
+configuration and address, and a locked TOR entry also locks the address
+register below it. In U mode an access with no match is denied. In M mode the
+matching entry applies only when it is locked, so an access with no match or
+with an unlocked match is allowed. The combination R = 0, W = 1 is reserved
+and is stored as R = 0, W = 0. LR needs R, SC needs W, and an AMO needs R and
+W.
 
 A CSR request is answered one cycle later, with the value the register held
-before the request, so a write returns the old value. A number outside the table
-answers with ``X_csr_rsp_error`` and changes nothing. Reset clears every entry
-to OFF, unlocked, with address 0. A new value applies to every request
+before the request, so a write returns the old value. A number outside the
+table answers with ``X_csr_rsp_error`` and changes nothing. Reset clears every
+entry to OFF, unlocked, with address 0. A new value applies to every request
 accepted after the cycle of the CSR request. The hart writes PMP registers
 only while it has no LSU operation in flight.
 
@@ -720,38 +735,40 @@ any other. A burst that is partly outside the window is carried out for its
 beats inside the window. A read beat outside the window returns DECERR with
 zero data while the other beats of the burst return OKAY, and a write burst
 with any beat outside the window gets DECERR on B. Strobes outside the byte
-lanes of a narrow beat are ignored. An INCR burst that crosses a 4 KiB boundary breaks the AXI rule and
-is carried out at the addresses it counts to. WLAST is not used to end a
-burst, because the length decides it.
+lanes of a narrow beat are ignored. An INCR burst that crosses a 4 KiB
+boundary breaks the AXI rule and is carried out at the addresses it counts
+to. WLAST is not used to end a burst, because the length decides it.
 
 9. Reset
 ========
 
 The block is reset by asserting ``rst_ni`` low for at least 4 cycles of a
 running clock. The assertion is synchronized inside the block, so the SRAM
-inputs never change close to a clock edge. While ``rst_ni`` is low every ready
-and valid output is low, so no port accepts or presents a transfer.
+inputs never change close to a clock edge.
 
 Reset empties every queue, drops every operation in flight without a
-response, clears every PMP entry to OFF, clears reservations and guards, and
-drops AXI transactions in flight. The TCM contents are kept, except after
-power-up, when they are undefined.
+response, returns the PMP registers to their reset values (section 6), clears
+reservations and guards, and drops AXI transactions in flight. The TCM
+contents are kept, except after power-up, when they are undefined.
 
 Cycle r is the first cycle at whose end ``rst_ni`` is low. Every request,
 store data, commit, squash and CSR request and every AXI transfer presented
 from cycle r until reset ends is ignored. Because the reset is synchronized,
-the block goes on for cycles r and r + 1 with what it already holds, and from r + 2 it
-grants nothing until reset ends. A write granted at its bank in r or r + 1
-completes (section 5.6), and a write not granted by r + 1 is dropped, each
-32-bit word on its own, so a store or DMA beat can be left half written. An
-AMO writes in the cycle after its grant, so an AMO granted in r is carried
+the block goes on for cycles r and r + 1 with what it already holds, and from
+r + 2 it grants nothing until reset ends. A write granted at its bank in r or
+r + 1 completes (section 5.6), and a write not granted by r + 1 is dropped,
+each 32-bit word on its own, so a store or DMA beat can be left half written.
+An AMO writes in the cycle after its grant, so an AMO granted in r is carried
 out, and an AMO granted in r + 1 is dropped whole and leaves its word
-unchanged.
-A committed store is therefore certainly written when section 5.6 puts its
-grant at r + 1 or earlier. Examples are a store followed by an accepted FENCE
-with W in its predecessor set, and a store committed in r - 6 or earlier
-that was not held and had no older write, LR, SC or AMO of its hart left.
-After ``rst_ni`` rises, the first request is accepted in the third
-cycle at the latest, and any port may present a request in the first cycle.
-The first cycle is the one that ends at the first rising edge of ``clk``
-after ``rst_ni`` rises.
+unchanged. A committed store is therefore certainly written when section 5.6
+puts its grant at r + 1 or earlier. Examples are a store followed by an
+accepted FENCE with W in its predecessor set, and a store committed in r - 6
+or earlier that was not held and had no older write, LR, SC or AMO of its
+hart left.
+
+The first cycle after reset is the one that ends at the first rising edge of
+``clk`` after ``rst_ni`` rises. Every ready and valid output is low while
+``rst_ni`` is low and in the first two cycles after reset, so no port accepts
+or presents a transfer while the logic behind it is in reset. Any port may
+present a request from the first cycle, and a request is accepted from the
+third cycle on, as section 4.2 states.

@@ -42,17 +42,19 @@
 #define CRW_PMPCFG_SHIFT(n)      (8u * CRW_PMPCFG_BYTE(n))
 
 /* ---------------------------------------------------------------- pmpcfg byte */
-#define CRW_PMPCFG_R_BIT         0u
-#define CRW_PMPCFG_W_BIT         1u
-#define CRW_PMPCFG_X_BIT         2u
-#define CRW_PMPCFG_A_LSB         3u
-#define CRW_PMPCFG_L_BIT         7u
+/* Bit positions carry the names of the RTL include, masks end in _MASK. */
+#define CRW_PMPCFG_R             0u
+#define CRW_PMPCFG_W             1u
+#define CRW_PMPCFG_X             2u
+#define CRW_PMPCFG_A_LO          3u
+#define CRW_PMPCFG_A_HI          4u
+#define CRW_PMPCFG_L             7u
 
-#define CRW_PMPCFG_R             (1u << CRW_PMPCFG_R_BIT)
-#define CRW_PMPCFG_W             (1u << CRW_PMPCFG_W_BIT)
-#define CRW_PMPCFG_X             (1u << CRW_PMPCFG_X_BIT)
-#define CRW_PMPCFG_A_MASK        (3u << CRW_PMPCFG_A_LSB)
-#define CRW_PMPCFG_L             (1u << CRW_PMPCFG_L_BIT)
+#define CRW_PMPCFG_R_MASK        (1u << CRW_PMPCFG_R)
+#define CRW_PMPCFG_W_MASK        (1u << CRW_PMPCFG_W)
+#define CRW_PMPCFG_X_MASK        (1u << CRW_PMPCFG_X)
+#define CRW_PMPCFG_A_MASK        (3u << CRW_PMPCFG_A_LO)
+#define CRW_PMPCFG_L_MASK        (1u << CRW_PMPCFG_L)
 
 /* ---------------------------------------------------------------- address-matching mode */
 #define CRW_PMP_OFF              0u
@@ -60,7 +62,7 @@
 #define CRW_PMP_NA4              2u
 #define CRW_PMP_NAPOT            3u
 
-#define CRW_PMPCFG_A(mode)       (((mode) & 3u) << CRW_PMPCFG_A_LSB)
+#define CRW_PMPCFG_A(mode)       (((mode) & 3u) << CRW_PMPCFG_A_LO)
 
 /* ---------------------------------------------------------------- pmpaddr encoding */
 /* pmpaddr holds address bits [33:2]. A NAPOT region of size bytes (a power
