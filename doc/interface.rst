@@ -378,11 +378,10 @@ A committed LR, SC or AMO is first offered in the latest of these cycles:
 * for an SC or AMO held by a guard of the other hart (section 5.4), the cycle
   after the guard ends.
 
-An LR is never held. An SC or AMO does not take the slot while it is held.
-For example, an LR, SC or AMO committed in cycle t, with no older store,
-LR, SC or AMO of its hart left to write and not held, takes the slot from
-t + 1. When it is granted at once it answers in t + 3, and ready is low in
-t + 1 only for this reason.
+An SC or AMO does not take the slot while it is held. For example, an LR, SC
+or AMO committed in cycle t, with no older store, LR, SC or AMO of its hart
+left to write and not held, takes the slot from t + 1. When it is granted at
+once it answers in t + 3, and ready is low in t + 1 only for this reason.
 
 A load that waits drops its read in C1 and replays in the cycle listed
 below, or later while the slot is taken by an operation of higher priority.
@@ -463,14 +462,13 @@ the order of a hart access and a DMA access that are both in flight.
 5.3 Fences and atomics
 ----------------------
 
-A FENCE with W in its predecessor set is accepted only with an empty store
-buffer (section 4.2). Every older store, LR, SC and AMO of the hart has then
-performed, so a write of the hart outside the block after the FENCE response
-is ordered after them. A FENCE with R in its successor set and an LR, SC or
-AMO with aq set the barrier of section 4.2, which younger loads wait for
-(section 4.7). LR, SC and AMO perform in program order with the stores of
-their hart and only after their commit (section 4.7), which also meets the rl
-bit.
+When a FENCE with W in its predecessor set is accepted (section 4.2), every
+older store, LR, SC and AMO of the hart has performed, so a write of the hart
+outside the block after the FENCE response is ordered after them. A FENCE with
+R in its successor set and an LR, SC or AMO with aq set the barrier of section
+4.2, which younger loads wait for (section 4.7). LR, SC and AMO perform in
+program order with the stores of their hart and only after their commit
+(section 4.7), which also meets the rl bit.
 
 5.4 LR and SC
 -------------
@@ -595,8 +593,8 @@ A hart offers one access per bank per cycle. When one of its loads and the
 write of its oldest store both need a bank, the load is offered, except that
 the write is offered when the hart's store buffer is full, or when one of the
 hart's loads has already been granted at that bank while that write was
-waiting there. LR, SC and AMO are first offered as section 4.7 states, and a
-write held by a guard is not offered (section 5.4).
+waiting there. LR, SC and AMO are first offered as section 4.7 states, and
+held writes as section 5.4 states.
 
 A hart writes its committed stores one at a time in program order. A write
 (section 5.1) is first offered in the later of the cycle after its commit and
