@@ -497,8 +497,8 @@ response. The guard ends in the first cycle in which one of these occurs:
 A write is still held in the cycle in which the guard ends. With L the
 response cycle of the LR and R the response cycle of the SC, LR or AMO that
 ends the guard, the guard ends in cycle R - 2, or in L + 62 when it runs out.
-When a plain store of its hart ends the guard, the end is the grant of that
-store's write, which the ports do not show, and never later than L + 62.
+When a plain store of its hart ends the guard, the end is the first grant of
+that store's write, which the ports do not show, and never later than L + 62.
 
 A held write is offered again from the cycle after the guard ends and is then
 granted within the bounds of section 5.6, counted from that cycle, because
@@ -517,7 +517,7 @@ the worst cases are listed below.
 
 An LR does not arm a guard in any of these cases:
 
-* a guard is already active on the granule;
+* a guard is active on the granule and does not end in that cycle;
 * a write to the granule counts as waiting (below);
 * the LR of the other hart to the same granule performs in the same cycle and
   has the turn.
