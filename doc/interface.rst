@@ -264,9 +264,10 @@ removes a committed operation.
 
 A commit is given in a cycle after the one in which its operation was
 accepted. A commit of an operation whose response is a fault is ignored,
-also when it arrives before that response. After a fault response the hart
-must squash from the faulting tag before it issues anything younger that
-depends on it.
+also when it arrives before that response, so such an LR, SC or AMO never
+takes the issue slot (section 4.7). After a fault response the hart must
+squash from the faulting tag before it issues anything younger that depends
+on it.
 
 4.5 Response channel
 --------------------
