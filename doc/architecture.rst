@@ -372,20 +372,16 @@ out. A guard that ends in a cycle no longer counts as active for an LR of
 that cycle. The turn for same-cycle LRs alternates between the harts, and it
 changes only in a cycle in which one of two same-cycle LRs arms a guard.
 
-crw_amo keeps one wait record per agent, the granule of its last blocking
-write. A write blocks new guards on its granule while a guard holds it, and
-afterwards while its agent keeps presenting a write to the same granule with
-the record set. The record is cleared at the grant of a hart write with only
-one half left (a one-word store, the last half of a two-word store, an AMO or
-a successful SC), and when the agent presents no write to the granule.
-Because a held write is offered again in the next cycle with its record set,
-the next LR cannot arm before it is granted, and every write is held by one
-guard at most. The record stays set after the grant of a DMA beat, of both
-halves of a store in one cycle and of a failed SC, which writes nothing, so
-a write to the same granule that the agent presents in the next cycle keeps
-blocking. The record then stays set through every further write that the
-agent presents to the granule without a gap, which goes beyond the
-specification and is listed among the known issues.
+crw_amo keeps a wait record per agent with the granule of its blocking
+write. A write blocks new guards while a guard holds it and, after the guard,
+while its agent presents it with the record set, so every write is held by
+one guard at most. The record is cleared when the agent presents no write to
+the granule and at the grant of a hart write with one half left (a one-word
+store, the second half of a two-word store, an AMO or a successful SC). It
+survives the grant of a DMA beat, of both halves of a store in one cycle and
+of a failed SC, so a write that the agent presents to the granule in the next
+cycle blocks as well, and so on without limit while there is no gap. The
+specification allows one such write, and the rest is a known issue.
 
 A held SC or AMO is kept off the store lane, and after the hold it may still
 wait for its issue slot. The store buffer therefore reports a ready atomic at

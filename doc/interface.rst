@@ -297,10 +297,9 @@ which the request is accepted.
    Any fault        C2 at best            0, with X_rsp_fault and X_rsp_cause
    ================ ===================== ==================================================
 
-A load to banks that are free answers in C2 (load-to-use of 2 cycles). This
-holds for misaligned loads whose two words lie in free banks, for loads that
-take bytes from the store buffer, and with the PMP check. A load that must
-wait (section 5) answers later. Loads complete out of order.
+A load to free banks answers in C2, also when it is misaligned, takes bytes
+from the store buffer or is checked by the PMP. A load that must wait answers
+later, and loads complete out of order.
 
 A load returns the TCM contents read in the cycle two before its response. A
 misaligned load that spans two words reads each of them in the cycle in which
@@ -439,13 +438,11 @@ its hart when all of these hold:
 
 A merged write may join any number of stores. In each 32-bit word it writes,
 it changes every byte written by any of its stores in one event, to the value
-of the youngest of them, so no agent sees a byte of an older store of the
-merge in a word without the bytes of the younger ones in that word. The two
-32-bit words are written in either order and possibly in different cycles,
-so another agent may see the bytes of a younger store of the merge in one
-word while the other word still holds the value from before an older store
-of the merge. Every store of the hart older than the merged write is written
-in both words before either word of it, and every younger store after both.
+of the youngest of them. Its two words are written as above, so another agent
+may see the bytes of a younger store of the merge in one word while the other
+word still holds the value from before an older store of the merge. Every
+store of the hart older than the merged write is written in both words before
+either word of it, and every younger store after both.
 
 5.2 Between agents
 ------------------
@@ -502,9 +499,8 @@ When a plain store of its hart ends the guard, the end is the first grant of
 that store's write, which the ports do not show, and never later than L + 62.
 
 A held write is offered again from the cycle after the guard ends and is then
-granted within the bounds of section 5.6, counted from that cycle, because
-no new guard can hold it (below). With E the cycle in which the guard ends,
-the worst cases are listed below.
+granted within the bounds of section 5.6, counted from that cycle. With E the
+cycle in which the guard ends, the worst cases are listed below.
 
 .. table:: Held write after the guard
 
@@ -530,9 +526,9 @@ both could arm a guard.
 A write counts as waiting from the first cycle in which a guard holds it up to
 and including the cycle in which its last 32-bit word is granted. For a held
 SC or AMO that is the cycle two before its response, so an LR that performs
-after the SC or AMO was first held arms no guard when it answers in or before
-the response of that SC or AMO, and can arm one when it answers later. For a
-held store or DMA beat that cycle lies within the bounds of the table above.
+after the SC or AMO was first held arms no guard if it answers in or before
+that response, and can arm one if it answers later. For a held store or DMA
+beat that cycle lies within the bounds of the table above.
 
 A later write of the same agent to the granule counts only from the first
 cycle in which a guard holds it, so an LR that performs after that grant can
@@ -540,8 +536,7 @@ arm a guard that holds it. After a held DMA beat, a held store that writes
 both words of the granule or a held SC that fails, the agent's next write to
 the granule may count as well when it is offered in the cycle after that
 grant. No further write counts without being held. Every write is therefore
-held by one guard at most and is granted within the bounds of the table
-above, counted from the end of the guard that held it.
+held by one guard at most, and the table above bounds its grant.
 
 A constrained LR/SC loop as defined by the RISC-V unprivileged specification
 therefore succeeds within a bounded time even when other agents write the
