@@ -132,11 +132,10 @@ for a store). Ready is computed from registered state.
 3.3 Tags
 --------
 
-Tags are 6 bits and are assigned by the hart in program order. Tag ``a`` is
-at or after tag ``b`` when ``(a - b) mod 64 < 32``. The hart keeps every
-uncommitted or unanswered tag inside a window of 32, and after a squash it
-restarts numbering at the squash tag. Committed store-buffer entries are
-older than every new operation and are never compared by tag.
+Tags follow section 4.1 of the interface specification, and every unit
+compares two tags by the sign bit of their 6-bit difference. Committed
+store-buffer entries are older than every new operation and are never
+compared by tag.
 
 3.4 Misaligned accesses
 -----------------------
@@ -325,10 +324,8 @@ atomic performs only when committed and at the store-buffer head, so every
 older store has drained and every older load has answered, which also meets
 rl.
 
-A FENCE or FENCE.TSO whose predecessor set contains W is accepted at the
-request port only while the store buffer of the hart is empty, so it is
-answered only after every older store has been granted at its bank. Every
-FENCE answers in its own WB cycle (issue + 2) with data 0.
+crw_agu holds a FENCE whose predecessor set contains W at the request port
+until ``stb_empty`` is set, and every FENCE answers in its own WB cycle.
 
 crw_ord holds one barrier per hart. A FENCE whose successor set contains R,
 or an atomic with aq, sets the barrier. It records the store-buffer tail
@@ -336,7 +333,7 @@ or an atomic with aq, sets the barrier. It records the store-buffer tail
 R, the set of older loads still in the queue. Younger loads wait in the load
 queue until the head has passed the recorded tail and those loads have
 answered. A second barrier operation stalls the request port until the first
-is satisfied. FENCE.TSO is treated as FENCE RW,RW.
+is satisfied. crw_agu turns FENCE.TSO into the sets of FENCE RW,RW.
 
 9. Atomics and LR/SC
 ====================
