@@ -250,9 +250,9 @@ Data must be given exactly once per operation.
 
 ``X_cmt_valid`` names a store, LR, SC or AMO that is now non-speculative.
 Commits arrive in program order. A plain store is committed after its
-response. LR, SC and AMO are committed when they are the oldest unretired
-instruction of the hart, before their response. Loads and FENCEs are never
-committed.
+response, once every older operation of the hart has answered. LR, SC and AMO
+are committed when they are the oldest unretired instruction of the hart,
+before their response. Loads and FENCEs are never committed.
 
 ``X_sq_valid`` removes the operation with tag ``X_sq_from`` and every younger
 uncommitted operation. It takes effect at the end of its cycle. A request
