@@ -170,6 +170,8 @@ class crw_test_dr1_drain extends crw_test;
   endfunction
 
   virtual task body();
+    int rounds = 0;
+    int ahead  = 0;
     preload(0, CRW_TB_PRIV0, 2048);
     wait_quiet();
     h[0].gap_pct = 0;
@@ -177,16 +179,33 @@ class crw_test_dr1_drain extends crw_test;
       for (int variant = 0; variant < 4; variant++) begin
         bit [31:0] a = CRW_TB_PRIV0 + 32 * (gap * 4 + variant) + 4 * ((gap + variant) % 8);
         crw_op     s = mk(variant == 3 ? CRW_OP_SB : CRW_OP_SW, a, $urandom());
+        crw_op     reads[$];
         s.data_delay   = 0;
         s.commit_delay = 0;
         h[0].push(s);
         for (int i = 0; i < gap; i++) h[0].push(nop());
-        h[0].push(mk(variant == 1 ? CRW_OP_LH : CRW_OP_LW, a));
-        if (variant == 2) h[0].push(mk(CRW_OP_LW, a));
+        reads.push_back(mk(variant == 1 ? CRW_OP_LH : CRW_OP_LW, a));
+        if (variant == 2) reads.push_back(mk(CRW_OP_LW, a));
+        foreach (reads[i]) h[0].push(reads[i]);
         h[0].wait_quiet();
+
+        // The write is first offered in the cycle after the commit, and a load
+        // of the hart to the same bank is offered ahead of it. A load accepted
+        // in that cycle and answered in C2 has read the bank in C0, and the
+        // write is then granted in the load's C1.
+        foreach (reads[i]) begin
+          if (reads[i].t_issue == s.t_commit + 1 && reads[i].t_rsp == reads[i].t_issue + 2) begin
+            ahead++;
+            break;
+          end
+        end
+        rounds++;
         env.cycles(3);
       end
     end
+    crw_log::note($sformatf("load read its bank one cycle before the drain in %0d of %0d rounds", ahead, rounds));
+    expect_true(ahead > 0, "no load read its bank one cycle before the drain", 0, CRW_TB_PRIV0,
+                "at least 1 round", "0 rounds");
   endtask
 endclass
 
@@ -197,7 +216,9 @@ class crw_test_dr3_merge extends crw_test;
   endfunction
 
   virtual task body();
-    int n = 0;
+    int    n     = 0;
+    int    meets = 0;
+    crw_op reads[$];
     preload(0, CRW_TB_PRIV0, 2048);
     wait_quiet();
     h[0].gap_pct = 0;
@@ -207,6 +228,7 @@ class crw_test_dr3_merge extends crw_test;
           bit [31:0] p = CRW_TB_PRIV0 + 8 * n;
           crw_op     a = mk(CRW_OP_SB, p, $urandom());
           crw_op     b = mk(CRW_OP_SB, p + off, $urandom());
+          longint    reads_done = 0;
           a.commit_delay = 0;
           a.data_delay   = 0;
           b.commit_delay = delay;
@@ -215,13 +237,25 @@ class crw_test_dr3_merge extends crw_test;
           for (int i = 0; i < gap; i++) h[0].push(nop());
           h[0].push(b);
           h[0].wait_quiet();
+
+          // The head is written in the cycle after its commit when no load of
+          // the hart needs its bank in that cycle, and a load answered by the
+          // cycle after that was granted before it. A store committed one
+          // cycle after the head then commits in the head's grant cycle.
+          foreach (reads[i]) if (reads[i].t_rsp > reads_done) reads_done = reads[i].t_rsp;
+          if (b.t_commit == a.t_commit + 1 && reads_done <= a.t_commit + 2) meets++;
           env.cycles(6);
-          h[0].push(mk(CRW_OP_LW, p));
-          h[0].push(mk(CRW_OP_LW, p + 4));
+          reads.delete();
+          reads.push_back(mk(CRW_OP_LW, p));
+          reads.push_back(mk(CRW_OP_LW, p + 4));
+          foreach (reads[i]) h[0].push(reads[i]);
           n++;
         end
       end
     end
+    crw_log::note($sformatf("second store committed in the head's grant cycle in %0d of %0d rounds", meets, n));
+    expect_true(meets > 0, "no second store committed in the head's grant cycle", 0, CRW_TB_PRIV0,
+                "at least 1 round", "0 rounds");
     // byte streams with the other hart on the same banks
     for (int i = 0; i < 400; i++) begin
       crw_op s = mk(CRW_OP_SB, CRW_TB_PRIV0 + 1024 + $urandom_range(0, 63), $urandom());

@@ -275,7 +275,9 @@ class crw_test_lr_same_cycle extends crw_test;
   endfunction
 
   virtual task body();
-    bit [31:0] g = CRW_TB_SHARED + 32'h100;
+    bit [31:0] g        = CRW_TB_SHARED + 32'h100;
+    int        together = 0;
+    int        armed[2] = '{0, 0};
     preload(0, CRW_TB_SHARED, 512);
     wait_quiet();
     h[0].gap_pct = 0;
@@ -283,6 +285,7 @@ class crw_test_lr_same_cycle extends crw_test;
     for (int round = 0; round < 12; round++) begin
       crw_op lr[2];
       crw_op sc[2];
+      int    turn;
       for (int hart = 0; hart < 2; hart++) begin
         lr[hart] = mk(CRW_OP_LR, g + 16 * round + 4 * hart);
         sc[hart] = mk(CRW_OP_SC, g + 16 * round + 4 * hart, 32'h1000 * (hart + 1) + round);
@@ -302,7 +305,29 @@ class crw_test_lr_same_cycle extends crw_test;
           crw_log::fail("LR/SC pair slow on one granule", hart, sc[hart].tag, "sc.w", sc[hart].addr,
                         "within 40 cycles", $sformatf("%0d cycles", span));
       end
+
+      // Equal response cycles mean that the LRs were granted together, as an
+      // LR answers two cycles after its grant. Each round has a fresh granule
+      // without a guard or a held write, so both LRs could arm.
+      if (lr[0].t_issue != lr[1].t_issue || lr[0].t_rsp != lr[1].t_rsp) continue;
+      turn = together % 2;
+      together++;
+
+      // Hart 0 has the turn after reset, and the turn passes with each such
+      // round. The SC of the other hart is offered while the guard of the
+      // turn holder is active, so it answers after the turn holder's SC.
+      crw_log::checks++;
+      if (sc[turn].t_rsp < sc[1 - turn].t_rsp) armed[turn]++;
+      else
+        crw_log::fail("same-cycle LRs: guard not armed by the hart with the turn", 1 - turn,
+                      sc[1 - turn].tag, "sc.w", sc[1 - turn].addr,
+                      $sformatf("answered after hart %0d's SC (cycle %0d)", turn, sc[turn].t_rsp),
+                      $sformatf("cycle %0d", sc[1 - turn].t_rsp));
     end
+
+    crw_log::note($sformatf("LRs performed in one cycle in %0d of 12 rounds, turn held by hart 0 in %0d, hart 1 in %0d",
+                            together, armed[0], armed[1]));
+    expect_true(together > 0, "no round performed both LRs in one cycle", 0, g, "at least 1 round", "0 rounds");
   endtask
 endclass
 
