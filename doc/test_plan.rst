@@ -105,8 +105,11 @@ The top-level tests are listed below with the seed they run at.
                                  top of the window
    load_to_use             13    Load-to-use of aligned, misaligned and forwarded loads
    fwd_two_stores          14    Loads over two buffered stores of different widths, late data
-   dr1_drain               15    Load against the drain of an older same-word store (DR-1)
-   dr3_merge               16    Commit in the head's grant cycle, byte store streams (DR-3)
+   dr1_drain               15    Load against the drain of an older same-word store (DR-1),
+                                 fails unless a load reads its bank in the cycle before the
+                                 drain
+   dr3_merge               16    Commit in the head's grant cycle, byte store streams (DR-3),
+                                 fails unless a commit meets the head's grant
    dr4_mailbox             17    Mailbox polling in one bank on both harts (DR-4)
    dr4_mailbox_dma         18    The same with DMA writes to the bank
    squash                  19    Squash in C1 to C4, in a commit cycle, and at random
@@ -118,7 +121,9 @@ The top-level tests are listed below with the seed they run at.
    amo_lrsc_counter        23    AMO and LR/SC increments of one counter (DR-2)
    amo_contention          24    AMOs at one bank alone, with DMA, the other hart and both
    lrsc_dma                25    DMA write between LR and SC, inside and after the guard
-   lr_same_cycle           26    Same-cycle LRs of both harts to one granule (DR-5)
+   lr_same_cycle           26    Same-cycle LRs of both harts to one granule (DR-5), fails
+                                 unless both LRs perform in one cycle, and the hart with the
+                                 turn arms, seen by its SC answering first
    lock_handoff            27    Lock hand-off polled with LR.aq (DR-6)
    lrsc_steady             28    LR/SC increments while hart 1 writes the granule
    lrsc_steady_dma         29    The same with DMA writes
