@@ -35,6 +35,7 @@ package crw_tb_pkg;
   `include "crw_tests_axi.svh"
   `include "crw_tests_gaps.svh"
   `include "crw_tests_guard.svh"
+  `include "crw_tests_progress.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -87,6 +88,7 @@ package crw_tb_pkg;
         crw_test t = crw_make_test_axi(name, env);
         if (t == null) t = crw_make_test_gaps(name, env);
         if (t == null) t = crw_make_test_guard(name, env);
+        if (t == null) t = crw_make_test_progress(name, env);
         return t;
       end
     endcase
