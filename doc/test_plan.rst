@@ -223,6 +223,19 @@ The top-level tests are listed below with the seed they run at.
                                  program-order prefixes
    held_atomic_guard       200   AMO or SC of hart 1 held by hart 0's guard is granted in the
                                  cycle after hart 0's next LR ends it, that LR arms no guard
+   lrsc_write_stream       230   Constrained LR/SC loop of either hart succeeds by its second
+                                 attempt while the DMA port streams writes to the granule with
+                                 no gap, the other hart streams stores over both words of the
+                                 granule, failing SCs, or both (5.4)
+   lrsc_write_stream       231   The same at another seed
+   lrsc_write_stream       232   The same at another seed
+   lrsc_write_stream       233   The same at another seed
+   lrsc_write_stream       234   The same at another seed
+   lrsc_write_stream       235   The same at another seed
+   lrsc_write_stream       236   The same at another seed
+   lrsc_write_stream       237   The same at another seed
+   lrsc_write_stream       238   The same at another seed
+   lrsc_write_stream       239   The same at another seed
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -548,8 +561,8 @@ The LR/SC features are listed below.
          E + 5 for DMA and E + 7 for a store (5.4)
    F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff,    --         crw_amo          crw_protocol
          write, same-cycle LRs alternate (5.4)          held_atomic_guard
-   F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*  --         --               crw_protocol
-         (5.4)
+   F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*, --         --               crw_protocol
+         (5.4)                                          lrsc_write_stream
    ===== ============================================== =============================== ========== ================ ============
 
 3.7 Requests on one resource
