@@ -59,144 +59,156 @@ module crw_stb (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // ---------------------------------------------------------------- sizes
+  // The byte proofs run at four entries. The hart keeps the default.
+  parameter integer DEPTH = CRW_STB_DEPTH;
 
-  // ---------------------------------------------------------------- allocation
-  input wire alloc_valid_is;
-  input wire alloc_two_is;
-  input wire [CRW_TAG_W-1:0] alloc_tag_is;
-  input wire [CRW_KIND_W-1:0] alloc_kind_is;
-  input wire [CRW_AMO_FN_W-1:0] alloc_func_is;
-  input wire alloc_aq_is;
-  input wire alloc_rl_is;
-  input wire [CRW_DWADDR_W-1:0] alloc_dwaddr_is;
-  input wire [CRW_DW_BYTES-1:0] alloc_mask0_is;
-  input wire [CRW_DW_BYTES-1:0] alloc_mask1_is;
-  input wire [1:0] alloc_off_is;
-  output wire [CRW_STB_IDX_W-1:0] alloc_idx_is;
-
-  // ---------------------------------------------------------------- occupancy
-  output wire [CRW_STB_PTR_W-1:0] stb_head_ptr;
-  output wire [CRW_STB_PTR_W-1:0] stb_tail_ptr;
-  output wire [1:0] stb_room;
-  output wire stb_empty;
-  output wire [CRW_STB_DEPTH-1:0] stb_event;
-
-  // ---------------------------------------------------------------- store data
-  input wire sd_valid;
-  input wire [CRW_TAG_W-1:0] sd_tag;
-  input wire [CRW_XLEN-1:0] sd_data;
-
-  // ---------------------------------------------------------------- check result
-  input wire kill_valid_bk;
-  input wire [CRW_STB_IDX_W-1:0] kill_idx_bk;
-  input wire kill_two_bk;
-
-  // ---------------------------------------------------------------- commit and squash
-  input wire cmt_valid;
-  input wire [CRW_TAG_W-1:0] cmt_tag;
-  input wire sq_valid;
-  input wire [CRW_TAG_W-1:0] sq_from;
-
-  // ---------------------------------------------------------------- forwarding
-  input wire fwd_valid_bk;
-  input wire [2*CRW_WADDR_W-1:0] fwd_waddr_bk;
-  input wire [2*CRW_WORD_BYTES-1:0] fwd_bmask_bk;
-  input wire [CRW_STB_PTR_W-1:0] fwd_tail_bk;
-  output wire [2*CRW_WORD_BYTES-1:0] fwd_hit_bk;
-  output wire [2*CRW_XLEN-1:0] fwd_data_bk;
-  output wire fwd_wait_bk;
-  output wire [CRW_STB_IDX_W-1:0] fwd_wait_idx_bk;
-
-  // ---------------------------------------------------------------- atomic at head
-  output wire atom_req;
-  output wire [CRW_TAG_W-1:0] atom_tag;
-  output wire [CRW_KIND_W-1:0] atom_kind;
-  input wire atom_slot_is;
-
-  // ---------------------------------------------------------------- store lane
-  output wire [1:0] st_valid_is;
-  output wire st_atom_is;
-  output wire [CRW_DWADDR_W-1:0] st_dwaddr_is;
-  output wire [2*CRW_XLEN-1:0] st_wdata_is;
-  output wire [CRW_DW_BYTES-1:0] st_wmask_is;
-  output wire [CRW_KIND_W-1:0] st_kind_is;
-  output wire [CRW_AMO_FN_W-1:0] st_func_is;
-  output wire st_full;
-  input wire [1:0] st_gnt_is;
-  input wire st_held_is;
-
-
-  localparam integer DEPTH = CRW_STB_DEPTH;
-  localparam integer IDX_W = CRW_STB_IDX_W;
-  localparam integer PTR_W = CRW_STB_PTR_W;
+  localparam integer IDX_W = $clog2(DEPTH);
+  localparam integer PTR_W = IDX_W + 1;
   localparam integer DW_BYTES = CRW_DW_BYTES;
   localparam integer DW_BITS = 8 * CRW_DW_BYTES;
-  localparam integer HALF_BYTES = CRW_DW_BYTES / 2;
+  localparam integer HALF_BYTES = CRW_DW_BYTES / CRW_DW_WORDS;
+  localparam integer LD_BYTES = CRW_DW_WORDS * CRW_WORD_BYTES;
+  localparam integer LD_BITS = CRW_DW_WORDS * CRW_XLEN;
+  localparam integer LD_WADDR_W = CRW_DW_WORDS * CRW_WADDR_W;
+  localparam integer ROOM_W = 2;
   localparam integer GAP_W = 3;
   localparam integer DEPTH_LESS = DEPTH - 1;
+  localparam integer ONE = 1;
+  localparam integer TWO = 2;
 
   localparam [GAP_W-1:0] AMO_GAP_MIN = CRW_AMO_SPACING[GAP_W-1:0];
   localparam [PTR_W-1:0] FULL_COUNT = DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] NEAR_FULL = DEPTH_LESS[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_ONE = ONE[PTR_W-1:0];
+  localparam [PTR_W-1:0] PTR_TWO = TWO[PTR_W-1:0];
+
+  // verilog_format: off
+  input  wire                      clk;
+  input  wire                      rst_ni;
+
+  // ---------------------------------------------------------------- allocation
+  input  wire                      alloc_valid_is;
+  input  wire                      alloc_two_is;
+  input  wire [CRW_TAG_W-1:0]      alloc_tag_is;
+  input  wire [CRW_KIND_W-1:0]     alloc_kind_is;
+  input  wire [CRW_AMO_FN_W-1:0]   alloc_func_is;
+  input  wire                      alloc_aq_is;
+  input  wire                      alloc_rl_is;
+  input  wire [CRW_DWADDR_W-1:0]   alloc_dwaddr_is;
+  input  wire [CRW_DW_BYTES-1:0]   alloc_mask0_is;
+  input  wire [CRW_DW_BYTES-1:0]   alloc_mask1_is;
+  input  wire [CRW_BYTE_OFF_W-1:0] alloc_off_is;
+  output wire [IDX_W-1:0]          alloc_idx_is;
+
+  // ---------------------------------------------------------------- occupancy
+  output wire [PTR_W-1:0]          stb_head_ptr;
+  output wire [PTR_W-1:0]          stb_tail_ptr;
+  output wire [ROOM_W-1:0]         stb_room;
+  output wire                      stb_empty;
+  output wire [DEPTH-1:0]          stb_event;
+
+  // ---------------------------------------------------------------- store data
+  input  wire                      sd_valid;
+  input  wire [CRW_TAG_W-1:0]      sd_tag;
+  input  wire [CRW_XLEN-1:0]       sd_data;
+
+  // ---------------------------------------------------------------- check result
+  input  wire                      kill_valid_bk;
+  input  wire [IDX_W-1:0]          kill_idx_bk;
+  input  wire                      kill_two_bk;
+
+  // ---------------------------------------------------------------- commit and squash
+  input  wire                      cmt_valid;
+  input  wire [CRW_TAG_W-1:0]      cmt_tag;
+  input  wire                      sq_valid;
+  input  wire [CRW_TAG_W-1:0]      sq_from;
+
+  // ---------------------------------------------------------------- forwarding
+  input  wire                      fwd_valid_bk;
+  input  wire [LD_WADDR_W-1:0]     fwd_waddr_bk;
+  input  wire [LD_BYTES-1:0]       fwd_bmask_bk;
+  input  wire [PTR_W-1:0]          fwd_tail_bk;
+  output wire [LD_BYTES-1:0]       fwd_hit_bk;
+  output wire [LD_BITS-1:0]        fwd_data_bk;
+  output wire                      fwd_wait_bk;
+  output wire [IDX_W-1:0]          fwd_wait_idx_bk;
+
+  // ---------------------------------------------------------------- atomic at head
+  output wire                      atom_req;
+  output wire [CRW_TAG_W-1:0]      atom_tag;
+  output wire [CRW_KIND_W-1:0]     atom_kind;
+  input  wire                      atom_slot_is;
+
+  // ---------------------------------------------------------------- store lane
+  output wire [CRW_DW_WORDS-1:0]   st_valid_is;
+  output wire                      st_atom_is;
+  output wire [CRW_DWADDR_W-1:0]   st_dwaddr_is;
+  output wire [DW_BITS-1:0]        st_wdata_is;
+  output wire [CRW_DW_BYTES-1:0]   st_wmask_is;
+  output wire [CRW_KIND_W-1:0]     st_kind_is;
+  output wire [CRW_AMO_FN_W-1:0]   st_func_is;
+  output wire                      st_full;
+  input  wire [CRW_DW_WORDS-1:0]   st_gnt_is;
+  input  wire                      st_held_is;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- ordering bits
   // aq and rl act through the ordering unit. The buffer performs every atomic
   // in order at its head, so it has no use for them.
-  wire                          unused_order_bits = alloc_aq_is | alloc_rl_is;
+  wire                            unused_order_bits = alloc_aq_is | alloc_rl_is;
 
   // ============================================================================
   // State
   // ============================================================================
 
   // ---------------------------------------------------------------- pointers
-  reg  [             PTR_W-1:0] head_ptr_q;
-  reg  [             PTR_W-1:0] cmt_ptr_q;
-  reg  [             PTR_W-1:0] tail_ptr_q;
-  reg  [             IDX_W-1:0] last_idx_q;
-  reg                           last_valid_q;
-  reg  [             GAP_W-1:0] amo_gap_q;
-  reg  [             DEPTH-1:0] event_q;
+  reg  [               PTR_W-1:0] head_ptr_q;
+  reg  [               PTR_W-1:0] cmt_ptr_q;
+  reg  [               PTR_W-1:0] tail_ptr_q;
+  reg  [               IDX_W-1:0] last_idx_q;
+  reg                             last_valid_q;
+  reg  [               GAP_W-1:0] amo_gap_q;
+  reg  [               DEPTH-1:0] event_q;
 
   // ---------------------------------------------------------------- entry control
-  reg  [             DEPTH-1:0] valid_q;
-  reg  [             DEPTH-1:0] committed_q;
-  reg  [             DEPTH-1:0] dv_q;
-  reg  [             DEPTH-1:0] dead_q;
-  reg  [             DEPTH-1:0] empty_q;
-  reg  [           2*DEPTH-1:0] done_q;
+  reg  [               DEPTH-1:0] valid_q;
+  reg  [               DEPTH-1:0] committed_q;
+  reg  [               DEPTH-1:0] dv_q;
+  reg  [               DEPTH-1:0] dead_q;
+  reg  [               DEPTH-1:0] empty_q;
+  reg  [  DEPTH*CRW_DW_WORDS-1:0] done_q;
 
   // ---------------------------------------------------------------- entry fields
-  reg  [DEPTH*CRW_DWADDR_W-1:0] dwaddr_q;
-  reg  [    DEPTH*DW_BYTES-1:0] mask_q;
-  reg  [   DEPTH*CRW_TAG_W-1:0] tag_q;
-  reg  [  DEPTH*CRW_KIND_W-1:0] kind_q;
-  reg  [DEPTH*CRW_AMO_FN_W-1:0] func_q;
-  reg  [           DEPTH*2-1:0] off_q;
-  reg  [     DEPTH*DW_BITS-1:0] data_q;
+  reg  [  DEPTH*CRW_DWADDR_W-1:0] dwaddr_q;
+  reg  [      DEPTH*DW_BYTES-1:0] mask_q;
+  reg  [     DEPTH*CRW_TAG_W-1:0] tag_q;
+  reg  [    DEPTH*CRW_KIND_W-1:0] kind_q;
+  reg  [  DEPTH*CRW_AMO_FN_W-1:0] func_q;
+  reg  [DEPTH*CRW_BYTE_OFF_W-1:0] off_q;
+  reg  [       DEPTH*DW_BITS-1:0] data_q;
 
   // ---------------------------------------------------------------- next state
-  reg  [             PTR_W-1:0] head_ptr_d;
-  reg  [             PTR_W-1:0] cmt_ptr_d;
-  reg  [             PTR_W-1:0] tail_ptr_d;
-  reg  [             IDX_W-1:0] last_idx_d;
-  reg                           last_valid_d;
-  reg  [             GAP_W-1:0] amo_gap_d;
-  reg  [             DEPTH-1:0] event_d;
-  reg  [             DEPTH-1:0] valid_d;
-  reg  [             DEPTH-1:0] committed_d;
-  reg  [             DEPTH-1:0] dv_d;
-  reg  [             DEPTH-1:0] dead_d;
-  reg  [             DEPTH-1:0] empty_d;
-  reg  [           2*DEPTH-1:0] done_d;
-  reg  [DEPTH*CRW_DWADDR_W-1:0] dwaddr_d;
-  reg  [    DEPTH*DW_BYTES-1:0] mask_d;
-  reg  [   DEPTH*CRW_TAG_W-1:0] tag_d;
-  reg  [  DEPTH*CRW_KIND_W-1:0] kind_d;
-  reg  [DEPTH*CRW_AMO_FN_W-1:0] func_d;
-  reg  [           DEPTH*2-1:0] off_d;
-  reg  [     DEPTH*DW_BITS-1:0] data_d;
+  reg  [               PTR_W-1:0] head_ptr_d;
+  reg  [               PTR_W-1:0] cmt_ptr_d;
+  reg  [               PTR_W-1:0] tail_ptr_d;
+  reg  [               IDX_W-1:0] last_idx_d;
+  reg                             last_valid_d;
+  reg  [               GAP_W-1:0] amo_gap_d;
+  reg  [               DEPTH-1:0] event_d;
+  reg  [               DEPTH-1:0] valid_d;
+  reg  [               DEPTH-1:0] committed_d;
+  reg  [               DEPTH-1:0] dv_d;
+  reg  [               DEPTH-1:0] dead_d;
+  reg  [               DEPTH-1:0] empty_d;
+  reg  [  DEPTH*CRW_DW_WORDS-1:0] done_d;
+  reg  [  DEPTH*CRW_DWADDR_W-1:0] dwaddr_d;
+  reg  [      DEPTH*DW_BYTES-1:0] mask_d;
+  reg  [     DEPTH*CRW_TAG_W-1:0] tag_d;
+  reg  [    DEPTH*CRW_KIND_W-1:0] kind_d;
+  reg  [  DEPTH*CRW_AMO_FN_W-1:0] func_d;
+  reg  [DEPTH*CRW_BYTE_OFF_W-1:0] off_d;
+  reg  [       DEPTH*DW_BITS-1:0] data_d;
 
   // ============================================================================
   // Helpers
@@ -205,7 +217,7 @@ module crw_stb (
   // ---------------------------------------------------------------- lane alignment
   function automatic [DW_BITS-1:0] lane_data;
     input [CRW_XLEN-1:0] value;
-    input [1:0] offset;
+    input [CRW_BYTE_OFF_W-1:0] offset;
     reg [CRW_XLEN-1:0] rotated;
     begin
       case (offset)
@@ -230,7 +242,7 @@ module crw_stb (
   endfunction
 
   // ---------------------------------------------------------------- half empty flags
-  function automatic [1:0] empty_halves;
+  function automatic [CRW_DW_WORDS-1:0] empty_halves;
     input [DW_BYTES-1:0] mask;
     begin
       empty_halves = {~|mask[DW_BYTES-1:HALF_BYTES], ~|mask[HALF_BYTES-1:0]};
@@ -259,7 +271,7 @@ module crw_stb (
   // ============================================================================
 
   wire [CRW_KIND_W-1:0] head_kind = kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W];
-  wire [1:0] head_done = done_q[head_idx*2+:2];
+  wire [CRW_DW_WORDS-1:0] head_done = done_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
   wire head_live = valid_q[head_idx] & committed_q[head_idx] & ~dead_q[head_idx];
   wire head_empty = head_live & empty_q[head_idx];
   wire head_store = head_live & ~empty_q[head_idx] & dv_q[head_idx] & (head_kind == CRW_KIND_STORE);
@@ -273,7 +285,7 @@ module crw_stb (
 
   // The lane fields follow the head entry in every cycle, valid or not, so the
   // crossbar can find a guard hold without looking at st_valid_is.
-  assign st_valid_is = ~head_done & {2{head_store | (head_atom & amo_spaced & atom_slot_is)}};
+  assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & amo_spaced & atom_slot_is)}};
   assign st_dwaddr_is = dwaddr_q[head_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
   assign st_wdata_is = data_q[head_idx*DW_BITS+:DW_BITS];
   assign st_wmask_is = mask_q[head_idx*DW_BYTES+:DW_BYTES];
@@ -286,15 +298,15 @@ module crw_stb (
   assign st_atom_is = head_atom & amo_spaced;
 
   // ---------------------------------------------------------------- head release
-  wire [      1:0] lane_grant = st_gnt_is & st_valid_is;
-  wire             drain_done = head_store & (&(head_done | lane_grant));
-  wire             atom_done = head_atom & (|lane_grant);
-  wire             head_leaves = head_empty | drain_done | atom_done;
+  wire [CRW_DW_WORDS-1:0] lane_grant = st_gnt_is & st_valid_is;
+  wire                    drain_done = head_store & (&(head_done | lane_grant));
+  wire                    atom_done = head_atom & (|lane_grant);
+  wire                    head_leaves = head_empty | drain_done | atom_done;
 
   // Merged slots that directly follow the head leave with it, so a coalesced
   // run costs no extra cycles at the head.
-  reg  [DEPTH-1:0] leave_slots;
-  reg  [PTR_W-1:0] head_step;
+  reg  [       DEPTH-1:0] leave_slots;
+  reg  [       PTR_W-1:0] head_step;
 
   always @(*) begin : head_run
     integer             k;
@@ -327,8 +339,8 @@ module crw_stb (
     for (i = 0; i < DEPTH; i = i + 1) begin
       sd_match[i] = sd_valid & valid_q[i] & ~committed_q[i] & ~dv_q[i]
                     & (tag_q[i*CRW_TAG_W+:CRW_TAG_W] == sd_tag);
-      data_with_sd[i*DW_BITS+:DW_BITS] = sd_match[i] ? lane_data(sd_data, off_q[i*2+:2]) :
-          data_q[i*DW_BITS+:DW_BITS];
+      data_with_sd[i*DW_BITS+:DW_BITS] = sd_match[i] ?
+          lane_data(sd_data, off_q[i*CRW_BYTE_OFF_W+:CRW_BYTE_OFF_W]) : data_q[i*DW_BITS+:DW_BITS];
     end
   end
 
@@ -356,7 +368,8 @@ module crw_stb (
   // lie between it and the committing entry, so no atomic is crossed. A target
   // with a half granted now or earlier would lose the new bytes.
   wire [DW_BYTES-1:0] last_mask = mask_q[last_idx_q*DW_BYTES+:DW_BYTES];
-  wire [1:0] last_granted = done_q[last_idx_q*2+:2] & ~empty_halves(last_mask);
+  wire [CRW_DW_WORDS-1:0] last_done = done_q[last_idx_q*CRW_DW_WORDS+:CRW_DW_WORDS];
+  wire [CRW_DW_WORDS-1:0] last_granted = last_done & ~empty_halves(last_mask);
   wire last_busy = (last_idx_q == head_idx) & (|lane_grant);
   wire                merge        = cmt_first & last_valid_q
       & (kind_q[cmt_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
@@ -392,7 +405,7 @@ module crw_stb (
   reg [PTR_W-1:0] squash_count;
 
   wire alloc_squashed = sq_valid & at_or_after(alloc_tag_is, sq_from);
-  wire [1:0] alloc_count = alloc_valid_is ? (alloc_two_is ? 2'd2 : 2'd1) : 2'd0;
+  wire [PTR_W-1:0] alloc_count = alloc_valid_is ? (alloc_two_is ? PTR_TWO : PTR_ONE) : {PTR_W{1'b0}};
 
   always @(*) begin : squash_select
     integer i;
@@ -406,7 +419,7 @@ module crw_stb (
       squash_count = squash_count + {{PTR_W - 1{1'b0}}, squashed[i]};
     end
     if (alloc_squashed) begin
-      squash_count = squash_count + {{PTR_W - 2{1'b0}}, alloc_count};
+      squash_count = squash_count + alloc_count;
     end
   end
 
@@ -458,14 +471,14 @@ module crw_stb (
     committed_d = committed_q | committing;
     cmt_ptr_d   = cmt_ptr_q + {{PTR_W - 1{1'b0}}, cmt_first} + {{PTR_W - 1{1'b0}}, cmt_second};
     if (merge) begin
-      mask_d[last_idx_q*DW_BYTES+:DW_BYTES] = joined_mask;
-      data_d[last_idx_q*DW_BITS+:DW_BITS]   = joined_data;
-      done_d[last_idx_q*2+:2]               = empty_halves(joined_mask);
-      mask_d[cmt_idx*DW_BYTES+:DW_BYTES]    = {DW_BYTES{1'b0}};
-      done_d[cmt_idx*2+:2]                  = 2'b11;
-      empty_d[cmt_idx]                      = 1'b1;
-      event_d[cmt_idx]                      = 1'b1;
-      event_d[last_idx_q]                   = 1'b1;
+      mask_d[last_idx_q*DW_BYTES+:DW_BYTES]         = joined_mask;
+      data_d[last_idx_q*DW_BITS+:DW_BITS]           = joined_data;
+      done_d[last_idx_q*CRW_DW_WORDS+:CRW_DW_WORDS] = empty_halves(joined_mask);
+      mask_d[cmt_idx*DW_BYTES+:DW_BYTES]            = {DW_BYTES{1'b0}};
+      done_d[cmt_idx*CRW_DW_WORDS+:CRW_DW_WORDS]    = {CRW_DW_WORDS{1'b1}};
+      empty_d[cmt_idx]                              = 1'b1;
+      event_d[cmt_idx]                              = 1'b1;
+      event_d[last_idx_q]                           = 1'b1;
     end
 
     // youngest committed slot with bytes
@@ -480,7 +493,8 @@ module crw_stb (
     end
 
     // drain and atomic release
-    done_d[head_idx*2+:2] = done_d[head_idx*2+:2] | lane_grant;
+    done_d[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = done_d[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS]
+        | lane_grant;
     if (|lane_grant) begin
       event_d[head_idx] = 1'b1;
     end
@@ -504,36 +518,36 @@ module crw_stb (
 
     // allocation
     if (alloc_valid_is) begin
-      valid_d[tail_idx]                             = ~alloc_squashed;
-      committed_d[tail_idx]                         = 1'b0;
-      dv_d[tail_idx]                                = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
-      dead_d[tail_idx]                              = 1'b0;
-      empty_d[tail_idx]                             = 1'b0;
-      done_d[tail_idx*2+:2]                         = empty_halves(alloc_mask0_is);
-      dwaddr_d[tail_idx*CRW_DWADDR_W+:CRW_DWADDR_W] = alloc_dwaddr_is;
-      mask_d[tail_idx*DW_BYTES+:DW_BYTES]           = alloc_mask0_is;
-      tag_d[tail_idx*CRW_TAG_W+:CRW_TAG_W]          = alloc_tag_is;
-      kind_d[tail_idx*CRW_KIND_W+:CRW_KIND_W]       = alloc_kind_is;
-      func_d[tail_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W]   = alloc_func_is;
-      off_d[tail_idx*2+:2]                          = alloc_off_is;
-      data_d[tail_idx*DW_BITS+:DW_BITS]             = lane_data(sd_data, alloc_off_is);
+      valid_d[tail_idx]                              = ~alloc_squashed;
+      committed_d[tail_idx]                          = 1'b0;
+      dv_d[tail_idx]                                 = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
+      dead_d[tail_idx]                               = 1'b0;
+      empty_d[tail_idx]                              = 1'b0;
+      done_d[tail_idx*CRW_DW_WORDS+:CRW_DW_WORDS]    = empty_halves(alloc_mask0_is);
+      dwaddr_d[tail_idx*CRW_DWADDR_W+:CRW_DWADDR_W]  = alloc_dwaddr_is;
+      mask_d[tail_idx*DW_BYTES+:DW_BYTES]            = alloc_mask0_is;
+      tag_d[tail_idx*CRW_TAG_W+:CRW_TAG_W]           = alloc_tag_is;
+      kind_d[tail_idx*CRW_KIND_W+:CRW_KIND_W]        = alloc_kind_is;
+      func_d[tail_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W]    = alloc_func_is;
+      off_d[tail_idx*CRW_BYTE_OFF_W+:CRW_BYTE_OFF_W] = alloc_off_is;
+      data_d[tail_idx*DW_BITS+:DW_BITS]              = lane_data(sd_data, alloc_off_is);
       if (alloc_two_is) begin
         valid_d[alloc_next_idx] = ~alloc_squashed;
         committed_d[alloc_next_idx] = 1'b0;
         dv_d[alloc_next_idx] = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
         dead_d[alloc_next_idx] = 1'b0;
         empty_d[alloc_next_idx] = 1'b0;
-        done_d[alloc_next_idx*2+:2] = empty_halves(alloc_mask1_is);
+        done_d[alloc_next_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = empty_halves(alloc_mask1_is);
         dwaddr_d[alloc_next_idx*CRW_DWADDR_W+:CRW_DWADDR_W] = alloc_dwaddr_is + 1'b1;
         mask_d[alloc_next_idx*DW_BYTES+:DW_BYTES] = alloc_mask1_is;
         tag_d[alloc_next_idx*CRW_TAG_W+:CRW_TAG_W] = alloc_tag_is;
         kind_d[alloc_next_idx*CRW_KIND_W+:CRW_KIND_W] = alloc_kind_is;
         func_d[alloc_next_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W] = alloc_func_is;
-        off_d[alloc_next_idx*2+:2] = alloc_off_is;
+        off_d[alloc_next_idx*CRW_BYTE_OFF_W+:CRW_BYTE_OFF_W] = alloc_off_is;
         data_d[alloc_next_idx*DW_BITS+:DW_BITS] = lane_data(sd_data, alloc_off_is);
       end
     end
-    tail_ptr_d = tail_ptr_q + {{PTR_W - 2{1'b0}}, alloc_count} - squash_count;
+    tail_ptr_d = tail_ptr_q + alloc_count - squash_count;
   end
 
   // ---------------------------------------------------------------- registers
@@ -551,13 +565,13 @@ module crw_stb (
       dv_q         <= {DEPTH{1'b0}};
       dead_q       <= {DEPTH{1'b0}};
       empty_q      <= {DEPTH{1'b0}};
-      done_q       <= {2 * DEPTH{1'b0}};
+      done_q       <= {DEPTH * CRW_DW_WORDS{1'b0}};
       dwaddr_q     <= {DEPTH * CRW_DWADDR_W{1'b0}};
       mask_q       <= {DEPTH * DW_BYTES{1'b0}};
       tag_q        <= {DEPTH * CRW_TAG_W{1'b0}};
       kind_q       <= {DEPTH * CRW_KIND_W{1'b0}};
       func_q       <= {DEPTH * CRW_AMO_FN_W{1'b0}};
-      off_q        <= {DEPTH * 2{1'b0}};
+      off_q        <= {DEPTH * CRW_BYTE_OFF_W{1'b0}};
     end else begin
       head_ptr_q   <= head_ptr_d;
       cmt_ptr_q    <= cmt_ptr_d;
@@ -596,17 +610,19 @@ module crw_stb (
 
   always @(*) begin : forward_sources
     integer i;
-    reg is_store;
+    reg     is_store;
     for (i = 0; i < DEPTH; i = i + 1) begin
       is_store = kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
       ent_fwd[i] = valid_q[i] & ~dead_q[i] & ~empty_q[i] & dv_q[i] & is_store;
       ent_wait[i] = valid_q[i] & ~dead_q[i] & ~empty_q[i] & (~dv_q[i] | ~is_store);
       ent_view[i*DW_BYTES+:DW_BYTES] = mask_q[i*DW_BYTES+:DW_BYTES]
-          & {{HALF_BYTES{~done_q[i*2+1]}}, {HALF_BYTES{~done_q[i*2]}}};
+          & {{HALF_BYTES{~done_q[i*CRW_DW_WORDS+1]}}, {HALF_BYTES{~done_q[i*CRW_DW_WORDS]}}};
     end
   end
 
-  crw_stb_fwd u_fwd (
+  crw_stb_fwd #(
+      .DEPTH(DEPTH)
+  ) u_fwd (
       .head_ptr       (head_ptr_q),
       .ent_fwd        (ent_fwd),
       .ent_wait       (ent_wait),

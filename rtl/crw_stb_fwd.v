@@ -22,35 +22,43 @@ module crw_stb_fwd (
 
   `include "crw_geometry.vh"
 
-  localparam integer DEPTH = CRW_STB_DEPTH;
-  localparam integer IDX_W = CRW_STB_IDX_W;
-  localparam integer PTR_W = CRW_STB_PTR_W;
+  // ---------------------------------------------------------------- sizes
+  parameter integer DEPTH = CRW_STB_DEPTH;
+
+  localparam integer IDX_W = $clog2(DEPTH);
+  localparam integer PTR_W = IDX_W + 1;
   localparam integer DW_BYTES = CRW_DW_BYTES;
+  localparam integer DW_BITS = 8 * CRW_DW_BYTES;
   localparam integer W_BYTES = CRW_WORD_BYTES;
-  localparam integer LD_BYTES = 2 * CRW_WORD_BYTES;
+  localparam integer LD_BYTES = CRW_DW_WORDS * CRW_WORD_BYTES;
+  localparam integer LD_BITS = CRW_DW_WORDS * CRW_XLEN;
+  localparam integer LD_WADDR_W = CRW_DW_WORDS * CRW_WADDR_W;
 
   // ---------------------------------------------------------------- buffer state
-  input wire [PTR_W-1:0] head_ptr;
-  input wire [DEPTH-1:0] ent_fwd;
-  input wire [DEPTH-1:0] ent_wait;
-  input wire [DEPTH*CRW_DWADDR_W-1:0] ent_dwaddr;
-  input wire [DEPTH*DW_BYTES-1:0] ent_mask;
-  input wire [DEPTH*DW_BYTES-1:0] ent_view;
-  input wire [DEPTH*8*DW_BYTES-1:0] ent_data;
+  // verilog_format: off
+  input  wire [PTR_W-1:0]              head_ptr;
+  input  wire [DEPTH-1:0]              ent_fwd;
+  input  wire [DEPTH-1:0]              ent_wait;
+  input  wire [DEPTH*CRW_DWADDR_W-1:0] ent_dwaddr;
+  input  wire [DEPTH*DW_BYTES-1:0]     ent_mask;
+  input  wire [DEPTH*DW_BYTES-1:0]     ent_view;
+  input  wire [DEPTH*DW_BITS-1:0]      ent_data;
 
   // ---------------------------------------------------------------- lookup
-  input wire fwd_valid_bk;
-  input wire [2*CRW_WADDR_W-1:0] fwd_waddr_bk;
-  input wire [LD_BYTES-1:0] fwd_bmask_bk;
-  input wire [PTR_W-1:0] fwd_tail_bk;
-  output reg [LD_BYTES-1:0] fwd_hit_bk;
-  output reg [2*CRW_XLEN-1:0] fwd_data_bk;
-  output wire fwd_wait_bk;
-  output reg [IDX_W-1:0] fwd_wait_idx_bk;
+  input  wire                          fwd_valid_bk;
+  input  wire [LD_WADDR_W-1:0]         fwd_waddr_bk;
+  input  wire [LD_BYTES-1:0]           fwd_bmask_bk;
+  input  wire [PTR_W-1:0]              fwd_tail_bk;
+  output reg  [LD_BYTES-1:0]           fwd_hit_bk;
+  output reg  [LD_BITS-1:0]            fwd_data_bk;
+  output wire                          fwd_wait_bk;
+  output reg  [IDX_W-1:0]              fwd_wait_idx_bk;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- age order
-  // Every term here comes from registers. The older count is in 0..8 for any
-  // live load because the head never passes an entry younger than a live load.
+  // Every term here comes from registers. The older count is in 0..DEPTH for
+  // any live load because the head never passes an entry younger than a live
+  // load.
   wire [      IDX_W-1:0] head_idx = head_ptr[IDX_W-1:0];
   wire [      PTR_W-1:0] older_count = fwd_tail_bk - head_ptr;
 
@@ -73,12 +81,12 @@ module crw_stb_fwd (
   end
 
   // ---------------------------------------------------------------- address match
-  reg [2*DEPTH-1:0] word_hit;
+  reg [CRW_DW_WORDS*DEPTH-1:0] word_hit;
 
   always @(*) begin : address_match
     integer i;
     integer w;
-    for (w = 0; w < 2; w = w + 1) begin
+    for (w = 0; w < CRW_DW_WORDS; w = w + 1) begin
       for (i = 0; i < DEPTH; i = i + 1) begin
         word_hit[w*DEPTH+i] = fwd_valid_bk & older[i]
             & (ent_dwaddr[i*CRW_DWADDR_W+:CRW_DWADDR_W]
@@ -101,11 +109,11 @@ module crw_stb_fwd (
     integer i;
     integer lane;
     fwd_hit_bk  = {LD_BYTES{1'b0}};
-    fwd_data_bk = {2 * CRW_XLEN{1'b0}};
+    fwd_data_bk = {LD_BITS{1'b0}};
     overlap     = {DEPTH{1'b0}};
     byte_match  = {DEPTH{1'b0}};
     byte_select = {DEPTH{1'b0}};
-    for (w = 0; w < 2; w = w + 1) begin
+    for (w = 0; w < CRW_DW_WORDS; w = w + 1) begin
       for (k = 0; k < W_BYTES; k = k + 1) begin
         lane = (fwd_waddr_bk[w*CRW_WADDR_W] ? W_BYTES : 0) + k;
         for (i = 0; i < DEPTH; i = i + 1) begin
