@@ -2,68 +2,67 @@
 # crw_stb.sby : Store-buffer proofs
 # ============================================================================
 #
-# Every prove task is a complete proof by k-induction on the shipped eight
-# slots. The byte check builds on the control invariants of ctrl, then the
-# slot fields and merge target of slots, then the merge groups of groups,
-# each task taking the invariants before it as assumptions. The byte tasks
-# only narrow the assumptions of ctrl, so every state they reach is one that
-# ctrl reaches. The byte properties are checked to depth 7 only, because the
-# inductive step of the queue of committed bytes does not finish within the
-# time limit of the run.
+# ctrl and reach run on the shipped eight slots. The byte tasks run on four
+# slots, where a full buffer after a head wrap with queued bytes is reached at
+# step 9, and allow squash and failed checks. They take stores only, so they
+# narrow the assumptions of ctrl and nothing else. Every prove task is a
+# complete proof by k-induction. The byte check builds on the control
+# invariants of bytes_ctrl, then the slot fields and merge target of slots,
+# then the merge groups of groups, each task taking the invariants before it
+# as assumptions. The bytes task proves the queue of committed bytes and the
+# byte properties on top of all of them.
 #
 # The reach tasks show that the assumptions let the buffer fill after its
 # head has passed the last slot, let a squash remove entries of a full
-# buffer, and let the byte check see a full wrapped buffer with queued bytes
-# and a drain that passes over merged bytes.
+# buffer, and let the byte check see a full wrapped buffer with queued bytes,
+# a drain that passes over merged bytes, and a squash next to a dead entry
+# while bytes are queued.
 
 [tasks]
 ctrl        ctrl_side
+reach       ctrl_side
+bytes_ctrl  bytes_side
 slots       bytes_side
 groups      bytes_side
 bytes       bytes_side
-reach       ctrl_side
 bytes_reach bytes_side
 
 [options]
 ctrl: mode prove
 ctrl: depth 3
+reach: mode cover
+reach: depth 16
+bytes_ctrl: mode prove
+bytes_ctrl: depth 3
 slots: mode prove
 slots: depth 1
 groups: mode prove
 groups: depth 1
-bytes: mode bmc
-bytes: depth 7
-reach: mode cover
-reach: depth 16
+bytes: mode prove
+bytes: depth 1
 bytes_reach: mode cover
 bytes_reach: depth 16
 
 [engines]
-ctrl: smtbmc bitwuzla
-slots: smtbmc bitwuzla
-groups: smtbmc bitwuzla
-bytes: abc bmc3
-bytes: smtbmc bitwuzla
-reach: smtbmc bitwuzla
-bytes_reach: smtbmc bitwuzla
+smtbmc bitwuzla
 
 [script]
 ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
-bytes_side: read_slang -I include -D CRW_FORMAL_BYTES crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
+bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 prep -top crw_stb_formal
-bytes_side: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*
-slots: chformal -remove c:*.b_watched c:*.b_group c:a_byte_* c:a_queue_bound
+bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
+slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*
+slots: chformal -remove c:*.b_watched c:*.b_group c:b_queue c:a_byte_* c:a_queue_bound
+groups: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*
 groups: chformal -assert2assume c:*.b_store c:*.b_fresh c:*.b_pair c:*.b_stamp c:*.b_member c:b_last
-groups: chformal -remove c:a_byte_* c:a_queue_bound
-bytes: chformal -remove c:*.b_* c:b_last
-bytes: memory_map
-bytes: techmap
-bytes: opt -fast
-bytes: setundef -anyseq
+groups: chformal -remove c:b_queue c:a_byte_* c:a_queue_bound
+bytes: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*
+bytes: chformal -assert2assume c:*.b_* c:b_last
+bytes_reach: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*
 
 [files]
 include/crw_geometry.vh ../rtl/include/crw_geometry.vh
 include/crw_ops.vh      ../rtl/include/crw_ops.vh
 crw_stb_fwd.v           ../rtl/crw_stb_fwd.v
-crw_stb.v               ../rtl/crw_stb.v
 crw_stb_formal.sv
+crw_stb.v               ../rtl/crw_stb.v

@@ -2,7 +2,9 @@
 // crw_stb_formal.sv : Proof harness for the store buffer
 // ============================================================================
 
-module crw_stb_formal (
+module crw_stb_formal #(
+    parameter int DEPTH = 8
+) (
     input logic        clk,
     input logic        alloc_valid_is,
     input logic        alloc_two_is,
@@ -31,6 +33,9 @@ module crw_stb_formal (
     input logic [2:0]  watch_byte1
 );
 
+  localparam int IDX_W = $clog2(DEPTH);
+  localparam int PTR_W = IDX_W + 1;
+
   localparam logic [1:0] KIND_STORE = 2'd0;
   localparam logic [1:0] KIND_LR    = 2'd1;
 
@@ -40,14 +45,14 @@ module crw_stb_formal (
   wire rst_ni = started;
 
   // ---------------------------------------------------------------- kill follows allocation by one cycle
-  logic       alloc_valid_q;
-  logic [2:0] alloc_idx_q;
-  logic       alloc_two_q;
+  logic             alloc_valid_q;
+  logic [IDX_W-1:0] alloc_idx_q;
+  logic             alloc_two_q;
 
   // ---------------------------------------------------------------- design
-  logic [2:0]  alloc_idx_is;
-  logic [3:0]  stb_head_ptr;
-  logic [3:0]  stb_tail_ptr;
+  logic [IDX_W-1:0] alloc_idx_is;
+  logic [PTR_W-1:0] stb_head_ptr;
+  logic [PTR_W-1:0] stb_tail_ptr;
   logic [1:0]  stb_room;
   logic        stb_empty;
   logic        atom_req;
@@ -58,7 +63,9 @@ module crw_stb_formal (
   logic [1:0]  st_kind_is;
   logic        st_full;
 
-  crw_stb dut (
+  crw_stb #(
+      .DEPTH(DEPTH)
+  ) dut (
       .clk            (clk),
       .rst_ni         (rst_ni),
       .alloc_valid_is (alloc_valid_is),
@@ -91,7 +98,7 @@ module crw_stb_formal (
       .fwd_valid_bk   (1'b0),
       .fwd_waddr_bk   (30'h0),
       .fwd_bmask_bk   (8'h00),
-      .fwd_tail_bk    (4'h0),
+      .fwd_tail_bk    ('0),
       .fwd_hit_bk     (),
       .fwd_data_bk    (),
       .fwd_wait_bk    (),
@@ -125,23 +132,23 @@ module crw_stb_formal (
   // stays until its slot is allocated again. The head pointer of the design
   // says which committed slots have left, and is checked against the commit
   // pointer kept here.
-  logic [3:0] tail_q;
-  logic [3:0] cmt_q;
-  logic [5:0] next_tag_q;
+  logic [PTR_W-1:0] tail_q;
+  logic [PTR_W-1:0] cmt_q;
+  logic [5:0]       next_tag_q;
 
-  logic [7:0] slot_valid_q;
-  logic [7:0] slot_cmt_q;
-  logic [7:0] slot_dead_q;
-  logic [7:0] slot_dv_q;
-  logic [7:0] slot_store_q;
-  logic [7:0] slot_aged_q;
-  logic [7:0] slot_watch_q;
-  logic [7:0] slot_which_q;
-  logic [5:0] slot_tag_q   [0:7];
-  logic [1:0] slot_off_q   [0:7];
-  logic [7:0] slot_byte_q  [0:7];
-  logic [7:0] slot_stamp_q [0:7];
-  logic [7:0] stamp_q;
+  logic [DEPTH-1:0] slot_valid_q;
+  logic [DEPTH-1:0] slot_cmt_q;
+  logic [DEPTH-1:0] slot_dead_q;
+  logic [DEPTH-1:0] slot_dv_q;
+  logic [DEPTH-1:0] slot_store_q;
+  logic [DEPTH-1:0] slot_aged_q;
+  logic [DEPTH-1:0] slot_watch_q;
+  logic [DEPTH-1:0] slot_which_q;
+  logic [5:0]       slot_tag_q   [0:DEPTH-1];
+  logic [1:0]       slot_off_q   [0:DEPTH-1];
+  logic [7:0]       slot_byte_q  [0:DEPTH-1];
+  logic [7:0]       slot_stamp_q [0:DEPTH-1];
+  logic [7:0]       stamp_q;
   logic [1:0] alloc_hit0;
   logic [1:0] alloc_hit1;
 
@@ -157,9 +164,9 @@ module crw_stb_formal (
   end
 
   // ---------------------------------------------------------------- committed bytes awaiting the lane
-  logic [3:0] queue_count_q;
-  logic [7:0] queue_which_q;
-  logic [7:0] queue_byte_q [0:7];
+  logic [PTR_W-1:0] queue_count_q;
+  logic [DEPTH-1:0] queue_which_q;
+  logic [7:0]       queue_byte_q [0:DEPTH-1];
 
   // ---------------------------------------------------------------- watched byte of a value
   function automatic logic [7:0] value_byte(input logic [31:0] value, input logic [1:0] off,
@@ -169,30 +176,30 @@ module crw_stb_formal (
     return value[lane*8+:8];
   endfunction
 
-  logic [2:0] cmt_idx;
-  logic [2:0] cmt_next;
-  logic       cmt_first;
-  logic       cmt_second;
-  logic [7:0] killing;
-  logic [3:0] used;
-  logic [7:0] waiting;
+  logic [IDX_W-1:0] cmt_idx;
+  logic [IDX_W-1:0] cmt_next;
+  logic             cmt_first;
+  logic             cmt_second;
+  logic [DEPTH-1:0] killing;
+  logic [PTR_W-1:0] used;
+  logic [DEPTH-1:0] waiting;
 
   always_comb begin
-    cmt_idx  = cmt_q[2:0];
-    cmt_next = cmt_idx + 3'd1;
+    cmt_idx  = cmt_q[IDX_W-1:0];
+    cmt_next = cmt_idx + IDX_W'(1);
     killing  = '0;
     if (kill_valid_bk) begin
       killing[alloc_idx_q] = 1'b1;
-      if (alloc_two_q) killing[alloc_idx_q+3'd1] = 1'b1;
+      if (alloc_two_q) killing[alloc_idx_q+IDX_W'(1)] = 1'b1;
     end
     cmt_first  = cmt_valid && cmt_q != tail_q && slot_valid_q[cmt_idx] && !slot_cmt_q[cmt_idx] &&
                  !slot_dead_q[cmt_idx] && !killing[cmt_idx] && slot_tag_q[cmt_idx] == cmt_tag;
-    cmt_second = cmt_first && 4'(cmt_q + 4'd1) != tail_q && slot_valid_q[cmt_next] &&
+    cmt_second = cmt_first && PTR_W'(cmt_q + 1) != tail_q && slot_valid_q[cmt_next] &&
                  !slot_cmt_q[cmt_next] && slot_tag_q[cmt_next] == cmt_tag;
     used       = tail_q - stb_head_ptr;
     waiting    = '0;
-    for (int k = 0; k < 8; k++) begin
-      if (4'(k) < 4'(cmt_q - stb_head_ptr)) waiting[stb_head_ptr[2:0]+3'(k)] = 1'b1;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (PTR_W'(k) < PTR_W'(cmt_q - stb_head_ptr)) waiting[stb_head_ptr[IDX_W-1:0]+IDX_W'(k)] = 1'b1;
     end
   end
 
@@ -200,7 +207,7 @@ module crw_stb_formal (
   logic [1:0] seen;
   logic [7:0] seen_byte [0:1];
   logic [1:0] seen_ok;
-  logic [3:0] seen_pop  [0:1];
+  logic [PTR_W-1:0] seen_pop [0:1];
 
   always_comb begin
     for (int j = 0; j < 2; j++) begin
@@ -220,14 +227,14 @@ module crw_stb_formal (
       // be passed over.
       found       = 1'b0;
       blocked     = 1'b0;
-      seen_pop[j] = 4'd0;
-      for (int m = 0; m < 8; m++) begin
-        if (4'(m) < queue_count_q && !found && !blocked) begin
+      seen_pop[j] = '0;
+      for (int m = 0; m < DEPTH; m++) begin
+        if (PTR_W'(m) < queue_count_q && !found && !blocked) begin
           if (queue_which_q[m] != 1'(j)) begin
             blocked = 1'b1;
           end else if (queue_byte_q[m] == seen_byte[j]) begin
             found       = 1'b1;
-            seen_pop[j] = 4'(m + 1);
+            seen_pop[j] = PTR_W'(m + 1);
           end
         end
       end
@@ -255,15 +262,17 @@ module crw_stb_formal (
       queue_count_q <= '0;
       queue_which_q <= '0;
     end else begin
-      logic [7:0] valid;
-      logic [7:0] cmt;
-      logic [7:0] dead;
-      logic [7:0] dv;
-      logic [3:0] squashed;
-      logic       alloc_squashed;
-      logic [3:0] count;
-      logic [7:0] which;
-      logic [7:0] bytes [0:7];
+      logic [DEPTH-1:0] valid;
+      logic [DEPTH-1:0] cmt;
+      logic [DEPTH-1:0] dead;
+      logic [DEPTH-1:0] dv;
+      logic [PTR_W-1:0] squashed;
+      logic             alloc_squashed;
+      logic             survivor;
+      logic [7:0]       survivor_stamp;
+      logic [PTR_W-1:0] count;
+      logic [DEPTH-1:0] which;
+      logic [7:0]       bytes [0:DEPTH-1];
 
       alloc_valid_q <= alloc_valid_is;
       alloc_idx_q   <= alloc_idx_is;
@@ -275,7 +284,7 @@ module crw_stb_formal (
       dv    = slot_dv_q;
 
       // store data
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (sd_valid && slot_valid_q[i] && !slot_cmt_q[i] && !slot_dv_q[i] &&
             slot_tag_q[i] == sd_tag) begin
           dv[i] = 1'b1;
@@ -287,30 +296,30 @@ module crw_stb_formal (
       // commit, with the committed watched bytes queued in program order
       count = queue_count_q;
       which = queue_which_q;
-      for (int m = 0; m < 8; m++) bytes[m] = queue_byte_q[m];
+      for (int m = 0; m < DEPTH; m++) bytes[m] = queue_byte_q[m];
       if (cmt_first) begin
         cmt[cmt_idx] = 1'b1;
         if (slot_store_q[cmt_idx] && slot_watch_q[cmt_idx]) begin
-          which[count[2:0]] = slot_which_q[cmt_idx];
-          bytes[count[2:0]] = slot_byte_q[cmt_idx];
-          count             = count + 4'd1;
+          which[IDX_W'(count)] = slot_which_q[cmt_idx];
+          bytes[IDX_W'(count)] = slot_byte_q[cmt_idx];
+          count                = count + PTR_W'(1);
         end
       end
       if (cmt_second) begin
         cmt[cmt_next] = 1'b1;
         if (slot_store_q[cmt_next] && slot_watch_q[cmt_next]) begin
-          which[count[2:0]] = slot_which_q[cmt_next];
-          bytes[count[2:0]] = slot_byte_q[cmt_next];
-          count             = count + 4'd1;
+          which[IDX_W'(count)] = slot_which_q[cmt_next];
+          bytes[IDX_W'(count)] = slot_byte_q[cmt_next];
+          count                = count + PTR_W'(1);
         end
       end
-      cmt_q <= cmt_q + 4'(cmt_first) + 4'(cmt_second);
+      cmt_q <= cmt_q + PTR_W'(cmt_first) + PTR_W'(cmt_second);
 
       // drained bytes leave the queue
       for (int j = 0; j < 2; j++) begin
         if (seen[j] && seen_ok[j]) begin
-          for (int m = 0; m < 8; m++) begin
-            if (m + seen_pop[j] < 8) begin
+          for (int m = 0; m < DEPTH; m++) begin
+            if (m + seen_pop[j] < DEPTH) begin
               which[m] = which[m+seen_pop[j]];
               bytes[m] = bytes[m+seen_pop[j]];
             end
@@ -320,28 +329,41 @@ module crw_stb_formal (
       end
       queue_count_q <= count;
       queue_which_q <= which;
-      for (int m = 0; m < 8; m++) queue_byte_q[m] <= bytes[m];
+      for (int m = 0; m < DEPTH; m++) queue_byte_q[m] <= bytes[m];
 
       // squash of the uncommitted young end
       squashed = '0;
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (sq_valid && valid[i] && !cmt[i] && at_or_after(slot_tag_q[i], sq_from)) begin
           valid[i] = 1'b0;
-          squashed = squashed + 4'd1;
+          squashed = squashed + PTR_W'(1);
         end
       end
       alloc_squashed = sq_valid && at_or_after(alloc_tag_is, sq_from);
+
+      // Stamps restart after the youngest slot left by a squash, so that they
+      // stay one apart per store and cannot wrap while the head waits.
+      survivor       = 1'b0;
+      survivor_stamp = stamp_q;
+      for (int k = 0; k < DEPTH; k++) begin
+        logic [IDX_W-1:0] idx;
+        idx = stb_head_ptr[IDX_W-1:0] + IDX_W'(k);
+        if (PTR_W'(k) < PTR_W'(tail_q - stb_head_ptr) && (valid[idx] || cmt[idx])) begin
+          survivor       = 1'b1;
+          survivor_stamp = slot_stamp_q[idx];
+        end
+      end
 
       // allocation
       if (alloc_valid_is) begin
         for (int e = 0; e < 2; e++) begin
           if (e == 0 || alloc_two_is) begin
-            logic [2:0]  idx;
+            logic [IDX_W-1:0] idx;
             logic [13:0] dwaddr;
             logic [7:0]  mask;
             logic        hit0;
             logic        hit1;
-            idx    = alloc_idx_is + 3'(e);
+            idx    = alloc_idx_is + IDX_W'(e);
             dwaddr = alloc_dwaddr_is + 14'(e);
             mask   = e ? alloc_mask1_is : alloc_mask0_is;
             hit0   = dwaddr == watch_dwaddr0 && mask[watch_byte0];
@@ -362,14 +384,18 @@ module crw_stb_formal (
           end
         end
       end
-      for (int i = 0; i < 8; i++) begin
-        if (!(alloc_valid_is && (3'(i) == alloc_idx_is ||
-                                 (alloc_two_is && 3'(i) == alloc_idx_is + 3'd1)))) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (!(alloc_valid_is && (IDX_W'(i) == alloc_idx_is ||
+                                 (alloc_two_is && IDX_W'(i) == alloc_idx_is + IDX_W'(1))))) begin
           slot_aged_q[i] <= 1'b1;
         end
       end
-      stamp_q <= stamp_q + 8'(alloc_valid_is);
-      tail_q <= tail_q + (alloc_valid_is && !alloc_squashed ? (alloc_two_is ? 4'd2 : 4'd1) : 4'd0)
+      if (squashed != '0) begin
+        if (survivor) stamp_q <= survivor_stamp + 8'd1;
+      end else begin
+        stamp_q <= stamp_q + 8'(alloc_valid_is && !alloc_squashed);
+      end
+      tail_q <= tail_q + (alloc_valid_is && !alloc_squashed ? (alloc_two_is ? PTR_W'(2) : PTR_W'(1)) : '0)
                 - squashed;
 
       slot_valid_q <= valid;
@@ -407,12 +433,12 @@ module crw_stb_formal (
 
   always_comb begin
     sd_known = sd_valid && alloc_valid_is && sd_tag == alloc_tag_is && alloc_kind_is != KIND_LR;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       if (slot_valid_q[i] && !slot_cmt_q[i] && !slot_dv_q[i] && slot_tag_q[i] == sd_tag) begin
         sd_known = 1'b1;
       end
     end
-    oldest_tag = (cmt_q != tail_q) ? slot_tag_q[cmt_q[2:0]] : next_tag_q;
+    oldest_tag = (cmt_q != tail_q) ? slot_tag_q[cmt_q[IDX_W-1:0]] : next_tag_q;
   end
 
   always_comb begin
@@ -429,7 +455,7 @@ module crw_stb_formal (
       if (alloc_valid_is && sd_valid && sd_tag == alloc_tag_is) begin
         assume (sd_data == {4{stamp_q}});
       end
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < DEPTH; i++) begin
         if (sd_valid && slot_valid_q[i] && !slot_cmt_q[i] && !slot_dv_q[i] &&
             slot_tag_q[i] == sd_tag) begin
           assume (sd_data == {4{slot_stamp_q[i]}});
@@ -438,9 +464,9 @@ module crw_stb_formal (
 
       // allocation within the room and the tag window
 `ifdef CRW_FORMAL_BYTES
-      // The byte check runs on plain stores without squash or failed checks.
-      // The control proof and simulation cover those.
-      assume (!sq_valid && !kill_valid_bk && alloc_kind_is == KIND_STORE);
+      // The byte check runs on plain stores. The control proof and
+      // simulation cover atomics.
+      assume (alloc_kind_is == KIND_STORE);
 `endif
 
       // one op a cycle takes a tag
@@ -450,7 +476,7 @@ module crw_stb_formal (
       end
       if (alloc_valid_is) begin
         assume (alloc_tag_is == next_tag_q);
-        assume (used + (alloc_two_is ? 4'd2 : 4'd1) <= 4'd8);
+        assume (used + (alloc_two_is ? PTR_W'(2) : PTR_W'(1)) <= PTR_W'(DEPTH));
         assume (alloc_mask0_is != 8'h00);
         if (alloc_two_is) begin
           assume (alloc_kind_is == KIND_STORE && alloc_mask1_is != 8'h00);
@@ -487,23 +513,23 @@ module crw_stb_formal (
   // Properties
   // ==========================================================================
 
-  logic [2:0] head_idx;
-  assign head_idx = stb_head_ptr[2:0];
+  logic [IDX_W-1:0] head_idx;
+  assign head_idx = stb_head_ptr[IDX_W-1:0];
 
   always_comb begin
     if (rst_ni) begin
       // ---------------------------------------------------------------- pointers
-      a_tail:         assert (stb_tail_ptr == tail_q && alloc_idx_is == tail_q[2:0]);
-      a_order:        assert (4'(cmt_q - stb_head_ptr) <= 4'(tail_q - stb_head_ptr) &&
-                              4'(tail_q - stb_head_ptr) <= 4'd8);
+      a_tail:         assert (stb_tail_ptr == tail_q && alloc_idx_is == tail_q[IDX_W-1:0]);
+      a_order:        assert (PTR_W'(cmt_q - stb_head_ptr) <= PTR_W'(tail_q - stb_head_ptr) &&
+                              PTR_W'(tail_q - stb_head_ptr) <= PTR_W'(DEPTH));
       a_commit_ptr:   assert (dut.cmt_ptr_q == cmt_q);
       a_occupancy:    assert (stb_empty == (stb_tail_ptr == stb_head_ptr) &&
-                              st_full == (4'(stb_tail_ptr - stb_head_ptr) == 4'd8) &&
-                              stb_room[0] == (4'(stb_tail_ptr - stb_head_ptr) < 4'd8) &&
-                              stb_room[1] == (4'(stb_tail_ptr - stb_head_ptr) < 4'd7));
+                              st_full == (PTR_W'(stb_tail_ptr - stb_head_ptr) == PTR_W'(DEPTH)) &&
+                              stb_room[0] == (PTR_W'(stb_tail_ptr - stb_head_ptr) < PTR_W'(DEPTH)) &&
+                              stb_room[1] == (PTR_W'(stb_tail_ptr - stb_head_ptr) < PTR_W'(DEPTH - 1)));
 
       // ---------------------------------------------------------------- committed entries stay
-      a_committed_kept: assert ((waiting & ~(dut.valid_q & dut.committed_q)) == 8'h00);
+      a_committed_kept: assert ((waiting & ~(dut.valid_q & dut.committed_q)) == '0);
 
       // ---------------------------------------------------------------- store lane
       a_lane_live:    assert (st_valid_is == 2'b00 ||
@@ -514,8 +540,8 @@ module crw_stb_formal (
 `ifdef CRW_FORMAL_BYTES
       a_byte_order0:  assert (!seen[0] || seen_ok[0]);
       a_byte_order1:  assert (!seen[1] || seen_ok[1]);
-      a_byte_kept:    assert (stb_head_ptr != cmt_q || queue_count_q == 4'd0);
-      a_queue_bound:  assert (queue_count_q <= 4'd8);
+      a_byte_kept:    assert (stb_head_ptr != cmt_q || queue_count_q == '0);
+      a_queue_bound:  assert (queue_count_q <= PTR_W'(DEPTH));
 `endif
     end
   end
@@ -523,20 +549,23 @@ module crw_stb_formal (
   // ---------------------------------------------------------------- induction helpers
   // Every slot between head and tail matches its record, every other slot is
   // free, and the uncommitted tags rise toward the next tag.
-  logic [7:0] live;
-  logic [5:0] distance [0:7];
+  logic [DEPTH-1:0] live;
+  logic [5:0]       distance [0:DEPTH-1];
 
   always_comb begin
     live = '0;
-    for (int k = 0; k < 8; k++) begin
-      if (4'(k) < 4'(tail_q - stb_head_ptr)) live[stb_head_ptr[2:0]+3'(k)] = 1'b1;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (PTR_W'(k) < PTR_W'(tail_q - stb_head_ptr)) live[stb_head_ptr[IDX_W-1:0]+IDX_W'(k)] = 1'b1;
     end
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       distance[i] = next_tag_q - slot_tag_q[i];
     end
   end
 
-  for (genvar i = 0; i < 8; i++) begin : g_slot
+  for (genvar i = 0; i < DEPTH; i++) begin : g_slot
+    localparam int Next = (i + 1) % DEPTH;
+    localparam int After = (i + 2) % DEPTH;
+
     always_comb begin
       if (rst_ni) begin
         a_slot_free:   assert (live[i] || (!dut.valid_q[i] && (!slot_valid_q[i] || slot_cmt_q[i])));
@@ -549,16 +578,16 @@ module crw_stb_formal (
                                 (dut.kind_q[i*2+:2] == KIND_STORE) == slot_store_q[i]));
         a_slot_tag:    assert (!live[i] || slot_cmt_q[i] ||
                                (distance[i] != 6'd0 && distance[i] <= 6'd24 &&
-                                ((i + 1) % 8 == int'(tail_q[2:0]) || !live[(i + 1) % 8] ||
-                                 distance[(i + 1) % 8] <= distance[i])));
-        a_slot_three:  assert (!live[i] || !live[(i + 1) % 8] || !live[(i + 2) % 8] ||
-                               (i + 1) % 8 == int'(tail_q[2:0]) ||
-                               (i + 2) % 8 == int'(tail_q[2:0]) || slot_cmt_q[i] ||
-                               distance[(i + 2) % 8] < distance[i]);
+                                (Next == int'(tail_q[IDX_W-1:0]) || !live[Next] ||
+                                 distance[Next] <= distance[i])));
+        a_slot_three:  assert (!live[i] || !live[Next] || !live[After] ||
+                               Next == int'(tail_q[IDX_W-1:0]) ||
+                               After == int'(tail_q[IDX_W-1:0]) || slot_cmt_q[i] ||
+                               distance[After] < distance[i]);
         // the two entries of one store share their check result
-        a_slot_pair:   assert (!live[i] || !live[(i + 1) % 8] || (i + 1) % 8 == int'(tail_q[2:0]) ||
-                               slot_tag_q[i] != slot_tag_q[(i + 1) % 8] || slot_cmt_q[i] ||
-                               slot_dead_q[i] == slot_dead_q[(i + 1) % 8]);
+        a_slot_pair:   assert (!live[i] || !live[Next] || Next == int'(tail_q[IDX_W-1:0]) ||
+                               slot_tag_q[i] != slot_tag_q[Next] || slot_cmt_q[i] ||
+                               slot_dead_q[i] == slot_dead_q[Next]);
       end
     end
   end
@@ -570,14 +599,14 @@ module crw_stb_formal (
 
   always_ff @(posedge clk) begin
     if (!rst_ni) wrapped_q <= 1'b0;
-    else if (stb_head_ptr[3]) wrapped_q <= 1'b1;
+    else if (stb_head_ptr[PTR_W-1]) wrapped_q <= 1'b1;
   end
 
 `ifndef CRW_FORMAL_BYTES
   always_comb begin
     if (rst_ni) begin
       c_full:        cover (st_full && wrapped_q);
-      c_squash_full: cover (st_full && wrapped_q && sq_valid && dut.squashed != 8'h00);
+      c_squash_full: cover (st_full && wrapped_q && sq_valid && dut.squashed != '0);
     end
   end
 `endif
@@ -585,8 +614,10 @@ module crw_stb_formal (
 `ifdef CRW_FORMAL_BYTES
   always_comb begin
     if (rst_ni) begin
-      c_byte_full:   cover (st_full && wrapped_q && queue_count_q >= 4'd2);
-      c_byte_merged: cover ((seen[0] && seen_pop[0] >= 4'd2) || (seen[1] && seen_pop[1] >= 4'd2));
+      c_byte_full:   cover (st_full && wrapped_q && queue_count_q >= PTR_W'(2));
+      c_byte_merged: cover ((seen[0] && seen_pop[0] >= PTR_W'(2)) || (seen[1] && seen_pop[1] >= PTR_W'(2)));
+      c_byte_squash: cover (wrapped_q && queue_count_q != '0 && dut.squashed != '0 &&
+                            (dut.dead_q & dut.valid_q) != '0);
     end
   end
 
@@ -596,14 +627,14 @@ module crw_stb_formal (
   // still holds the byte, and the holder carries the youngest value. Stamps
   // rise in slot order, so the youngest is the only match. Every term is
   // written per slot, so no index depends on the head.
-  logic [2:0] position    [0:7];
-  logic [7:0] holds;
-  logic [7:0] bytes_slot;
-  logic [7:0] holder_of   [0:7];
-  logic [7:0] queued;
-  logic [3:0] group_count [0:7];
-  logic [7:0] group_byte  [0:7];
-  logic [7:0] stamp_age   [0:7];
+  logic [IDX_W-1:0] position    [0:DEPTH-1];
+  logic [DEPTH-1:0] holds;
+  logic [DEPTH-1:0] bytes_slot;
+  logic [DEPTH-1:0] holder_of   [0:DEPTH-1];
+  logic [DEPTH-1:0] queued;
+  logic [PTR_W-1:0] group_count [0:DEPTH-1];
+  logic [7:0]       group_byte  [0:DEPTH-1];
+  logic [7:0]       stamp_age   [0:DEPTH-1];
 
   function automatic logic [2:0] watch_byte_of(input logic which);
     return which ? watch_byte1 : watch_byte0;
@@ -614,12 +645,12 @@ module crw_stb_formal (
   endfunction
 
   always_comb begin
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       logic       which;
       logic [2:0] byte_at;
       which         = dut.dwaddr_q[i*14+:14] == watch_dwaddr1;
       byte_at       = watch_byte_of(which);
-      position[i]   = 3'(i) - head_idx;
+      position[i]   = IDX_W'(i) - head_idx;
       holds[i]      = dut.dwaddr_q[i*14+:14] == watch_dwaddr_of(which) &&
                       dut.mask_q[i*8+byte_at] && !dut.done_q[i*2+byte_at[2]];
       bytes_slot[i] = waiting[i] && !dut.empty_q[i];
@@ -627,45 +658,45 @@ module crw_stb_formal (
     end
 
     // holder: back from the slot over merged slots, never past the head
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < DEPTH; i++) begin
       logic open;
       open         = 1'b1;
       holder_of[i] = '0;
-      for (int k = 0; k < 8; k++) begin
+      for (int k = 0; k < DEPTH; k++) begin
         int back;
-        back = (i + 8 - k) % 8;
+        back = (i + DEPTH - k) % DEPTH;
         if (open) begin
           if (bytes_slot[back]) begin
             holder_of[i][back] = 1'b1;
             open               = 1'b0;
-          end else if (!waiting[back] || !dut.empty_q[back] || position[back] == 3'd0) begin
+          end else if (!waiting[back] || !dut.empty_q[back] || position[back] == '0) begin
             open = 1'b0;
           end
         end
       end
-      queued[i] = waiting[i] && slot_watch_q[i] && (holder_of[i] & holds) != 8'h00;
+      queued[i] = waiting[i] && slot_watch_q[i] && (holder_of[i] & holds) != '0;
     end
 
     // group: forward from its holder over merged slots
-    for (int j = 0; j < 8; j++) begin
+    for (int j = 0; j < DEPTH; j++) begin
       logic open;
-      group_count[j] = 4'(queued[j]);
+      group_count[j] = PTR_W'(queued[j]);
       group_byte[j]  = queued[j] ? slot_byte_q[j] : 8'h00;
       open           = 1'b1;
-      for (int k = 1; k < 8; k++) begin
+      for (int k = 1; k < DEPTH; k++) begin
         int ahead;
-        ahead = (j + k) % 8;
-        if (!waiting[ahead] || !dut.empty_q[ahead] || position[ahead] == 3'd0) open = 1'b0;
+        ahead = (j + k) % DEPTH;
+        if (!waiting[ahead] || !dut.empty_q[ahead] || position[ahead] == '0) open = 1'b0;
         if (open && queued[ahead]) begin
-          group_count[j] = group_count[j] + 4'd1;
+          group_count[j] = group_count[j] + PTR_W'(1);
           group_byte[j]  = slot_byte_q[ahead];
         end
       end
     end
   end
 
-  for (genvar i = 0; i < 8; i++) begin : g_byte
-    localparam int Next = (i + 1) % 8;
+  for (genvar i = 0; i < DEPTH; i++) begin : g_byte
+    localparam int Next = (i + 1) % DEPTH;
 
     logic        which;
     logic [2:0]  byte_at;
@@ -677,7 +708,7 @@ module crw_stb_formal (
       byte_at       = watch_byte_of(which);
       holder_dwaddr = '0;
       holder_bit    = 1'b0;
-      for (int j = 0; j < 8; j++) begin
+      for (int j = 0; j < DEPTH; j++) begin
         if (holder_of[i][j]) begin
           holder_dwaddr = holder_dwaddr | dut.dwaddr_q[j*14+:14];
           holder_bit    = holder_bit | dut.mask_q[j*8+byte_at];
@@ -689,12 +720,12 @@ module crw_stb_formal (
       if (rst_ni) begin
         // committed slots and their groups
         b_member:  assert (!waiting[i] || !dut.empty_q[i] ||
-                           (holder_of[i] != 8'h00 && dut.dwaddr_q[i*14+:14] == holder_dwaddr));
+                           (holder_of[i] != '0 && dut.dwaddr_q[i*14+:14] == holder_dwaddr));
         b_watched: assert (!waiting[i] || !slot_watch_q[i] ||
                            (dut.dwaddr_q[i*14+:14] == watch_dwaddr_of(which) && holder_bit &&
                             slot_byte_q[i] == slot_stamp_q[i]));
         b_group:   assert (!bytes_slot[i] ||
-                           (holds[i] == (group_count[i] != 4'd0) &&
+                           (holds[i] == (group_count[i] != '0) &&
                             (!holds[i] ||
                              dut.data_q[i*64+watch_byte_of(dut.dwaddr_q[i*14+:14] == watch_dwaddr1)*8+:8]
                                  == group_byte[i])));
@@ -715,7 +746,7 @@ module crw_stb_formal (
                               dut.data_q[i*64+:64] == {8{slot_stamp_q[i]}}))));
 
         // the two slots of one store share stamp, tag and data state
-        b_pair:    assert (!live[i] || !live[Next] || Next == int'(tail_q[2:0]) ||
+        b_pair:    assert (!live[i] || !live[Next] || Next == int'(tail_q[IDX_W-1:0]) ||
                            ((slot_stamp_q[i] != slot_stamp_q[Next] ||
                              (slot_tag_q[i] == slot_tag_q[Next] &&
                               dut.dwaddr_q[Next*14+:14] == dut.dwaddr_q[i*14+:14] + 14'd1 &&
@@ -729,21 +760,53 @@ module crw_stb_formal (
         // slots of one store, and no older than the slots behind them
         b_stamp:   assert (!live[i] ||
                            (stamp_age[i] != 8'd0 &&
-                            stamp_age[i] <= 8'(4'(tail_q - stb_head_ptr) - 4'(position[i])) &&
-                            (!live[Next] || Next == int'(tail_q[2:0]) ||
-                             stamp_age[Next] < stamp_age[i] ||
+                            stamp_age[i] <= 8'(PTR_W'(tail_q - stb_head_ptr) - PTR_W'(position[i])) &&
+                            (!live[Next] || Next == int'(tail_q[IDX_W-1:0]) ||
+                             stamp_age[Next] == stamp_age[i] - 8'd1 ||
                              (stamp_age[Next] == stamp_age[i] &&
                               dut.dwaddr_q[Next*14+:14] != dut.dwaddr_q[i*14+:14]))));
       end
     end
   end
 
+  // ---------------------------------------------------------------- queue helper
+  // The queue holds the bytes of the queued slots, in slot order from the
+  // head.
+  logic [PTR_W-1:0] listed_count;
+  logic [DEPTH-1:0] listed_which;
+  logic [7:0]       listed_byte [0:DEPTH-1];
+  logic             queue_match;
+
+  always_comb begin
+    listed_count = '0;
+    listed_which = '0;
+    for (int m = 0; m < DEPTH; m++) listed_byte[m] = 8'h00;
+    for (int k = 0; k < DEPTH; k++) begin
+      logic [IDX_W-1:0] slot;
+      slot = head_idx + IDX_W'(k);
+      if (queued[slot]) begin
+        listed_which[IDX_W'(listed_count)] = slot_which_q[slot];
+        listed_byte[IDX_W'(listed_count)]  = slot_byte_q[slot];
+        listed_count                       = listed_count + PTR_W'(1);
+      end
+    end
+    queue_match = queue_count_q == listed_count;
+    for (int m = 0; m < DEPTH; m++) begin
+      if (PTR_W'(m) < listed_count &&
+          (queue_which_q[m] != listed_which[m] || queue_byte_q[m] != listed_byte[m])) begin
+        queue_match = 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
+      b_queue: assert (queue_match);
+
       // merge target is the youngest committed slot with bytes
       b_last:  assert (dut.last_valid_q
                        ? (bytes_slot[dut.last_idx_q] &&
-                          (holder_of[3'(cmt_q - 4'd1)] == (8'h01 << dut.last_idx_q)))
+                          (holder_of[IDX_W'(cmt_q - PTR_W'(1))] == (DEPTH'(1) << dut.last_idx_q)))
                        : cmt_q == stb_head_ptr);
     end
   end

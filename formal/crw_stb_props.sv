@@ -88,6 +88,7 @@ module crw_stb_props (
   logic [13:0] watch_dwaddr_q;
   logic [7:0]  pending_q;
   logic [7:0]  last_byte_q   [0:7];
+  logic [7:0]  passed_q      [0:7];
 
   logic [2:0]  cmt_idx;
   logic [2:0]  cmt_next;
@@ -227,6 +228,58 @@ module crw_stb_props (
     end
   end
 
+  // ---------------------------------------------------------------- drain order
+  // A byte written by the store lane must be the value of a committed store to
+  // that byte that is still in the buffer, and no older value of the byte may
+  // follow it. The search takes the oldest matching slot, so that a value
+  // repeated by several stores cannot make a correct drain fail.
+  logic [7:0] drained;
+  logic [7:0] drain_found;
+  logic [7:0] drain_passed [0:7];
+
+  function automatic logic [7:0] slot_byte(input logic [2:0] slot, input int position);
+    logic [1:0] lane;
+    lane = 2'(position) - slot_off_q[slot];
+    return slot_data_q[slot][lane*8+:8];
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) drain_passed[i] = '0;
+    for (int k = 0; k < 8; k++) begin
+      logic open;
+      drained[k]     = st_kind_is == KIND_STORE && st_wmask_is[k] && st_valid_is[k/4] &&
+                       st_gnt_is[k/4];
+      drain_found[k] = 1'b0;
+      open           = drained[k];
+      for (int p = 0; p < 8; p++) begin
+        logic [2:0] slot;
+        slot = stb_head_ptr[2:0] + 3'(p);
+        if (open && waiting[slot] && slot_store_q[slot] && slot_dwaddr_q[slot] == st_dwaddr_is &&
+            slot_mask_q[slot][k] && !passed_q[slot][k]) begin
+          drain_passed[slot][k] = 1'b1;
+          if (slot_byte(slot, k) == st_wdata_is[k*8+:8]) begin
+            drain_found[k] = 1'b1;
+            open           = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < 8; i++) passed_q[i] <= '0;
+    end else begin
+      for (int i = 0; i < 8; i++) begin
+        if ((cmt_first && 3'(i) == cmt_idx) || (cmt_second && 3'(i) == cmt_next)) begin
+          passed_q[i] <= '0;
+        end else begin
+          passed_q[i] <= passed_q[i] | drain_passed[i];
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -254,6 +307,7 @@ module crw_stb_props (
 
   // ---------------------------------------------------------------- committed bytes
   p_byte_kept:  assert property (stb_head_ptr == cmt_q |-> pending_q == 8'h00);
+  p_byte_order: assert property ((drained & ~drain_found) == 8'h00);
 
 endmodule
 
