@@ -265,10 +265,11 @@ model and fails if a required case was never reached.
 ----------
 
 The proof tasks of ``make formal`` are listed below with their mode and
-depth. The crw_axs and crw_stb proofs run at the shipped queue sizes. A
-k-induction task holds in every reachable state, and its depth is the
-induction length. The unbounded
-task is proved by PDR. A bounded task holds for the stated number of cycles
+depth. The crw_axs proofs and the crw_stb tasks ctrl and reach run at the
+shipped queue sizes. The crw_stb byte tasks (bytes_ctrl, slots, groups,
+bytes and bytes_reach) run on a store buffer of four entries. A k-induction
+task holds in every reachable state, and its depth is the induction length.
+The unbounded task is proved by PDR. A bounded task holds for the stated number of cycles
 after reset only. A cover task shows, by a trace from reset, that the
 assumptions of the proofs of its unit let the unit reach the states listed
 in section 2.4. Every task finished within the time limit of 540 s per task
@@ -297,12 +298,16 @@ of ``make formal`` (section 7).
                                                 a_committed_kept, a_lane_live, a_slot_free,
                                                 a_slot_record, a_slot_tag, a_slot_three,
                                                 a_slot_pair
-   crw_stb    slots       k-induction    1      Byte check invariants of the slot fields and the merge
-                                                target
-   crw_stb    groups      k-induction    1      Byte check invariants of the merge groups
-   crw_stb    bytes       bounded        7      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound
    crw_stb    reach       cover          16     c_full, c_squash_full
-   crw_stb    bytes_reach cover          16     c_byte_full, c_byte_merged
+   crw_stb    bytes_ctrl  k-induction    3      The properties of ctrl, at four entries
+   crw_stb    slots       k-induction    1      Byte check invariants of the slot fields and the merge
+                                                target, at four entries
+   crw_stb    groups      k-induction    1      Byte check invariants of the merge groups, at four
+                                                entries
+   crw_stb    bytes       k-induction    1      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound,
+                                                b_queue, at four entries
+   crw_stb    bytes_reach cover          16     c_byte_full, c_byte_merged, c_byte_squash, at four
+                                                entries
    ========== =========== ============== ====== ===========================================================
 
 The load-queue tasks run at the shipped depth of eight entries. The harness
@@ -341,18 +346,21 @@ The crw_axs proof runs reads and writes together with an ID width of 4. It
 fixes data to zero, addresses to the low 256 bytes and lengths to 16 beats
 or fewer, because these change no count or order.
 
-The crw_stb byte check watches two bytes in different 64-bit words and runs
-on plain stores with no squash and no failed check. Squash, dead entries and
-atomics are left to the ctrl task and to simulation. Its invariants of the
-slot fields, the merge target and the merge groups are proved by the slots
-and groups tasks. Each of these takes the invariants of the tasks before it
-as assumptions (ctrl, then slots, then groups), and the byte tasks only
-narrow the assumptions of ctrl, so every state they reach is one that ctrl
-reaches. The byte properties themselves are proved by the bytes task to a
-bounded depth only, with all of these invariants assumed. This depth does
-not reach a full buffer after a head wrap, which takes 10 cycles (section
-2.4). The inductive step of the queue of committed bytes did not finish
-within the time limit of the run.
+The crw_stb byte check watches two bytes in different 64-bit words on a
+store buffer of four entries, set by the parameter DEPTH of crw_stb and
+crw_stb_fwd, and runs on plain stores with squash and failed checks allowed.
+Atomics are left to the ctrl task and to simulation. The control properties
+are proved again at this size by the bytes_ctrl task, the invariants of the
+slot fields and the merge target by the slots task, and those of the merge
+groups by the groups task. Each takes the invariants of the tasks before it
+as assumptions, and the byte tasks only narrow the assumptions of ctrl to
+stores. The bytes task proves by k-induction that the queue of committed
+bytes kept by the harness equals the watched bytes of the committed slots in
+slot order, and with it the byte properties. At four entries a full buffer
+after a head wrap is reached at step 9 (section 2.4). In simulation
+``p_byte_order`` checks every byte the store lane writes against the
+committed stores still waiting, but not the part of ``a_byte_order0`` and
+``a_byte_order1`` that looks across the two watched words.
 
 The k-induction proofs of crw_axs and of the crw_stb byte invariants rest on
 invariants that tie the queues and slots of the design to the reference kept
@@ -381,10 +389,12 @@ which ``make formal`` reached the point.
    crw_stb    c_full         10    All eight slots in use after the head wrapped
    crw_stb    c_squash_full  10    Squash that removes entries of a full buffer after the head
                                    wrapped
-   crw_stb    c_byte_full    10    Full buffer after the head wrapped, with two or more watched
-                                   bytes committed and not yet drained
+   crw_stb    c_byte_full    9     Full four-entry buffer after the head wrapped, with two or
+                                   more watched bytes committed and not yet drained
    crw_stb    c_byte_merged  5     Drain of a watched byte that passes over an older value merged
                                    into the same slot
+   crw_stb    c_byte_squash  8     Squash that removes entries next to a dead entry, after the
+                                   head wrapped, with watched bytes queued
    ========== ============== ===== ================================================================
 
 2.5 Protocol models
