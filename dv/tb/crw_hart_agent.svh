@@ -100,13 +100,9 @@ class crw_hart_agent;
     drv_sq_idx = -1;
   endfunction
 
-  // The commit of the cycle in which reset asserted may still be taken
+  // The commit presented in the first reset cycle r is ignored by the port,
+  // so its store is never written and its atomic never performed.
   function void enter_reset(longint now);
-    if (drv_cmt != null) begin
-      drv_cmt.committed = 1;
-      drv_cmt.t_commit  = now;
-      model.on_commit(hart, drv_cmt, now);
-    end
     foreach (inflight[i]) begin
       if (inflight[i].committed && crw_is_atomic(inflight[i].op) && !inflight[i].answered)
         model.atomic_cut(hart, inflight[i], now);

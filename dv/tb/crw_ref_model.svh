@@ -17,6 +17,13 @@ class crw_write;
   bit        maybe;
   bit        any;
 
+  // values an AMO cut by reset may have written, one per old word it may
+  // have read
+  bit [31:0] alts[$];
+  crw_op     cut_op;
+  int        cut_hart;
+  longint    cut_read;
+
   // coherence order of the word, as far as observed
   crw_write  read_src[4];
   crw_write  later[int];
@@ -24,6 +31,10 @@ class crw_write;
   int        visit;
   crw_write  via;
   int        via_why;
+
+  // an AMO that read every byte of this write, and the write an AMO read
+  crw_write  amo_next;
+  crw_write  amo_src;
 
   function bit [7:0] byte_at(bit [31:0] addr);
     return data[8*addr[1:0] +: 8];
@@ -74,6 +85,8 @@ endclass
 
 // ---------------------------------------------------------------- model
 class crw_ref_model;
+  localparam int AMO_WHY = 6;
+
   crw_pmp_model pmp[2];
 
   crw_write     hist[bit [31:0]][$];
@@ -113,6 +126,12 @@ class crw_ref_model;
   // unique write values
   bit [7:0]     next_byte[bit [31:0]];
   bit [7:0]     byte_step[bit [31:0]];
+
+  // AMOs cut by reset
+  crw_write     cut_amos[$];
+  longint       max_cut_words = 4096;
+  int           cuts_exact;
+  int           cuts_open;
 
   // statistics
   int           loads_checked;
@@ -269,19 +288,78 @@ class crw_ref_model;
   function bit check_byte(int who, longint seq, bit [31:0] addr, bit [7:0] seen, logic [7:0] seen4,
                           longint rmin, longint rmax, output string allowed, output crw_write low,
                           output crw_write high);
-    crw_write q[$];
     crw_write own;
     crw_write cand[$];
     crw_write hit[$];
-    crw_obs   prior;
-    longint   own_tmin;
-    longint   bound;
-    longint   latest[3];
     bit       any_hit;
     bit       dup[int];
 
     low  = null;
     high = null;
+    candidates(who, seq, addr, rmin, rmax, cand, own);
+
+    allowed = "";
+    any_hit = 0;
+    foreach (cand[k]) begin
+      crw_write w = cand[k];
+      if (w.any) begin
+        any_hit = 1;
+        if (allowed != "") allowed = {allowed, "|"};
+        allowed = {allowed, "xx"};
+        if (!$isunknown(seen4)) hit.push_back(w);
+      end else if (w.alts.size() > 0) begin
+        bit matched = 0;
+        foreach (w.alts[j]) begin
+          bit [7:0] v = w.alts[j][8*addr[1:0] +: 8];
+          if (!dup.exists(v)) begin
+            dup[v] = 1;
+            if (allowed != "") allowed = {allowed, "|"};
+            allowed = {allowed, $sformatf("%02h", v)};
+          end
+          if (seen4 === v) matched = 1;
+        end
+        if (matched) hit.push_back(w);
+      end else begin
+        bit [7:0] v = w.byte_at(addr);
+        if (!dup.exists(v)) begin
+          dup[v] = 1;
+          if (allowed != "") allowed = {allowed, "|"};
+          allowed = {allowed, $sformatf("%02h", v)};
+        end
+        if (seen4 === v) hit.push_back(w);
+      end
+    end
+    if (hit.size() == 0) return 0;
+    amo_run(hit, addr, low, high);
+
+    if (who < 2) begin
+      crw_obs o = new();
+      if (hit.size() == 1) begin
+        o.rec     = hit[0];
+        o.seq     = seq;
+        o.own_seq = (own != null && hit[0] != own) ? own.aseq : -1;
+        o.own_last = (own == null) ? -1 : own.aseq;
+        if (!obs[who].exists(addr) || obs[who][addr].seq < seq) obs[who][addr] = o;
+        if (seq > retired_seq[who]) unretired[who][addr].push_back(o);
+        if (hit[0] == own) forwarded++;
+      end else begin
+        ambiguous++;
+      end
+    end
+    if (hit.size() == 1 && hit[0].agent != who) tighten(hit[0], rmax - 1);
+    return 1;
+  endfunction
+
+  // Writes whose bytes a read of addr by who in [rmin, rmax] may return
+  function void candidates(int who, longint seq, bit [31:0] addr, longint rmin, longint rmax,
+                           ref crw_write cand[$], output crw_write own);
+    crw_write q[$];
+    crw_obs   prior;
+    longint   own_tmin;
+    longint   bound;
+    longint   latest[3];
+
+    own = null;
     if (hist.exists(addr)) q = hist[addr];
     q.push_back(init_rec);
     latest = '{-1, -1, -1};
@@ -320,45 +398,6 @@ class crw_ref_model;
       if (ok && who < 2 && !younger_allows(who, seq, addr, w)) ok = 0;
       if (ok) cand.push_back(w);
     end
-
-    allowed = "";
-    any_hit = 0;
-    foreach (cand[k]) begin
-      crw_write w = cand[k];
-      if (w.any) begin
-        any_hit = 1;
-        if (allowed != "") allowed = {allowed, "|"};
-        allowed = {allowed, "xx"};
-        if (!$isunknown(seen4)) hit.push_back(w);
-      end else begin
-        bit [7:0] v = w.byte_at(addr);
-        if (!dup.exists(v)) begin
-          dup[v] = 1;
-          if (allowed != "") allowed = {allowed, "|"};
-          allowed = {allowed, $sformatf("%02h", v)};
-        end
-        if (seen4 === v) hit.push_back(w);
-      end
-    end
-    if (hit.size() == 0) return 0;
-    amo_run(hit, addr, low, high);
-
-    if (who < 2) begin
-      crw_obs o = new();
-      if (hit.size() == 1) begin
-        o.rec     = hit[0];
-        o.seq     = seq;
-        o.own_seq = (own != null && hit[0] != own) ? own.aseq : -1;
-        o.own_last = (own == null) ? -1 : own.aseq;
-        if (!obs[who].exists(addr) || obs[who][addr].seq < seq) obs[who][addr] = o;
-        if (seq > retired_seq[who]) unretired[who][addr].push_back(o);
-        if (hit[0] == own) forwarded++;
-      end else begin
-        ambiguous++;
-      end
-    end
-    if (hit.size() == 1 && hit[0].agent != who) tighten(hit[0], rmax - 1);
-    return 1;
   endfunction
 
   // A load that answers after a younger load of its hart to the same byte
@@ -466,10 +505,14 @@ class crw_ref_model;
       0, 1:    return $sformatf("h%0d saw", why);
       CRW_DMA: return "dma saw";
       3, 4:    return $sformatf("h%0d wrote", why - 3);
+      AMO_WHY: return "amo read";
       default: return "dma wrote";
     endcase
   endfunction
 
+  // An AMO's write directly follows the write it read, because its bank
+  // grants nothing between its read and its write. The two are one place in
+  // the order, so the search steps between them freely.
   function bit reaches(crw_write from, crw_write to);
     crw_write frontier[$];
     stamp++;
@@ -478,18 +521,61 @@ class crw_ref_model;
     frontier.push_back(from);
     while (frontier.size() > 0) begin
       crw_write x = frontier.pop_back();
+      crw_write step[$];
+      int       why[$];
       if (x == to) return 1;
       foreach (x.later[id]) begin
-        crw_write y = x.later[id];
+        step.push_back(x.later[id]);
+        why.push_back(x.later_why[id]);
+      end
+      if (x.amo_next != null) begin
+        step.push_back(x.amo_next);
+        why.push_back(AMO_WHY);
+      end
+      if (x.amo_src != null) begin
+        step.push_back(x.amo_src);
+        why.push_back(AMO_WHY);
+      end
+      foreach (step[k]) begin
+        crw_write y = step[k];
         if (y.visit != stamp) begin
           y.visit   = stamp;
           y.via     = x;
-          y.via_why = x.later_why[id];
+          y.via_why = why[k];
           frontier.push_back(y);
         end
       end
     end
     return 0;
+  endfunction
+
+  // 1 when from leads to to along AMOs that each read the one before
+  function bit amo_chain(crw_write from, crw_write to);
+    crw_write x = from;
+    from.via = null;
+    while (x.amo_next != null) begin
+      x.amo_next.via     = x;
+      x.amo_next.via_why = AMO_WHY;
+      x = x.amo_next;
+      if (x == to) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Links the write a of an AMO to the write w it read in all four bytes
+  function void amo_follows(crw_write w, crw_write a);
+    if (w == null || w == init_rec || w.maybe || a.maybe) return;
+    order_checks++;
+    if (w.amo_next != null && w.amo_next != a) begin
+      order_errors++;
+      if (order_report)
+        crw_log::fail("two AMOs read one write", ctx_who, ctx_tag, ctx_op, w.waddr,
+                      "one AMO directly after each write",
+                      $sformatf("%s read by %s and %s", write_name(w), write_name(w.amo_next), write_name(a)));
+      return;
+    end
+    w.amo_next = a;
+    a.amo_src  = w;
   endfunction
 
   // The cycle is the path from v to u that reaches() left, closed by u -> v
@@ -531,6 +617,11 @@ class crw_ref_model;
     end
     if (u.later.exists(v.id)) return;
     order_checks++;
+    if (amo_chain(u, v)) return;
+    if (amo_chain(v, u)) begin
+      order_fail(u, v, why);
+      return;
+    end
     if (reaches(v, u)) begin
       order_fail(u, v, why);
       return;
@@ -868,6 +959,11 @@ class crw_ref_model;
       foreach (made[m])
         foreach (rd.addr[i]) if (rd.low[i] != null && rd.low[i] == rd.high[i]) made[m].read_src[rd.addr[i][1:0]] = rd.low[i];
       set_context(hart, o);
+      if (made.size() == 1 && rd.addr.size() == 4 && rd.low[0] != null) begin
+        bit whole = 1;
+        foreach (rd.addr[i]) if (rd.low[i] != rd.low[0] || rd.high[i] != rd.low[0]) whole = 0;
+        if (whole) amo_follows(rd.low[0], made[0]);
+      end
       note_read(hart, rd, o.seq);
       foreach (made[i]) note_write(hart, made[i], 2 * o.seq + 1, 0, 0);
       return ok;
@@ -924,6 +1020,7 @@ class crw_ref_model;
   // Queues are emptied, so a committed store not known to be performed may
   // or may not have reached its bank.
   function void on_reset(longint t);
+    resolve_cuts();
     for (int h = 0; h < 2; h++) begin
       longint drop[$];
       longint s;
@@ -936,6 +1033,13 @@ class crw_ref_model;
       acquires[h].delete();
       loads[h].delete();
       resv_valid[h] = 0;
+
+      // a load cut by reset binds nothing, like a squashed one
+      begin
+        bit [31:0] stale[$];
+        foreach (obs[h][a]) if (obs[h][a].seq > retired_seq[h]) stale.push_back(a);
+        foreach (stale[i]) obs[h].delete(stale[i]);
+      end
       unretired[h].delete();
       unretired_reads[h].delete();
       pmp[h].reset();
@@ -969,8 +1073,10 @@ class crw_ref_model;
     end while (dma_view.next(a));
   endfunction
 
-  // A committed SC or AMO dropped by reset may have been performed. Its value
-  // is known for a swap or SC only.
+  // A committed SC or AMO dropped by reset may have been performed, whole.
+  // An SC or swap writes its register value. Any other AMO writes its
+  // function of the word it read, granted by cycle t at the latest, and its
+  // values are worked out once both harts have reported their cuts.
   function void atomic_cut(int hart, crw_op o, longint t);
     crw_write made[$];
     if (o.op == CRW_OP_LR || o.exp_fault) return;
@@ -979,8 +1085,76 @@ class crw_ref_model;
       remove_from_agent(made[i]);
       made[i].maybe = 1;
       made[i].agent = 4;
-      made[i].any   = (o.op != CRW_OP_SC && o.op != CRW_OP_AMOSWAP);
+      if (o.op != CRW_OP_SC && o.op != CRW_OP_AMOSWAP) begin
+        made[i].cut_op   = o;
+        made[i].cut_hart = hart;
+        made[i].cut_read = t;
+        made[i].any      = 1;
+        cut_amos.push_back(made[i]);
+      end
     end
+  endfunction
+
+  // Every old word the cut AMO may have read, from the candidates of each of
+  // its bytes, gives one value it may have written. A byte whose candidates
+  // include an unknown value, or a cut AMO still unresolved, leaves the
+  // whole value open, and so does a set over max_cut_words.
+  function void resolve_cuts();
+    foreach (cut_amos[i]) begin
+      crw_write  w = cut_amos[i];
+      crw_op     o = w.cut_op;
+      bit [7:0]  lane[4][$];
+      bit        open = 0;
+      longint    words = 1;
+      bit        seen_word[bit [31:0]];
+      for (int b = 0; b < 4 && !open; b++) begin
+        crw_write cand[$];
+        crw_write own;
+        bit       dup[int];
+        candidates(w.cut_hart, o.seq, w.waddr + b, o.t_commit, w.cut_read, cand, own);
+        foreach (cand[k]) begin
+          crw_write c = cand[k];
+          if (c == w) continue;
+          if (c.any) open = 1;
+          else if (c.alts.size() > 0) begin
+            foreach (c.alts[j]) begin
+              bit [7:0] v = c.alts[j][8*b +: 8];
+              if (!dup.exists(v)) begin
+                dup[v] = 1;
+                lane[b].push_back(v);
+              end
+            end
+          end else if (!dup.exists(c.byte_at(w.waddr + b))) begin
+            dup[c.byte_at(w.waddr + b)] = 1;
+            lane[b].push_back(c.byte_at(w.waddr + b));
+          end
+        end
+        if (lane[b].size() == 0) open = 1;
+        words *= lane[b].size();
+      end
+      if (open || words > max_cut_words) begin
+        cuts_open++;
+        continue;
+      end
+      for (longint n = 0; n < words; n++) begin
+        bit [31:0] old;
+        bit [31:0] value;
+        longint    rest = n;
+        for (int b = 0; b < 4; b++) begin
+          old[8*b +: 8] = lane[b][rest % lane[b].size()];
+          rest /= lane[b].size();
+        end
+        value = crw_amo_apply(o.op, old, o.sdata);
+        if (!seen_word.exists(value)) begin
+          seen_word[value] = 1;
+          w.alts.push_back(value);
+        end
+      end
+      w.any  = 0;
+      w.data = w.alts[0];
+      cuts_exact++;
+    end
+    cut_amos.delete();
   endfunction
 
   function void remove_from_agent(crw_write w);

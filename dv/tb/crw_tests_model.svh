@@ -190,6 +190,32 @@ class crw_test_model_litmus extends crw_test;
         lm.retire_load(1, l);
         return 1;
       end
+      // an AMO's write directly follows the write it read, so hart 0 may
+      // not see the DMA write between the two
+      9: begin
+        settled(0, a, 32'h11111111, 1);
+        dma(a, 32'h22222222, 30, 60);
+        s = hart_op(1, CRW_OP_AMOADD, a, 32'h01010101, 35);
+        commit(1, s, 36);
+        if (!respond(1, s, 40, 32'h11111111)) return 0;
+        l = hart_op(0, CRW_OP_LW, a, 0, 41);
+        if (!respond(0, l, 43, 32'h22222222)) return 0;
+        lm.retire_load(0, l);
+        l2 = hart_op(0, CRW_OP_LW, a, 0, 44);
+        if (!respond(0, l2, 46, value)) return 0;
+        lm.retire_load(0, l2);
+        return 1;
+      end
+      // an AMO cut by reset leaves the old word or its result
+      10: begin
+        settled(0, a, 32'h11111111, 1);
+        s = hart_op(1, CRW_OP_AMOADD, a, 32'h01010101, 20);
+        commit(1, s, 21);
+        lm.atomic_cut(1, s, 24);
+        lm.on_reset(24);
+        l = hart_op(0, CRW_OP_LW, a, 0, 40);
+        return respond(0, l, 42, value);
+      end
     endcase
     return 0;
   endfunction
@@ -207,6 +233,9 @@ class crw_test_model_litmus extends crw_test;
     run_case("SC without LR", 6, 32'h1, 32'h0);
     run_case("load reordering allowed", 7, 32'h0, 32'h12);
     run_case("one write order for all agents", 8, 32'h0b0b0b0b, 32'h0a0a0a0a);
+    run_case("AMO write directly after the write it read", 9, 32'h22222222, 32'h12121212);
+    run_case("AMO cut by reset, result or operand", 10, 32'h12121212, 32'h01010101);
+    run_case("AMO cut by reset, old word or other value", 10, 32'h11111111, 32'h13131313);
 
     // fault prediction
     fresh();
