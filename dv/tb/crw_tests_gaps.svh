@@ -1350,6 +1350,96 @@ class crw_test_reset_exact extends crw_test_gaps;
   endtask
 endclass
 
+// ---------------------------------------------------------------- commit at the first reset cycle
+// A commit presented in the first reset cycle r is ignored, while one
+// presented in r - 1 is taken. Hart 0 presents the commit of a store, an
+// AMO or an SC (after its own LR) either in r or in r - 1, at a bank no
+// other agent uses, with nothing older left to write. Committed in r - 1,
+// the op is first offered in r and granted there, so it is carried out.
+// Committed in r, it leaves its word unchanged. The cycle of the commit is
+// read at the port. Each word is read by both harts and DMA and compared
+// exactly.
+class crw_test_reset_commit extends crw_test_reset_exact;
+  localparam bit [31:0] AREA       = BASE + 32'he00;
+  localparam int        HOLD_COMMIT = 8;
+  localparam int        AMO_COMMIT  = 6;
+
+  longint cmt_edge[bit [5:0]];
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  task automatic watch_commits();
+    forever begin
+      @(h[0].vif.cb);
+      #0.5;
+      if (h[0].vif.cb.cmt_valid === 1'b1) cmt_edge[h[0].vif.cb.cmt_tag] = crw_log::now;
+    end
+  endtask
+
+  // kind 0: SW, 1: AMOADD, 2: AMOXOR, 3: SC after an LR
+  task automatic round(int n, int kind, bit in_r);
+    bit [31:0] word = AREA + 32 * n + 4 * (n % 8);
+    bit [4:0]  op;
+    crw_op     o;
+    bit [31:0] result;
+    longint    c;
+    drain(0);
+    env.cycles(8);
+    case (kind)
+      0: begin
+        o = mk(CRW_OP_SW, word, changed(word));
+        o.commit_delay = HOLD_COMMIT;
+        result = o.sdata;
+      end
+      3: begin
+        crw_op lr = mk(CRW_OP_LR, word);
+        h[0].exec(lr);
+        o = mk(CRW_OP_SC, word, changed(word));
+        o.commit_early = AMO_COMMIT;
+        result = o.sdata;
+      end
+      default: begin
+        op = (kind == 1) ? CRW_OP_AMOADD : CRW_OP_AMOXOR;
+        o = mk(op, word, operand(op, known[word]));
+        o.commit_early = AMO_COMMIT;
+        result = crw_amo_apply(op, known[word], o.sdata);
+      end
+    endcase
+    o.data_delay = 0;
+    h[0].push(o);
+    if (kind == 0) begin
+      while (!o.answered) step();
+      c = o.t_rsp + 1 + HOLD_COMMIT;
+    end else begin
+      while (!o.issued) step();
+      c = o.t_issue + AMO_COMMIT;
+    end
+    cmt_edge.delete(o.tag);
+    reset_at(in_r ? c : c + 1);
+
+    check_op("commit not presented in the intended cycle", o, cmt_edge.exists(o.tag) && cmt_edge[o.tag] == c,
+             $sformatf("cycle %0d", c), cmt_edge.exists(o.tag) ? $sformatf("cycle %0d", cmt_edge[o.tag]) : "none");
+    if (in_r) begin
+      check_op("commit in the first reset cycle taken by the testbench", o, !o.committed, "not committed", "committed");
+      check_word_everywhere($sformatf("%s committed in r performed", o.name()), word, known[word]);
+    end else begin
+      known[word] = result;
+      check_word_everywhere($sformatf("%s committed in r - 1 not performed", o.name()), word, result);
+    end
+    crw_log::note($sformatf("round %0d: %s committed in %s", n, o.name(), in_r ? "r" : "r - 1"));
+  endtask
+
+  virtual task body();
+    settle(AREA, 128);
+    h[0].gap_pct = 0;
+    h[1].gap_pct = 0;
+    fork watch_commits(); join_none
+    for (int n = 0; n < 16; n++) round(n, n % 4, (n / 4) % 2);
+  endtask
+endclass
+
 // ---------------------------------------------------------------- second barrier op
 // Hart 1 arms a guard with an LR, so hart 0's store to the granule is held.
 // Hart 0 then issues a barrier op behind the store (FENCE R,R, AMO.aq or
@@ -1436,6 +1526,7 @@ function automatic crw_test crw_make_test_gaps(string name, crw_env env);
     "pmp_next_cycle":      begin crw_test_pmp_next_cycle t = new(env);     return t; end
     "guard_own_write":     begin crw_test_guard_own_write t = new(env);    return t; end
     "reset_exact":         begin crw_test_reset_exact t = new(env);        return t; end
+    "reset_commit":        begin crw_test_reset_commit t = new(env);       return t; end
     "barrier_wait":        begin crw_test_barrier_wait t = new(env);       return t; end
     default: return null;
   endcase
