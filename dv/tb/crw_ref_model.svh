@@ -132,6 +132,7 @@ class crw_ref_model;
   longint       max_cut_words = 4096;
   int           cuts_exact;
   int           cuts_open;
+  int           amo_links;
 
   // statistics
   int           loads_checked;
@@ -576,6 +577,7 @@ class crw_ref_model;
     end
     w.amo_next = a;
     a.amo_src  = w;
+    amo_links++;
   endfunction
 
   // The cycle is the path from v to u that reaches() left, closed by u -> v

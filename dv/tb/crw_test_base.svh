@@ -108,6 +108,8 @@ class crw_test;
     crw_log::note($sformatf("model: %0d loads checked, %0d forwarded, %0d ambiguous, %0d exact SC; DMA %0d writes %0d reads %0d beats checked",
                             model.loads_checked, model.forwarded, model.ambiguous, model.sc_exact,
                             dma.writes_done, dma.reads_done, dma.beats_checked));
+    if (model.amo_links > 0)
+      crw_log::note($sformatf("model: %0d AMO writes placed directly after the write they read", model.amo_links));
     if (model.cuts_exact + model.cuts_open > 0)
       crw_log::note($sformatf("model: %0d AMOs cut by reset, %0d with every value they may have written, %0d left open",
                               model.cuts_exact + model.cuts_open, model.cuts_exact, model.cuts_open));

@@ -176,12 +176,12 @@ class crw_test_guard_held_worst extends crw_test_gaps;
   endtask
 
   task automatic store_round(int n);
-    int           bank = n % 8;
-    bit [31:0]    word = AREA + 32'h100 * n + 4 * bank;
-    crw_op        lr   = mk(CRW_OP_LR, word);
-    crw_op        st   = mk(CRW_OP_SW, word, $urandom());
-    crw_op        fe   = fence(4'b0001, 4'b0001);
-    crw_op        amo0 = mk(CRW_OP_AMOADD, row(n, 1, bank), $urandom());
+    int           bank  = n % 8;
+    bit [31:0]    word  = AREA + 32'h100 * n + 4 * bank;
+    crw_op        lr    = mk(CRW_OP_LR, word);
+    crw_op        st    = mk(CRW_OP_SW, word, $urandom());
+    crw_op        fe    = fence(4'b0001, 4'b0001);
+    crw_op        amo0  = mk(CRW_OP_AMOADD, row(n, 1, bank), $urandom());
     crw_op        load0 = mk(CRW_OP_LW, row(n, 5, bank));
     crw_op        load1 = mk(CRW_OP_LW, row(n, 4, bank));
     crw_axi_burst first;
