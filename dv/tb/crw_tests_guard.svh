@@ -271,12 +271,12 @@ endclass
 // LR, the cycle of hart 1's atomic and the word of the store.
 class crw_test_guard_next_write extends crw_test_gaps;
   localparam bit [31:0] AREA        = 32'h0000_e000;
-  localparam int        PAIRS       = 4;
   localparam int        RUN_OUT     = 62;
   localparam int        STORE_BOUND = 7;
   localparam int        FREE_BOUND  = 6;
   localparam int        OFFER_BOUND = 76;
 
+  int    pairs = 4;
   crw_op lrs[$];
   crw_op scs[$];
   int    held_rounds;
@@ -289,19 +289,19 @@ class crw_test_guard_next_write extends crw_test_gaps;
 
   // A negative pause issues the next LR right behind the SC, so it is
   // committed in the cycle after the SC's response.
-  task automatic lrsc_loop(bit [31:0] addr, int hold, int pause);
+  task automatic lrsc_loop(bit [31:0] addr, int hold, int pause, int first_hold = -1);
     crw_op lr = mk(CRW_OP_LR, addr);
     h[0].push(lr);
-    for (int k = 0; k < PAIRS; k++) begin
+    for (int k = 0; k < pairs; k++) begin
       crw_op sc;
       crw_op next;
       h[0].wait_done(lr);
       lrs.push_back(lr);
-      wait_edge(lr.t_rsp + hold);
+      wait_edge(lr.t_rsp + ((k == 0 && first_hold >= 0) ? first_hold : hold));
       sc = mk(CRW_OP_SC, addr, lr.rdata + 1);
       sc.data_delay = 0;
       h[0].push(sc);
-      if (k + 1 < PAIRS) begin
+      if (k + 1 < pairs) begin
         next = mk(CRW_OP_LR, addr);
         if (pause >= 0) begin
           h[0].wait_done(sc);
@@ -352,12 +352,12 @@ class crw_test_guard_next_write extends crw_test_gaps;
     join
 
     // the guard that held the atomic, if any, and the first one that can hold the store
-    for (int k = 0; k < PAIRS; k++)
+    for (int k = 0; k < pairs; k++)
       if (atom.t_commit + 1 >= lrs[k].t_rsp - 1 && atom.t_commit + 1 <= guard_end(k)) atom_held = 1;
     offer = st.t_commit + 1;
     if (atom.t_rsp - 1 > offer) offer = atom.t_rsp - 1;
     grant = fe.t_issue - 1;
-    for (int k = 0; k < PAIRS && j < 0; k++)
+    for (int k = 0; k < pairs && j < 0; k++)
       if (guard_end(k) >= offer && (!atom_held || lrs[k].t_rsp > atom.t_rsp)) j = k;
 
     check_op("store behind the atomic committed before the atomic's response", st, st.t_commit > atom.t_rsp,
@@ -455,12 +455,111 @@ class crw_test_guard_next_write extends crw_test_gaps;
   endtask
 endclass
 
+// ---------------------------------------------------------------- write stream behind a held store
+// Hart 1 writes both words of a granule with a store over its 32-bit
+// boundary, which the guard of hart 0's first LR holds until it runs out in
+// E0 = L + 62. Behind it hart 1 has a stream of such stores, committed one a
+// cycle from E0 + 1, so each write is offered in the cycle after the grant
+// of the one before. Only the first of them may count as waiting without
+// being held, and it is granted by E0 + 14, so every later LR of hart 0
+// arms a guard that holds the stream until its SC, and the SC succeeds.
+// After each such guard the next write may count again, which can cost one
+// LR its guard. Two SCs in a row that fail, of LRs granted after E0 + 14
+// and while the stream lasts, break the rule. The end of the stream is seen
+// through hart 1's FENCE W.
+class crw_test_guard_write_chain extends crw_test_guard_next_write;
+  localparam int STREAM    = 48;
+  localparam int HOLD      = 6;
+  localparam int FIRST     = 76;
+  localparam int SETTLED   = 14;
+  localparam int NO_COMMIT = 1000;
+
+  function new(crw_env env);
+    super.new(env);
+    pairs = 10;
+  endfunction
+
+  task automatic stream_round(int n);
+    bit [31:0] granule = AREA + 32'h1000 + 32'h40 * n;
+    crw_op     stores[$];
+    crw_op     fe = fence(4'b0001, 4'b0001);
+    longint    e0;
+    longint    stream_end;
+    int        window = 0;
+    int        failed_run = 0;
+    int        worst_run = 0;
+    string     answers = "";
+
+    lrs.delete();
+    scs.delete();
+    for (int k = 0; k < STREAM; k++) begin
+      crw_op s = mk(CRW_OP_SW, granule + 2, model.fresh_value(granule + 2, 4));
+      s.data_delay   = 0;
+      s.commit_delay = (k == 0) ? 0 : NO_COMMIT;
+      stores.push_back(s);
+    end
+    fork
+      lrsc_loop(granule, HOLD, -1, FIRST);
+      begin
+        while (lrs.size() == 0) @(h[0].vif.cb);
+        e0 = lrs[0].t_rsp + RUN_OUT;
+        wait_edge(lrs[0].t_rsp + 4);
+        foreach (stores[k]) h[1].push(stores[k]);
+        h[1].push(fe);
+        wait_edge(e0 - 1);
+        #0.5;
+        foreach (stores[k]) begin
+          if (k == 0) continue;
+          if (stores[k].answered) stores[k].commit_at = e0;
+          else stores[k].commit_delay = 0;
+        end
+        h[1].wait_done(fe);
+      end
+    join
+    stream_end = fe.t_issue - 1;
+
+    check_op("first store of the stream not committed inside the guard", stores[0], stores[0].committed &&
+             stores[0].t_commit < e0, $sformatf("before cycle %0d", e0), $sformatf("cycle %0d", stores[0].t_commit));
+    for (int k = 0; k < pairs; k++) begin
+      if (lrs[k].t_rsp - 2 <= e0 + SETTLED || scs[k].t_rsp - 2 >= stream_end) continue;
+      window++;
+      answers = {answers, $sformatf(" L0+%0d:%0d", lrs[k].t_rsp - lrs[0].t_rsp, scs[k].rdata)};
+      if (scs[k].rdata == 1) failed_run++;
+      else failed_run = 0;
+      if (failed_run > worst_run) worst_run = failed_run;
+    end
+    expect_true(window >= 3, "too few LR/SC loops while the stream lasts", 0, granule, "3 or more",
+                $sformatf("%0d", window));
+    expect_true(worst_run < 2, "SCs failing in a row while a write stream follows a held store", 0, granule,
+                "at most one failure in a row", $sformatf("%0d in a row, answers%s", worst_run, answers));
+    crw_log::note($sformatf("round %0d: stream ended in E0 + %0d, %0d loops inside, SC answers (LR response, answer)%s",
+                            n, stream_end - e0, window, answers));
+    wait_quiet();
+  endtask
+
+  virtual task body();
+    h[0].push(mk(CRW_OP_SW, AREA + 32'h1000, 0));
+    h[0].push(mk(CRW_OP_SW, AREA + 32'h1004, 0));
+    for (int n = 1; n < 4; n++) begin
+      h[0].push(mk(CRW_OP_SW, AREA + 32'h1000 + 32'h40 * n, 0));
+      h[0].push(mk(CRW_OP_SW, AREA + 32'h1004 + 32'h40 * n, 0));
+    end
+    drain(0);
+    h[0].gap_pct          = 0;
+    h[1].gap_pct          = 0;
+    h[0].commit_delay_max = 0;
+    h[1].commit_delay_max = 0;
+    for (int n = 0; n < 4; n++) stream_round(n);
+  endtask
+endclass
+
 // ---------------------------------------------------------------- test selection
 function automatic crw_test crw_make_test_guard(string name, crw_env env);
   case (name)
     "held_atomic_guard": begin crw_test_held_atomic_guard t = new(env); return t; end
     "guard_held_worst":  begin crw_test_guard_held_worst t = new(env);  return t; end
     "guard_next_write":  begin crw_test_guard_next_write t = new(env);  return t; end
+    "guard_write_chain": begin crw_test_guard_write_chain t = new(env); return t; end
     default: return null;
   endcase
 endfunction
