@@ -170,7 +170,7 @@ class crw_test_lrsc_write_stream extends crw_test_corner;
     bit [31:0] granule = CRW_TB_SHARED + 32'h100 + 8 * $urandom_range(0, 63);
     bit [31:0] addr    = granule + 4 * $urandom_range(0, 1);
     int        other   = 1 - hart;
-    int        retried_start = retried[source];
+    int        start   = retried[source];
 
     stop = 0;
     case (source)
@@ -190,7 +190,7 @@ class crw_test_lrsc_write_stream extends crw_test_corner;
     while (writers_running > 0) @(h[0].vif.cb);
     wait_quiet();
     crw_log::note($sformatf("%s, loop on hart %0d at 0x%08h: %0d loops, %0d needed a second attempt",
-                            source_name[source], hart, addr, ROUNDS, retried[source] - retried_start));
+                            source_name[source], hart, addr, ROUNDS, retried[source] - start));
   endtask
 
   virtual task body();
