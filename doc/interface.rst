@@ -580,8 +580,9 @@ and its bank grants nothing in t + 1.
 
 The three agents are hart 0, hart 1 and the AXI port, in that order. Each
 bank serves them round robin. The agent granted has the lowest priority at
-that bank from the next cycle, and a cycle without a grant leaves the order
-unchanged. After reset hart 0 has the highest priority at every bank. An
+that bank from the next cycle, and the agent after it in that order (hart 1
+after hart 0, the AXI port after hart 1, hart 0 after the AXI port) has the
+highest. A cycle without a grant leaves the order unchanged. After reset hart 0 has the highest priority at every bank. An
 agent that keeps requesting a bank is therefore granted within two grants to
 the others.
 
