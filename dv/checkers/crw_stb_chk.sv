@@ -8,6 +8,10 @@ module crw_stb_chk (
     alloc_valid_is,
     alloc_two_is,
     alloc_idx_is,
+    alloc_tag_is,
+    alloc_kind_is,
+    alloc_dwaddr_is,
+    alloc_mask0_is,
     stb_head_ptr,
     stb_tail_ptr,
     stb_room,
@@ -28,10 +32,16 @@ module crw_stb_chk (
     atom_req,
     atom_slot_is,
     st_valid_is,
+    st_dwaddr_is,
+    st_wdata_is,
+    st_wmask_is,
     st_kind_is,
+    st_func_is,
     st_full,
     st_gnt_is,
+    st_held_is,
     cmt_ptr_q,
+    last_idx_q,
     valid_q,
     committed_q,
     dv_q,
@@ -59,6 +69,10 @@ module crw_stb_chk (
   input logic                              alloc_valid_is;
   input logic                              alloc_two_is;
   input logic [IDX_W-1:0]                  alloc_idx_is;
+  input logic [CRW_TAG_W-1:0]              alloc_tag_is;
+  input logic [CRW_KIND_W-1:0]             alloc_kind_is;
+  input logic [CRW_DWADDR_W-1:0]           alloc_dwaddr_is;
+  input logic [CRW_DW_BYTES-1:0]           alloc_mask0_is;
   input logic [PTR_W-1:0]                  stb_head_ptr;
   input logic [PTR_W-1:0]                  stb_tail_ptr;
   input logic [1:0]                        stb_room;
@@ -79,12 +93,18 @@ module crw_stb_chk (
   input logic                              atom_req;
   input logic                              atom_slot_is;
   input logic [1:0]                        st_valid_is;
+  input logic [CRW_DWADDR_W-1:0]           st_dwaddr_is;
+  input logic [2*CRW_XLEN-1:0]             st_wdata_is;
+  input logic [CRW_DW_BYTES-1:0]           st_wmask_is;
   input logic [CRW_KIND_W-1:0]             st_kind_is;
+  input logic [CRW_AMO_FN_W-1:0]           st_func_is;
   input logic                              st_full;
   input logic [1:0]                        st_gnt_is;
+  input logic                              st_held_is;
 
   // ---------------------------------------------------------------- internal state
   input logic [PTR_W-1:0]                  cmt_ptr_q;
+  input logic [IDX_W-1:0]                  last_idx_q;
   input logic [DEPTH-1:0]                  valid_q;
   input logic [DEPTH-1:0]                  committed_q;
   input logic [DEPTH-1:0]                  dv_q;
@@ -145,6 +165,48 @@ module crw_stb_chk (
       amo_age <= 1;
     end else if (amo_age < CRW_AMO_SPACING) begin
       amo_age <= amo_age + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------- split stores
+  // Stores over a 64-bit boundary, by tag: the lower 64-bit word, the 32-bit
+  // words of the lower write not yet granted, and the tag of the slot that
+  // carries the lower write, which a merge at commit moves to an older slot.
+  logic [CRW_TAG_W-1:0]    head_tag;
+  logic [1:0]              lane_grant;
+  logic [63:0]             split_q;
+  logic [CRW_DWADDR_W-1:0] split_lower_q [64];
+  logic [1:0]              split_left_q  [64];
+  logic [CRW_TAG_W-1:0]    split_host_q  [64];
+
+  function automatic logic [1:0] halves(input logic [CRW_DW_BYTES-1:0] mask);
+    return {|mask[HALF+:HALF], |mask[0+:HALF]};
+  endfunction
+
+  assign head_tag   = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
+  assign lane_grant = st_gnt_is & st_valid_is;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      split_q <= '0;
+    end else begin
+      for (int t = 0; t < 64; t++) begin
+        if (split_q[t] && lane_store && split_host_q[t] == head_tag
+            && st_dwaddr_is == split_lower_q[t]) begin
+          split_left_q[t] <= split_left_q[t] & ~lane_grant;
+        end
+        if (split_q[t] && merge && cmt_tag == CRW_TAG_W'(t)) begin
+          split_host_q[t] <= tag_q[last_idx_q*CRW_TAG_W+:CRW_TAG_W];
+          split_left_q[t] <= split_left_q[t]
+                             | halves(mask_q[last_idx_q*CRW_DW_BYTES+:CRW_DW_BYTES]);
+        end
+      end
+      if (alloc_valid_is) begin
+        split_q[alloc_tag_is]       <= alloc_two_is && alloc_kind_is == CRW_KIND_STORE;
+        split_lower_q[alloc_tag_is] <= alloc_dwaddr_is;
+        split_left_q[alloc_tag_is]  <= halves(alloc_mask0_is);
+        split_host_q[alloc_tag_is]  <= alloc_tag_is;
+      end
     end
   end
 
@@ -290,6 +352,38 @@ module crw_stb_chk (
         |=> !(st_valid_is[e] && stb_head_ptr == $past(stb_head_ptr)))
       else $error("half %0d presented again after its grant", e);
   end
+
+  // A presented half stays until its grant. An SC or AMO is on the lane only
+  // while it has the issue slot, and it stops asking for the slot only when
+  // a guard holds it.
+  for (genvar e = 0; e < 2; e++) begin : g_stay
+    a_lane_stays: assert property (
+        st_valid_is[e] && !st_gnt_is[e]
+        |=> st_valid_is[e] || (!lane_store && !atom_slot_is))
+      else $error("half %0d left the store lane before its grant", e);
+  end
+
+  a_atom_stays: assert property (
+      atom_req && lane_grant == 2'b00 |=> atom_req || st_held_is)
+    else $error("atomic at the head stopped asking for the slot without a hold");
+
+  a_lane_stable: assert property (
+      (st_valid_is & ~st_gnt_is) != 2'b00
+      |=> $stable(st_dwaddr_is) && $stable(st_kind_is) && $stable(st_func_is))
+    else $error("store lane address or kind changed before the grant");
+
+  a_lane_bytes: assert property (
+      (st_valid_is & ~st_gnt_is) != 2'b00 && !(merge && last_idx_q == head_idx)
+      |=> $stable(st_wdata_is) && $stable(st_wmask_is))
+    else $error("store lane bytes changed before the grant without a merge");
+
+  // The upper write of a store over a 64-bit boundary is granted only after
+  // the lower write has been granted in every word.
+  a_split_order: assert property (
+      lane_store && lane_grant != 2'b00 && split_q[head_tag]
+      && st_dwaddr_is == split_lower_q[head_tag] + 1'b1
+      |-> split_left_q[head_tag] == 2'b00)
+    else $error("upper write of split store %0d granted before its lower write", head_tag);
 
   a_drain_frees: assert property (
       lane_busy && lane_store && (st_valid_is & ~st_gnt_is) == '0
