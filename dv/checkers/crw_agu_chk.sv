@@ -21,6 +21,8 @@ module crw_agu_chk (
     op_atom,
     op_fence,
     fence_after_w,
+    is_squashed,
+    pass_cut,
     ldq_sel_retry,
     ldq_free_avail,
     alloc_valid_is,
@@ -32,6 +34,7 @@ module crw_agu_chk (
     ld_gnt_is,
     atom_req,
     atom_slot_is,
+    st_gnt_is,
     bar_active,
     bar_set_is,
     kill_valid_bk,
@@ -69,6 +72,7 @@ module crw_agu_chk (
   input logic [1:0]                        ld_gnt_is;
   input logic                              atom_req;
   input logic                              atom_slot_is;
+  input logic [1:0]                        st_gnt_is;
   input logic                              bar_active;
   input logic                              bar_set_is;
   input logic                              kill_valid_bk;
@@ -88,6 +92,8 @@ module crw_agu_chk (
   input logic                              op_atom;
   input logic                              op_fence;
   input logic                              fence_after_w;
+  input logic                              is_squashed;
+  input logic                              pass_cut;
 
   // Assertions wait for the first reset, because a random start state
   // is legal until the synchronized reset has reached the units.
@@ -138,12 +144,25 @@ module crw_agu_chk (
   default disable iff (rst_ni !== 1'b1 || !reset_seen);
 
   // ---------------------------------------------------------------- request port
-  // A request may be withdrawn by a squash, or when the port is reset, which
-  // this unit sees before its own reset. A request that stays must not change.
   a_req_hold: assert property (
       req_valid && !req_ready && !sq_valid ##1 req_valid
       |-> $stable(req_op) && $stable(req_tag) && $stable(req_addr))
     else $error("hart changed a request before it was taken");
+
+  // The top level closes the port at once when its reset asserts, and the
+  // synchronized reset of this unit follows two cycles later. Only a squash
+  // or that reset may take away a request that was not accepted.
+  a_req_stays: assert property (
+      @(posedge clk) disable iff (1'b0)
+      reset_seen && rst_ni === 1'b1 && req_valid && !req_ready && !sq_valid
+      ##1 !req_valid && !sq_valid
+      |-> ##2 rst_ni !== 1'b1)
+    else $error("request withdrawn without a squash or a reset");
+
+  a_req_closed: assert property (
+      @(posedge clk) disable iff (1'b0)
+      reset_seen && rst_ni === 1'b0 |-> !accept && !sq_valid)
+    else $error("request or squash taken in reset");
 
   a_req_op: assert property (
       req_valid |-> op_legal)
@@ -170,6 +189,11 @@ module crw_agu_chk (
       ldq_sel_retry |-> pass_old && !atom_slot_is && !req_ready && ld_valid_is != 2'b00)
     else $error("retained load lost the issue slot");
 
+  // An atomic keeps the slot until its grant, or until a guard holds it.
+  a_atom_slot_stays: assert property (
+      atom_slot_is && st_gnt_is == 2'b00 |=> atom_slot_is || !atom_req)
+    else $error("atomic lost the issue slot before its grant");
+
   a_atom_slot: assert property (
       atom_slot_is |-> atom_req)
     else $error("atomic slot without a request");
@@ -187,6 +211,15 @@ module crw_agu_chk (
       ld_valid_is[1] |-> ld_waddr_is[2*CRW_WADDR_W-1:CRW_WADDR_W] ==
                          ld_waddr_is[CRW_WADDR_W-1:0] + 1'b1)
     else $error("upper load word is not the next word");
+
+  // A load word not granted is offered again in the next cycle, unless the
+  // load was squashed or its pass was cut by the earlier pass.
+  for (genvar w = 0; w < 2; w++) begin : g_lane_word
+    a_lane_stays: assert property (
+        ld_valid_is[w] && !ld_gnt_is[w] && !is_squashed && !pass_cut
+        |=> ld_valid_is[w] && $stable(ld_waddr_is[w*CRW_WADDR_W+:CRW_WADDR_W]))
+      else $error("load word %0d left the lane before its grant", w);
+  end
 
   a_lane_owner: assert property (
       ld_valid_is != 2'b00 |-> pass_old || pass_new)

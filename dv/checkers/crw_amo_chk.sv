@@ -50,6 +50,12 @@ module crw_amo_chk (
   input logic [H-1:0]                           guard_valid;
   input logic [H*DW-1:0]                        guard_dwaddr;
 
+  // Assertions wait for the first reset, because a random start state
+  // is legal until the synchronized reset has reached the units.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+
   // The reset disables the properties and also clears the shadow state, which
   // the linter reports as a mixed use of one net.
   /* verilator lint_off SYNCASYNCNET */
@@ -69,12 +75,6 @@ module crw_amo_chk (
   // ==========================================================================
   // ALU results
   // ==========================================================================
-
-  // Assertions wait for the first reset, because a random start state
-  // is legal until the synchronized reset has reached the units.
-  logic reset_seen = 1'b0;
-
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
 
   function automatic logic [XW-1:0] amo_ref(input logic [3:0] fn, input logic [XW-1:0] old,
                                             input logic [XW-1:0] opd);

@@ -43,7 +43,30 @@ module crw_axs_chk #(
     dma_wstrb,
     dma_gnt,
     dma_rvalid,
-    rb_count_q
+    rb_count_q,
+    rb_head_q,
+    rb_tail_q,
+    rd_step,
+    arq_head_q,
+    arq_tail_q,
+    arq_count_q,
+    rd_load,
+    rd_outst_q,
+    awq_head_q,
+    awq_tail_q,
+    awq_count_q,
+    wr_load,
+    wr_outst_q,
+    wb_head_q,
+    wb_tail_q,
+    wb_count_q,
+    wb_pop,
+    bq_head_q,
+    bq_mark_q,
+    bq_tail_q,
+    bq_done,
+    bq_push,
+    bq_mark
 );
 
   `include "crw_geometry.vh"
@@ -93,6 +116,31 @@ module crw_axs_chk #(
   input logic [1:0]                    dma_rvalid;
   input logic [2:0]                    rb_count_q;
 
+  // ---------------------------------------------------------------- queues
+  input logic [1:0]                    rb_head_q;
+  input logic [1:0]                    rb_tail_q;
+  input logic                          rd_step;
+  input logic [1:0]                    arq_head_q;
+  input logic [1:0]                    arq_tail_q;
+  input logic [2:0]                    arq_count_q;
+  input logic                          rd_load;
+  input logic [2:0]                    rd_outst_q;
+  input logic [1:0]                    awq_head_q;
+  input logic [1:0]                    awq_tail_q;
+  input logic [2:0]                    awq_count_q;
+  input logic                          wr_load;
+  input logic [2:0]                    wr_outst_q;
+  input logic                          wb_head_q;
+  input logic                          wb_tail_q;
+  input logic [1:0]                    wb_count_q;
+  input logic                          wb_pop;
+  input logic [1:0]                    bq_head_q;
+  input logic [1:0]                    bq_mark_q;
+  input logic [1:0]                    bq_tail_q;
+  input logic [3:0]                    bq_done;
+  input logic                          bq_push;
+  input logic                          bq_mark;
+
   // Assertions wait for the first reset, because a random start state
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
@@ -128,6 +176,18 @@ module crw_axs_chk #(
                                             s_axi_awsize, s_axi_awburst}));
   m_w_hold  : assert property (s_axi_wvalid && !s_axi_wready ##1 s_axi_wvalid
                                |-> $stable({s_axi_wdata, s_axi_wstrb, s_axi_wlast}));
+
+  // A request not taken stays until it is accepted or the port is reset. In
+  // the top level this unit's reset follows the port reset by two cycles.
+  m_ar_stays : assert property (@(posedge clk) disable iff (1'b0)
+      reset_seen && rst_ni === 1'b1 && s_axi_arvalid && !s_axi_arready ##1 !s_axi_arvalid
+      |-> ##[0:2] rst_ni !== 1'b1);
+  m_aw_stays : assert property (@(posedge clk) disable iff (1'b0)
+      reset_seen && rst_ni === 1'b1 && s_axi_awvalid && !s_axi_awready ##1 !s_axi_awvalid
+      |-> ##[0:2] rst_ni !== 1'b1);
+  m_w_stays  : assert property (@(posedge clk) disable iff (1'b0)
+      reset_seen && rst_ni === 1'b1 && s_axi_wvalid && !s_axi_wready ##1 !s_axi_wvalid
+      |-> ##[0:2] rst_ni !== 1'b1);
 
   // ---------------------------------------------------------------- slave side
   a_r_hold  : assert property (s_axi_rvalid && !s_axi_rready |=> s_axi_rvalid
@@ -186,6 +246,36 @@ module crw_axs_chk #(
   a_credit     : assert property (credits_used + int'(read_start) <= RBUF_DEPTH);
   a_credit_neg : assert property (credits_used >= 0);
   a_rbuf_count : assert property (rb_count_q <= 3'(RBUF_DEPTH));
+
+  // ==========================================================================
+  // Queues
+  // ==========================================================================
+
+  // ---------------------------------------------------------------- address queues
+  a_arq_count : assert property (arq_count_q <= 3'd4 && arq_tail_q - arq_head_q == arq_count_q[1:0]);
+  a_arq_push  : assert property (ar_hs |-> arq_count_q != 3'd4 || rd_load);
+  a_arq_pop   : assert property (rd_load |-> arq_count_q != 3'd0);
+  a_rd_outst  : assert property (rd_outst_q <= 3'(CRW_AXI_RD_OUTST) && arq_count_q <= rd_outst_q);
+  a_awq_count : assert property (awq_count_q <= 3'd4 && awq_tail_q - awq_head_q == awq_count_q[1:0]);
+  a_awq_push  : assert property (aw_hs |-> awq_count_q != 3'd4 || wr_load);
+  a_awq_pop   : assert property (wr_load |-> awq_count_q != 3'd0);
+  a_wr_outst  : assert property (wr_outst_q <= 3'(WR_OUTST) && awq_count_q <= wr_outst_q);
+
+  // ---------------------------------------------------------------- write beat buffer
+  a_wbuf_count : assert property (wb_count_q <= 2'd2 && (wb_tail_q ^ wb_head_q) == wb_count_q[0]);
+  a_wbuf_push  : assert property (w_hs |-> wb_count_q != 2'd2);
+  a_wbuf_pop   : assert property (wb_pop |-> wb_count_q != 2'd0);
+
+  // ---------------------------------------------------------------- read buffer
+  a_rbuf_ptrs  : assert property (rb_tail_q - rb_head_q == rb_count_q[1:0]);
+  a_rbuf_push  : assert property (rd_step |-> rb_count_q != 3'(RBUF_DEPTH) || r_hs);
+  a_rbuf_pop   : assert property (s_axi_rvalid |-> rb_count_q != 3'd0);
+
+  // ---------------------------------------------------------------- write responses
+  // A slot is done from the grant of its last beat until its B is taken.
+  a_bq_mark   : assert property (bq_mark |-> !bq_done[bq_mark_q]);
+  a_bq_push   : assert property (bq_push |-> !bq_done[bq_tail_q]);
+  a_bq_valid  : assert property (s_axi_bvalid == bq_done[bq_head_q]);
 
   // ==========================================================================
   // Response order and counts

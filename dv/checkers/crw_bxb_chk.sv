@@ -30,7 +30,8 @@ module crw_bxb_chk (
     input logic [2:0]   wr_gnt,
     input logic [7:0]   bank_req,
     input logic [7:0]   bank_we,
-    input logic [7:0]   bank_rmw
+    input logic [7:0]   bank_rmw,
+    input logic [1:0]   rr_ptr_q [0:7]
 );
 
   // Assertions wait for the first reset, because a random start state
@@ -104,6 +105,13 @@ module crw_bxb_chk (
   a_dma_held:      assert property (dma_held |-> dma_gnt == 2'b00);
   a_wr_gnt_valid:  assert property ((wr_gnt & ~wr_valid) == 3'b000);
 
+  // ---------------------------------------------------------------- reset
+  // Nothing is offered or granted while the units behind the lanes are in reset.
+  a_reset_quiet: assert property (@(posedge clk) disable iff (1'b0)
+      reset_seen && rst_ni === 1'b0
+      |-> ld_valid == 4'b0000 && st_valid == 4'b0000 && dma_valid == 2'b00
+       && ld_gnt == 4'b0000 && st_gnt == 4'b0000 && dma_gnt == 2'b00 && bank_req == 8'h00);
+
   generate
     for (genvar h = 0; h < 2; h++) begin : g_hart
       a_st_held:   assert property (st_held[h] |-> st_gnt[h*2+:2] == 2'b00);
@@ -132,6 +140,12 @@ module crw_bxb_chk (
   logic [1:0] grants_to_others [0:7][0:2];
   logic [1:0] loads_past_store [0:7][0:1];
 
+  // Round-robin pointer expected after each cycle: past the agent granted,
+  // or unchanged without a grant.
+  logic       rr_granted [0:7];
+  logic [1:0] rr_next    [0:7];
+  logic [1:0] rr_last    [0:7];
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int b = 0; b < 8; b++) begin
@@ -141,9 +155,15 @@ module crw_bxb_chk (
         for (int h = 0; h < 2; h++) begin
           loads_past_store[b][h] <= 2'd0;
         end
+        rr_granted[b] <= 1'b0;
+        rr_next[b]    <= 2'd0;
+        rr_last[b]    <= 2'd0;
       end
     end else begin
       for (int b = 0; b < 8; b++) begin
+        rr_granted[b] <= grant[b] != 3'b000;
+        rr_next[b]    <= grant[b][2] ? 2'd0 : grant[b][1] ? 2'd2 : 2'd1;
+        rr_last[b]    <= rr_ptr_q[b];
         for (int a = 0; a < 3; a++) begin
           if (!offer[b][a] || grant[b][a]) begin
             grants_to_others[b][a] <= 2'd0;
@@ -168,6 +188,9 @@ module crw_bxb_chk (
       a_req_grant:  assert property (bank_req[b] |-> grant[b] != 3'b000);
       a_rmw_slot:   assert property (bank_req[b] && bank_rmw[b] |=> grant[b] == 3'b000);
       a_rmw_no_we:  assert property (!(bank_rmw[b] && bank_we[b]));
+      a_rr_legal:   assert property (rr_ptr_q[b] <= 2'd2);
+      a_rr_moves:   assert property (rr_granted[b] |-> rr_ptr_q[b] == rr_next[b]);
+      a_rr_keeps:   assert property (!rr_granted[b] |-> rr_ptr_q[b] == rr_last[b]);
 
       // Work-conserving: a bank with an offer and no RMW in progress grants.
       a_no_idle:    assert property (
@@ -224,5 +247,6 @@ bind crw_bxb crw_bxb_chk u_bxb_chk (
     .wr_gnt      (wr_gnt),
     .bank_req    (bank_req),
     .bank_we     (bank_we),
-    .bank_rmw    (bank_rmw)
+    .bank_rmw    (bank_rmw),
+    .rr_ptr_q    (rr_ptr_q)
 );

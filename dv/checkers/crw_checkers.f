@@ -8,3 +8,4 @@ dv/checkers/crw_mpu_chk.sv
 dv/checkers/crw_ord_chk.sv
 dv/checkers/crw_stb_chk.sv
 dv/checkers/crw_wb_chk.sv
+dv/checkers/crw_top_chk.sv

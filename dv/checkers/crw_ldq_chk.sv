@@ -140,6 +140,10 @@ module crw_ldq_chk (
       ldq_free_avail == !(&valid_vec))
     else $error("free flag disagrees with the entries");
 
+  a_free_idx: assert property (
+      ldq_free_avail |-> state_q[ldq_free_idx] == ST_FREE)
+    else $error("free index names a busy entry");
+
   a_alloc_free: assert property (
       alloc_valid_is |-> state_q[ldq_free_idx] == ST_FREE)
     else $error("allocation into a busy entry");
