@@ -99,7 +99,14 @@ module crw_agu_chk (
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   // ---------------------------------------------------------------- derived
   function automatic logic at_or_after(input logic [CRW_TAG_W-1:0] tag,
@@ -153,14 +160,14 @@ module crw_agu_chk (
   // synchronized reset of this unit follows two cycles later. Only a squash
   // or that reset may take away a request that was not accepted.
   a_req_stays: assert property (
-      @(posedge clk) disable iff (1'b0)
+      @(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni === 1'b1 && req_valid && !req_ready && !sq_valid
       ##1 !req_valid && !sq_valid
       |-> ##2 rst_ni !== 1'b1)
     else $error("request withdrawn without a squash or a reset");
 
   a_req_closed: assert property (
-      @(posedge clk) disable iff (1'b0)
+      @(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni === 1'b0 |-> !accept && !sq_valid)
     else $error("request or squash taken in reset");
 

@@ -54,7 +54,14 @@ module crw_amo_chk (
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   // The reset disables the properties and also clears the shadow state, which
   // the linter reports as a mixed use of one net.
@@ -186,7 +193,7 @@ module crw_amo_chk (
   a_one_guard : assert property (
       !(guard_valid[0] && guard_valid[1] && guard_dwaddr[0+:DW] == guard_dwaddr[DW+:DW]));
 
-  a_reset : assert property (@(posedge clk) disable iff (1'b0) !rst_ni |-> guard_valid == '0 && sc_ok == '0);
+  a_reset : assert property (@(posedge clk) disable iff (!reset_seen) !rst_ni |-> guard_valid == '0 && sc_ok == '0);
 
   c_tie : cover property (lr_gnt[0] && lr_gnt[1] && st_dwaddr[0+:DW] == st_dwaddr[DW+:DW]);
   c_same_cycle_write : cover property (lr_gnt[0] && wr_gnt[2] && wr_dwaddr[2*DW+:DW] == st_dwaddr[0+:DW]);

@@ -145,7 +145,14 @@ module crw_axs_chk #(
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   // The reset disables the properties and also clears the order queues, which
   // the linter reports as a mixed use of one net.
@@ -179,13 +186,13 @@ module crw_axs_chk #(
 
   // A request not taken stays until it is accepted or the port is reset. In
   // the top level this unit's reset follows the port reset by two cycles.
-  m_ar_stays : assert property (@(posedge clk) disable iff (1'b0)
+  m_ar_stays : assert property (@(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni === 1'b1 && s_axi_arvalid && !s_axi_arready ##1 !s_axi_arvalid
       |-> ##[0:2] rst_ni !== 1'b1);
-  m_aw_stays : assert property (@(posedge clk) disable iff (1'b0)
+  m_aw_stays : assert property (@(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni === 1'b1 && s_axi_awvalid && !s_axi_awready ##1 !s_axi_awvalid
       |-> ##[0:2] rst_ni !== 1'b1);
-  m_w_stays  : assert property (@(posedge clk) disable iff (1'b0)
+  m_w_stays  : assert property (@(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni === 1'b1 && s_axi_wvalid && !s_axi_wready ##1 !s_axi_wvalid
       |-> ##[0:2] rst_ni !== 1'b1);
 
@@ -200,7 +207,7 @@ module crw_axs_chk #(
   // ---------------------------------------------------------------- reset
   // The address channels are ready in reset so that the first request after
   // it is taken at once. The top level closes the ports while reset is low.
-  a_reset : assert property (@(posedge clk) disable iff (1'b0)
+  a_reset : assert property (@(posedge clk) disable iff (!reset_seen)
       (!rst_ni ##1 !rst_ni) |-> !s_axi_wready
                   && !s_axi_rvalid && !s_axi_bvalid && dma_valid == 2'b00);
 

@@ -21,7 +21,14 @@ module crw_bank_chk (
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -53,7 +60,8 @@ module crw_bank_chk (
   // ---------------------------------------------------------------- shadow memory
   // Bytes never written since the start of the run are unknown and not compared.
   // The shadow is not cleared by reset, like the RAM behind it. A read still
-  // in flight when reset asserts is dropped with the pipeline.
+  // in flight when reset asserts is dropped with the pipeline. Writes from a
+  // random start state before the first reset leave their rows unknown.
   logic [31:0] shadow_data [0:4095];
   logic [3:0]  shadow_known[0:4095];
   logic [11:0] rmw_row;
@@ -75,14 +83,14 @@ module crw_bank_chk (
   endfunction
 
   always @(posedge clk) begin
-    if (req && we) begin
+    if (req && we && reset_seen) begin
       shadow_data[row]  <= (shadow_data[row] & ~byte_mask(wmask)) | (wdata & byte_mask(wmask));
       shadow_known[row] <= shadow_known[row] | wmask;
     end
     if (req && rmw) begin
       rmw_row <= row;
     end
-    if (rmw_active) begin
+    if (rmw_active && reset_seen) begin
       shadow_data[rmw_row]  <= rmw_result;
       shadow_known[rmw_row] <= 4'b1111;
     end

@@ -38,7 +38,14 @@ module crw_bxb_chk (
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   localparam logic [1:0] KIND_LR  = 2'd1;
   localparam logic [1:0] KIND_SC  = 2'd2;
@@ -107,7 +114,7 @@ module crw_bxb_chk (
 
   // ---------------------------------------------------------------- reset
   // Nothing is offered or granted while the units behind the lanes are in reset.
-  a_reset_quiet: assert property (@(posedge clk) disable iff (1'b0)
+  a_reset_quiet: assert property (@(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni === 1'b0
       |-> ld_valid == 4'b0000 && st_valid == 4'b0000 && dma_valid == 2'b00
        && ld_gnt == 4'b0000 && st_gnt == 4'b0000 && dma_gnt == 2'b00 && bank_req == 8'h00);

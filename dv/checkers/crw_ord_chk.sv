@@ -55,7 +55,14 @@ module crw_ord_chk (
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   int unsigned active_q;
 

@@ -68,7 +68,14 @@ module crw_top_chk #(
   // is legal until the synchronized reset has reached the units.
   logic reset_seen = 1'b0;
 
-  always @(posedge clk) if (rst_ni !== 1'b1) reset_seen <= 1'b1;
+  // The first reset counts one edge late, because disable iff reads the
+  // reset after the edge while the properties sample the state before it.
+  logic reset_hit = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
+    reset_seen <= reset_hit;
+  end
 
   // The units are in reset from the port reset until the synchronized
   // reset has risen again.
@@ -95,13 +102,13 @@ module crw_top_chk #(
       else $error("hart %0d dropped or changed a request before it was taken", h);
 
     a_req_closed: assert property (
-        @(posedge clk) disable iff (1'b0)
+        @(posedge clk) disable iff (!reset_seen)
         reset_seen && closed
         |-> !(req_valid[h] && req_ready[h]) && !(csr_req_valid[h] && csr_req_ready[h]))
       else $error("hart %0d port accepted a request in reset", h);
 
     a_hart_quiet: assert property (
-        @(posedge clk) disable iff (1'b0)
+        @(posedge clk) disable iff (!reset_seen)
         reset_seen && rst_ni !== 1'b1
         |-> !req_ready[h] && !rsp_valid[h] && !csr_req_ready[h] && !csr_rsp_valid[h])
       else $error("hart %0d port ready or valid high in reset", h);
@@ -124,13 +131,13 @@ module crw_top_chk #(
     else $error("W dropped or changed before it was taken");
 
   a_axi_closed: assert property (
-      @(posedge clk) disable iff (1'b0)
+      @(posedge clk) disable iff (!reset_seen)
       reset_seen && closed |-> !(s_axi_awvalid && s_axi_awready) && !(s_axi_wvalid && s_axi_wready)
               && !(s_axi_arvalid && s_axi_arready))
     else $error("AXI port accepted a transfer in reset");
 
   a_axi_quiet: assert property (
-      @(posedge clk) disable iff (1'b0)
+      @(posedge clk) disable iff (!reset_seen)
       reset_seen && rst_ni !== 1'b1 |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
                        && !s_axi_rvalid && !s_axi_bvalid)
     else $error("AXI ready or valid high in reset");
