@@ -19,6 +19,7 @@ module crw_amo (
     wr_valid,
     wr_dwaddr,
     wr_gnt,
+    wr_last,
     guard_valid,
     guard_dwaddr
 );
@@ -52,6 +53,7 @@ module crw_amo (
   input wire [CRW_NUM_AGENTS-1:0] wr_valid;
   input wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
   input wire [CRW_NUM_AGENTS-1:0] wr_gnt;
+  input wire [CRW_NUM_AGENTS-1:0] wr_last;
 
   // ---------------------------------------------------------------- guards
   output wire [CRW_NUM_HARTS-1:0] guard_valid;
@@ -118,7 +120,6 @@ module crw_amo (
   reg [      HARTS*DW-1:0] resv_dwaddr_d;
 
   reg [         HARTS-1:0] lane_busy;
-  reg [         HARTS-1:0] lane_two;
   reg [         HARTS-1:0] lane_sc;
   reg [         HARTS-1:0] resv_match;
   reg [CRW_NUM_AGENTS-1:0] write_done;
@@ -127,7 +128,6 @@ module crw_amo (
   always @* begin
     for (h = 0; h < HARTS; h = h + 1) begin
       lane_busy[h]  = st_valid[h*2] | st_valid[h*2+1];
-      lane_two[h]   = st_valid[h*2] & st_valid[h*2+1];
       lane_sc[h]    = st_kind[h*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_SC;
       resv_match[h] = resv_valid_q[h]
                       & (resv_dwaddr_q[h*DW+:DW] == st_dwaddr[h*DW+:DW]);
@@ -194,12 +194,12 @@ module crw_amo (
 
   reg [   CRW_NUM_AGENTS-1:0] wait_q;
   reg [CRW_NUM_AGENTS*DW-1:0] wait_dwaddr_q;
+  reg [   CRW_NUM_AGENTS-1:0] wait_last_q;
 
   reg [            HARTS-1:0] guard_end;
   reg [            HARTS-1:0] guard_stays;
   reg [   CRW_NUM_AGENTS-1:0] held_now;
   reg [   CRW_NUM_AGENTS-1:0] blocking;
-  reg [   CRW_NUM_AGENTS-1:0] finished;
   reg [            HARTS-1:0] eligible;
   reg [            HARTS-1:0] arm;
   reg                         tie;
@@ -215,10 +215,10 @@ module crw_amo (
   end
 
   // ---------------------------------------------------------------- writes held by a guard
-  // A write held by a guard keeps blocking new guards on its granule until it
-  // leaves the lane. Completion is seen only for a one-half write, so a
-  // two-half write or a DMA beat blocks until its agent presents another
-  // granule or nothing, which can only delay arming.
+  // A held write keeps blocking new guards on its granule up to the grant of
+  // its last word. That grant is registered and masks the record in the next
+  // cycle, so the grant path ends at a flop and a following write of the
+  // agent to the granule blocks only while a guard holds it.
   always @* begin
     for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
       held_now[a] = 1'b0;
@@ -229,11 +229,8 @@ module crw_amo (
       end
       blocking[a] = wr_valid[a]
                     & (held_now[a]
-                       | (wait_q[a] & (wait_dwaddr_q[a*DW+:DW] == wr_dwaddr[a*DW+:DW])));
-      finished[a] = 1'b0;
-    end
-    for (h = 0; h < HARTS; h = h + 1) begin
-      finished[h] = wr_gnt[h] & ~lane_two[h];
+                       | (wait_q[a] & ~wait_last_q[a]
+                          & (wait_dwaddr_q[a*DW+:DW] == wr_dwaddr[a*DW+:DW])));
     end
   end
 
@@ -293,9 +290,11 @@ module crw_amo (
     if (!rst_ni) begin
       wait_q        <= {CRW_NUM_AGENTS{1'b0}};
       wait_dwaddr_q <= {CRW_NUM_AGENTS * DW{1'b0}};
+      wait_last_q   <= {CRW_NUM_AGENTS{1'b0}};
     end else begin
+      wait_last_q <= wr_last;
       for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
-        wait_q[a] <= blocking[a] & ~finished[a];
+        wait_q[a] <= blocking[a];
         if (blocking[a]) begin
           wait_dwaddr_q[a*DW+:DW] <= wr_dwaddr[a*DW+:DW];
         end

@@ -38,6 +38,7 @@ module crw_bxb (
     wr_valid,
     wr_dwaddr,
     wr_gnt,
+    wr_last,
     bank_req,
     bank_we,
     bank_rmw,
@@ -94,6 +95,7 @@ module crw_bxb (
   output wire [CRW_NUM_AGENTS-1:0] wr_valid;
   output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
   output wire [CRW_NUM_AGENTS-1:0] wr_gnt;
+  output wire [CRW_NUM_AGENTS-1:0] wr_last;
 
   // ---------------------------------------------------------------- banks
   output wire [CRW_NUM_BANKS-1:0] bank_req;
@@ -275,6 +277,12 @@ module crw_bxb (
   assign wr_gnt[0] = (|st_gnt_d[1:0]) & st_write[0] & (~st_sc[0] | sc_ok[0]);
   assign wr_gnt[1] = (|st_gnt_d[3:2]) & st_write[1] & (~st_sc[1] | sc_ok[1]);
   assign wr_gnt[2] = (|dma_gnt_d) & dma_we;
+
+  // A write ends with the grant of the last word it still offers, a failed SC
+  // with the grant of its slot.
+  assign wr_last[0] = (|st_gnt_d[1:0]) & (st_gnt_d[1:0] == st_valid[1:0]) & st_write[0];
+  assign wr_last[1] = (|st_gnt_d[3:2]) & (st_gnt_d[3:2] == st_valid[3:2]) & st_write[1];
+  assign wr_last[2] = (|dma_gnt_d) & (dma_gnt_d == dma_valid) & dma_we;
 
   // ---------------------------------------------------------------- bank requests
   reg [               CRW_NUM_BANKS-1:0] bank_req_d;

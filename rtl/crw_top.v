@@ -295,6 +295,7 @@ module crw_top (
   wire [              CRW_NUM_AGENTS-1:0] wr_valid;
   wire [ CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
   wire [              CRW_NUM_AGENTS-1:0] wr_gnt;
+  wire [              CRW_NUM_AGENTS-1:0] wr_last;
 
   // ---------------------------------------------------------------- bank ports
   wire [               CRW_NUM_BANKS-1:0] bank_req;
@@ -466,6 +467,7 @@ module crw_top (
       .wr_valid    (wr_valid),
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
+      .wr_last     (wr_last),
       .bank_req    (bank_req),
       .bank_we     (bank_we),
       .bank_rmw    (bank_rmw),
@@ -518,6 +520,7 @@ module crw_top (
       .wr_valid    (wr_valid),
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
+      .wr_last     (wr_last),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr)
   );
