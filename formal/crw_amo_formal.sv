@@ -12,7 +12,8 @@ module crw_amo_formal (
     input logic [1:0]   sc_gnt,
     input logic [2:0]   wr_valid,
     input logic [13:0]  dma_dwaddr,
-    input logic [2:0]   wr_gnt
+    input logic [2:0]   wr_gnt,
+    input logic [2:0]   wr_last
 );
 
   localparam logic [1:0] KIND_STORE = 2'd0;
@@ -49,6 +50,7 @@ module crw_amo_formal (
       .wr_valid    (wr_valid),
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
+      .wr_last     (wr_last),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr)
   );
@@ -102,6 +104,8 @@ module crw_amo_formal (
       for (int a = 0; a < 3; a++) begin
         assume (!wr_gnt[a] || (wr_valid[a] && !wr_held[a]));
       end
+      // wr_last is left free, so the record must end at any last grant the
+      // crossbar reports. The crossbar proof checks what it reports.
     end
   end
 
@@ -115,13 +119,21 @@ module crw_amo_formal (
 
   // ---------------------------------------------------------------- held writes still waiting
   // A write held by a guard waits from then on while it is presented at the
-  // same granule and has not been granted.
+  // same granule, up to the grant of its last word.
   logic [2:0]  held_wait_q;
   logic [41:0] held_dwaddr_q;
+  logic [1:0]  guard_stays;
   logic [1:0]  lr_blocked;
   logic [1:0]  lr_blocked_q;
+  logic [1:0]  lr_free_q;
+  logic        lr_tie_free_q;
+  logic [27:0] lr_dwaddr_q;
 
   always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      guard_stays[g] = guard_valid[g] &&
+                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || guard_age_q[g] == 7'd63);
+    end
     for (int h = 0; h < 2; h++) begin
       lr_blocked[h] = 1'b0;
       for (int a = 0; a < 3; a++) begin
@@ -130,22 +142,34 @@ module crw_amo_formal (
           lr_blocked[h] = 1'b1;
         end
       end
+      for (int g = 0; g < 2; g++) begin
+        if (guard_stays[g] && guard_dwaddr[g*14+:14] == st_dwaddr[h*14+:14]) begin
+          lr_blocked[h] = 1'b1;
+        end
+      end
     end
   end
 
+  wire lr_same = lr_gnt == 2'b11 && st_dwaddr[13:0] == st_dwaddr[27:14];
+
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      held_wait_q  <= '0;
-      lr_blocked_q <= '0;
+      held_wait_q   <= '0;
+      lr_blocked_q  <= '0;
+      lr_free_q     <= '0;
+      lr_tie_free_q <= 1'b0;
     end else begin
       for (int a = 0; a < 3; a++) begin
-        held_wait_q[a] <= wr_valid[a] && !wr_gnt[a] &&
+        held_wait_q[a] <= wr_valid[a] && !wr_last[a] &&
                           (wr_held[a] || (held_wait_q[a] &&
                                           held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]));
       end
-      lr_blocked_q <= lr_gnt & lr_blocked;
+      lr_blocked_q  <= lr_gnt & lr_blocked;
+      lr_free_q     <= lr_same ? 2'b00 : lr_gnt & ~lr_blocked;
+      lr_tie_free_q <= lr_same && lr_blocked == 2'b00;
     end
     held_dwaddr_q <= wr_dwaddr;
+    lr_dwaddr_q   <= st_dwaddr;
   end
 
   always_ff @(posedge clk) begin
@@ -193,6 +217,11 @@ module crw_amo_formal (
     if (rst_ni) begin
       // ---------------------------------------------------------------- one guard per granule
       a_one_guard: assert (!(guard_valid == 2'b11 && guard_dwaddr[13:0] == guard_dwaddr[27:14]));
+
+      // ---------------------------------------------------------------- one of two same-cycle LRs arms
+      a_arm_tie:   assert (!lr_tie_free_q ||
+                           (guard_valid[0] != guard_valid[1] &&
+                            guard_dwaddr[(guard_valid[1] ? 14 : 0)+:14] == lr_dwaddr_q[13:0]));
     end
   end
 
@@ -201,7 +230,12 @@ module crw_amo_formal (
       if (rst_ni) begin
         // ---------------------------------------------------------------- induction helper
         a_held_state: assert (!held_wait_q[a] ||
-                              (dut.wait_q[a] && dut.wait_dwaddr_q[a*14+:14] == held_dwaddr_q[a*14+:14]));
+                              (dut.wait_q[a] && !dut.wait_last_q[a] &&
+                               dut.wait_dwaddr_q[a*14+:14] == held_dwaddr_q[a*14+:14]));
+
+        // ---------------------------------------------------------------- wait record ends with the write
+        a_wait_ends:  assert (!(dut.wait_q[a] && !dut.wait_last_q[a]) ||
+                              (held_wait_q[a] && dut.wait_dwaddr_q[a*14+:14] == held_dwaddr_q[a*14+:14]));
       end
     end
   end
@@ -214,6 +248,10 @@ module crw_amo_formal (
 
         // ---------------------------------------------------------------- no guard over a held write
         a_no_arm_held: assert (!(lr_blocked_q[h] && guard_valid[h]));
+
+        // ---------------------------------------------------------------- guard armed when nothing waits
+        a_arm_free:    assert (!lr_free_q[h] ||
+                               (guard_valid[h] && guard_dwaddr[h*14+:14] == lr_dwaddr_q[h*14+:14]));
 
         // ---------------------------------------------------------------- SC success
         a_sc_reserved: assert (!sc_ok[h] ||

@@ -14,8 +14,12 @@ module crw_amo_props (
     input logic [2:0]  wr_valid,
     input logic [41:0] wr_dwaddr,
     input logic [2:0]  wr_gnt,
+    input logic [2:0]  wr_last,
     input logic [1:0]  guard_valid,
-    input logic [27:0] guard_dwaddr
+    input logic [27:0] guard_dwaddr,
+    input logic [2:0]  wait_q,
+    input logic [2:0]  wait_last_q,
+    input logic [41:0] wait_dwaddr_q
 );
 
   // Assertions wait for the first reset, because a random start state
@@ -96,10 +100,11 @@ module crw_amo_props (
 
   // ---------------------------------------------------------------- held writes still waiting
   // A write held by a guard waits from then on while it is presented at the
-  // same granule and has not been granted.
+  // same granule, up to the grant of its last word.
   logic [2:0]  wr_held;
   logic [2:0]  held_wait_q;
   logic [41:0] held_dwaddr_q;
+  logic [1:0]  guard_stays;
   logic [1:0]  lr_blocked;
 
   always_comb begin
@@ -111,6 +116,10 @@ module crw_amo_props (
         end
       end
     end
+    for (int g = 0; g < 2; g++) begin
+      guard_stays[g] = guard_valid[g] &&
+                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || guard_age_q[g] == 7'd63);
+    end
     for (int h = 0; h < 2; h++) begin
       lr_blocked[h] = 1'b0;
       for (int a = 0; a < 3; a++) begin
@@ -119,15 +128,22 @@ module crw_amo_props (
           lr_blocked[h] = 1'b1;
         end
       end
+      for (int g = 0; g < 2; g++) begin
+        if (guard_stays[g] && guard_dwaddr[g*14+:14] == st_dwaddr[h*14+:14]) begin
+          lr_blocked[h] = 1'b1;
+        end
+      end
     end
   end
+
+  wire lr_same = lr_gnt == 2'b11 && st_dwaddr[13:0] == st_dwaddr[27:14];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       held_wait_q <= '0;
     end else begin
       for (int a = 0; a < 3; a++) begin
-        held_wait_q[a] <= wr_valid[a] && !wr_gnt[a] &&
+        held_wait_q[a] <= wr_valid[a] && !wr_last[a] &&
                           (wr_held[a] || (held_wait_q[a] &&
                                           held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]));
       end
@@ -139,10 +155,23 @@ module crw_amo_props (
   // ---------------------------------------------------------------- properties
   p_one_guard: assert property (!(guard_valid == 2'b11 &&
                                   guard_dwaddr[13:0] == guard_dwaddr[27:14]));
+  p_arm_tie:   assert property (lr_same && lr_blocked == 2'b00
+                                |=> guard_valid[0] != guard_valid[1] &&
+                                    guard_dwaddr[(guard_valid[1] ? 14 : 0)+:14] ==
+                                    $past(st_dwaddr[13:0]));
+
+  for (genvar a = 0; a < 3; a++) begin : g_agent
+    p_wait_ends: assert property (wait_q[a] && !wait_last_q[a]
+                                  |-> held_wait_q[a] &&
+                                      wait_dwaddr_q[a*14+:14] == held_dwaddr_q[a*14+:14]);
+  end
 
   for (genvar h = 0; h < 2; h++) begin : g_hart
     p_guard_ends:  assert property (guard_valid[h] |-> guard_age_q[h] <= 7'd63);
     p_no_arm_held: assert property (lr_gnt[h] && lr_blocked[h] |=> !guard_valid[h]);
+    p_arm_free:    assert property (lr_gnt[h] && !lr_blocked[h] && !lr_same
+                                    |=> guard_valid[h] &&
+                                        guard_dwaddr[h*14+:14] == $past(st_dwaddr[h*14+:14]));
     p_sc_reserved: assert property (sc_ok[h] |-> resv_valid_q[h] &&
                                     resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]);
     p_sc_exact:    assert property (sc_ok[h] == (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
@@ -152,17 +181,21 @@ module crw_amo_props (
 endmodule
 
 bind crw_amo crw_amo_props u_amo_props (
-    .clk         (clk),
-    .rst_ni      (rst_ni),
-    .st_valid    (st_valid),
-    .st_kind     (st_kind),
-    .st_dwaddr   (st_dwaddr),
-    .sc_ok       (sc_ok),
-    .lr_gnt      (lr_gnt),
-    .sc_gnt      (sc_gnt),
-    .wr_valid    (wr_valid),
-    .wr_dwaddr   (wr_dwaddr),
-    .wr_gnt      (wr_gnt),
-    .guard_valid (guard_valid),
-    .guard_dwaddr(guard_dwaddr)
+    .clk          (clk),
+    .rst_ni       (rst_ni),
+    .st_valid     (st_valid),
+    .st_kind      (st_kind),
+    .st_dwaddr    (st_dwaddr),
+    .sc_ok        (sc_ok),
+    .lr_gnt       (lr_gnt),
+    .sc_gnt       (sc_gnt),
+    .wr_valid     (wr_valid),
+    .wr_dwaddr    (wr_dwaddr),
+    .wr_gnt       (wr_gnt),
+    .wr_last      (wr_last),
+    .guard_valid  (guard_valid),
+    .guard_dwaddr (guard_dwaddr),
+    .wait_q       (wait_q),
+    .wait_last_q  (wait_last_q),
+    .wait_dwaddr_q(wait_dwaddr_q)
 );

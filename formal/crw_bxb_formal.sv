@@ -41,6 +41,7 @@ module crw_bxb_formal (
   logic [1:0]  st_held;
   logic [1:0]  dma_gnt;
   logic [2:0]  wr_valid;
+  logic [2:0]  wr_last;
   logic [7:0]  bank_req;
   logic [7:0]  bank_rmw;
 
@@ -80,6 +81,7 @@ module crw_bxb_formal (
       .wr_valid    (wr_valid),
       .wr_dwaddr   (),
       .wr_gnt      (),
+      .wr_last     (wr_last),
       .bank_req    (bank_req),
       .bank_we     (),
       .bank_rmw    (bank_rmw),
@@ -360,6 +362,16 @@ module crw_bxb_formal (
                                                st_kind[1:0] != KIND_LR));
       a_wr_valid1:     assert (wr_valid[1] == ((st_valid[3:2] != 2'b00 || st_atom[1]) &&
                                                st_kind[3:2] != KIND_LR));
+
+      // ---------------------------------------------------------------- last word of a write granted
+      a_wr_last0:      assert (wr_last[0] == (st_gnt[1:0] != 2'b00 &&
+                                              (st_valid[1:0] & ~st_gnt[1:0]) == 2'b00 &&
+                                              st_kind[1:0] != KIND_LR));
+      a_wr_last1:      assert (wr_last[1] == (st_gnt[3:2] != 2'b00 &&
+                                              (st_valid[3:2] & ~st_gnt[3:2]) == 2'b00 &&
+                                              st_kind[3:2] != KIND_LR));
+      a_wr_last_dma:   assert (wr_last[2] == (dma_gnt != 2'b00 &&
+                                              (dma_valid & ~dma_gnt) == 2'b00 && dma_we));
     end
   end
 

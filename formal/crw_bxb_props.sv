@@ -21,6 +21,7 @@ module crw_bxb_props (
     input logic [1:0]  guard_valid,
     input logic [27:0] guard_dwaddr,
     input logic [2:0]  wr_valid,
+    input logic [2:0]  wr_last,
     input logic [7:0]  bank_req
 );
 
@@ -195,6 +196,16 @@ module crw_bxb_props (
   p_wr_valid1:     assert property (wr_valid[1] == ((st_valid[3:2] != 2'b00 || st_atom[1]) &&
                                                     st_kind[3:2] != KIND_LR));
 
+  // ---------------------------------------------------------------- last word of a write granted
+  p_wr_last0:      assert property (wr_last[0] == (st_gnt[1:0] != 2'b00 &&
+                                                   (st_valid[1:0] & ~st_gnt[1:0]) == 2'b00 &&
+                                                   st_kind[1:0] != KIND_LR));
+  p_wr_last1:      assert property (wr_last[1] == (st_gnt[3:2] != 2'b00 &&
+                                                   (st_valid[3:2] & ~st_gnt[3:2]) == 2'b00 &&
+                                                   st_kind[3:2] != KIND_LR));
+  p_wr_last_dma:   assert property (wr_last[2] == (dma_gnt != 2'b00 &&
+                                                   (dma_valid & ~dma_gnt) == 2'b00 && dma_we));
+
   for (genvar b = 0; b < 8; b++) begin : g_bank
     p_one_grant:   assert property (grants[b] <= 3'd1);
     p_rmw_quiet:   assert property (rmw_cycle_q[b] |-> grants[b] == 3'd0 && !bank_req[b]);
@@ -236,5 +247,6 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .guard_valid (guard_valid),
     .guard_dwaddr(guard_dwaddr),
     .wr_valid    (wr_valid),
+    .wr_last     (wr_last),
     .bank_req    (bank_req)
 );
