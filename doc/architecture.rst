@@ -372,13 +372,14 @@ changes only in a cycle in which one of two same-cycle LRs arms a guard.
 crw_amo keeps a wait record per agent with the granule of its blocking
 write. A write blocks new guards while a guard holds it and, after the guard,
 while its agent presents it with the record set, so every write is held by
-one guard at most. The record is cleared when the agent presents no write to
-the granule and at the grant of a hart write with one half left (a one-word
-store, the second half of a two-word store, an AMO or a successful SC). It
-survives the grant of a DMA beat, of both halves of a store in one cycle and
-of a failed SC, so a write that the agent presents to the granule in the next
-cycle blocks as well, and so on without limit while there is no gap. The
-specification allows one such write, and the rest is a known issue.
+one guard at most. The crossbar reports the grant of the last word that each
+agent's write still offers (``wr_last``), and for a failed SC the grant of
+its slot. crw_amo registers that grant and masks the record with it in the
+next cycle, so the record ends with the write for every agent and write kind,
+and a following write of the agent counts only once a guard holds it. The
+record is also cleared when the agent presents no write to the granule.
+Because the grant ends at a flop, the record adds no logic behind the
+arbitration.
 
 A held SC or AMO is kept off the store lane, and after the hold it may still
 wait for its issue slot. The store buffer therefore reports a ready atomic at

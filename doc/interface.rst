@@ -530,13 +530,11 @@ after the SC or AMO was first held arms no guard if it answers in or before
 that response, and can arm one if it answers later. For a held store or DMA
 beat that cycle lies within the bounds of the table above.
 
-A later write of the same agent to the granule counts only from the first
-cycle in which a guard holds it, so an LR that performs after that grant can
-arm a guard that holds it. After a held DMA beat, a held store that writes
-both words of the granule or a held SC that fails, the agent's next write to
-the granule may count as well when it is offered in the cycle after that
-grant. No further write counts without being held. Every write is therefore
-held by one guard at most, and the table above bounds its grant.
+A later write of the same agent to the granule, also one offered in the cycle
+after that grant, counts only from the first cycle in which a guard holds it,
+so an LR that performs after that grant can arm a guard that holds it. Every
+write is therefore held by one guard at most, and the table above bounds its
+grant.
 
 A constrained LR/SC loop as defined by the RISC-V unprivileged specification
 therefore succeeds within a bounded time even when other agents write the
