@@ -36,6 +36,7 @@ package crw_tb_pkg;
   `include "crw_tests_gaps.svh"
   `include "crw_tests_guard.svh"
   `include "crw_tests_progress.svh"
+  `include "crw_tests_rules.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -89,6 +90,7 @@ package crw_tb_pkg;
         if (t == null) t = crw_make_test_gaps(name, env);
         if (t == null) t = crw_make_test_guard(name, env);
         if (t == null) t = crw_make_test_progress(name, env);
+        if (t == null) t = crw_make_test_rules(name, env);
         return t;
       end
     endcase
