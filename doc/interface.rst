@@ -236,6 +236,12 @@ operation.
                                     is in its pred set, the response of every older load
    ================================ ==========================================================
 
+A load waits for a barrier only when it is accepted while the barrier is
+pending and before its last pending cycle. A load accepted in the last
+pending cycle (the cycle before the barrier is no longer pending) does not
+wait, because every operation that the barrier orders it after has then been
+granted or has answered.
+
 4.3 Store-data channel
 ----------------------
 
