@@ -406,8 +406,8 @@ It is then granted like any other load.
    bytes                                    also cycle d + 2 when the data of that SC or
                                             AMO is given in a cycle d at or after the
                                             load's C0 (the load then waits again)
-   A barrier                                The cycle after the barrier is no longer
-                                            pending (section 4.2)
+   A barrier                                The cycle after the first cycle in which
+                                            the barrier is no longer pending (section 4.2)
    ======================================== ==============================================
 
 A replayed load that finds another reason to wait waits again and replays
