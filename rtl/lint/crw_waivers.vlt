@@ -7,7 +7,7 @@
 lint_off -rule UNDRIVEN -file "*RM_IHPSG13_1P_4096x16_c3_bm_bist.v"
 lint_off -rule UNUSEDSIGNAL -file "*RM_IHPSG13_1P_4096x16_c3_bm_bist.v"
 
-// Every unit includes the shared localparam files and uses only some of them.
+// A unit uses only some of the parameters of each file it includes.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'CRW_*"
 
 // The half width is used only by the macro build of the RAM wrapper.
