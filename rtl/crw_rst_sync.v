@@ -8,12 +8,11 @@ module crw_rst_sync (
     rst_no
 );
 
-  `include "crw_geometry.vh"
-  `include "crw_ops.vh"
-
-  input wire clk;
-  input wire rst_ni;
-  output wire rst_no;
+  // verilog_format: off
+  input  wire  clk;
+  input  wire  rst_ni;
+  output wire  rst_no;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- two-flop synchronizer
   // Both edges of the reset are taken through the flops, with no asynchronous
