@@ -14,13 +14,15 @@ module crw_ram_4096x32 (
 
   `include "crw_geometry.vh"
 
-  input wire clk;
-  input wire en;
-  input wire we;
-  input wire [CRW_ROW_W-1:0] addr;
-  input wire [CRW_XLEN-1:0] wdata;
-  input wire [CRW_XLEN-1:0] bmask;
-  output wire [CRW_XLEN-1:0] rdata;
+  // verilog_format: off
+  input  wire                 clk;
+  input  wire                 en;
+  input  wire                 we;
+  input  wire [CRW_ROW_W-1:0] addr;
+  input  wire [CRW_XLEN-1:0]  wdata;
+  input  wire [CRW_XLEN-1:0]  bmask;
+  output wire [CRW_XLEN-1:0]  rdata;
+  // verilog_format: on
 
   localparam integer HALF_W = CRW_XLEN / 2;
 
@@ -59,7 +61,7 @@ module crw_ram_4096x32 (
 `else
 
   // ---------------------------------------------------------------- behavioural model
-  reg [CRW_XLEN-1:0] mem_q[0:CRW_ROWS-1];
+  reg [CRW_XLEN-1:0] mem_q   [0:CRW_ROWS-1];
   reg [CRW_XLEN-1:0] rdata_q;
 
   always @(posedge clk) begin
