@@ -23,25 +23,27 @@ module crw_bank (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                      clk;
+  input  wire                      rst_ni;
 
   // ---------------------------------------------------------------- request
-  input wire req;
-  input wire we;
-  input wire rmw;
-  input wire [CRW_ROW_W-1:0] row;
-  input wire [CRW_XLEN-1:0] wdata;
-  input wire [CRW_WORD_BYTES-1:0] wmask;
-  input wire [CRW_AMO_FN_W-1:0] func;
-  output wire [CRW_XLEN-1:0] rdata;
+  input  wire                      req;
+  input  wire                      we;
+  input  wire                      rmw;
+  input  wire [CRW_ROW_W-1:0]      row;
+  input  wire [CRW_XLEN-1:0]       wdata;
+  input  wire [CRW_WORD_BYTES-1:0] wmask;
+  input  wire [CRW_AMO_FN_W-1:0]   func;
+  output wire [CRW_XLEN-1:0]       rdata;
 
   // ---------------------------------------------------------------- read-modify-write
-  output wire rmw_active;
-  output wire [CRW_AMO_FN_W-1:0] rmw_func;
-  output wire [CRW_XLEN-1:0] rmw_operand;
-  output wire [CRW_XLEN-1:0] ram_rdata;
-  input wire [CRW_XLEN-1:0] rmw_result;
+  output wire                      rmw_active;
+  output wire [CRW_AMO_FN_W-1:0]   rmw_func;
+  output wire [CRW_XLEN-1:0]       rmw_operand;
+  output wire [CRW_XLEN-1:0]       ram_rdata;
+  input  wire [CRW_XLEN-1:0]       rmw_result;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- RMW state
   // The AMO read uses the macro edge at the end of t. In t+1 the crossbar
