@@ -26,36 +26,38 @@ module crw_amo (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                                   clk;
+  input  wire                                   rst_ni;
 
   // ---------------------------------------------------------------- bank ALUs
   // The ALUs run every cycle and the bank takes the result only in its RMW
   // cycle, so rmw_active is watched by the checker alone.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [CRW_NUM_BANKS-1:0] rmw_active;
+  input  wire [CRW_NUM_BANKS-1:0]               rmw_active;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] rmw_func;
-  input wire [CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_operand;
-  input wire [CRW_NUM_BANKS*CRW_XLEN-1:0] ram_rdata;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_result;
+  input  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  rmw_func;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      rmw_operand;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      ram_rdata;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      rmw_result;
 
   // ---------------------------------------------------------------- store lanes
-  input wire [CRW_NUM_HARTS*2-1:0] st_valid;
-  input wire [CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
-  input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
-  output wire [CRW_NUM_HARTS-1:0] sc_ok;
+  input  wire [CRW_NUM_HARTS*2-1:0]             st_valid;
+  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]    st_kind;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  st_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0]               sc_ok;
 
   // ---------------------------------------------------------------- grants and writes
-  input wire [CRW_NUM_HARTS-1:0] lr_gnt;
-  input wire [CRW_NUM_HARTS-1:0] sc_gnt;
-  input wire [CRW_NUM_AGENTS-1:0] wr_valid;
-  input wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
-  input wire [CRW_NUM_AGENTS-1:0] wr_gnt;
+  input  wire [CRW_NUM_HARTS-1:0]               lr_gnt;
+  input  wire [CRW_NUM_HARTS-1:0]               sc_gnt;
+  input  wire [CRW_NUM_AGENTS-1:0]              wr_valid;
+  input  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  input  wire [CRW_NUM_AGENTS-1:0]              wr_gnt;
 
   // ---------------------------------------------------------------- guards
-  output wire [CRW_NUM_HARTS-1:0] guard_valid;
-  output wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0]               guard_valid;
+  output wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  guard_dwaddr;
+  // verilog_format: on
 
 
   localparam integer HARTS = CRW_NUM_HARTS;
