@@ -51,59 +51,61 @@ module crw_bxb (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                                    clk;
+  input  wire                                    rst_ni;
 
   // ---------------------------------------------------------------- hart load lanes
-  input wire [CRW_NUM_HARTS*2-1:0] ld_valid;
-  input wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
-  output wire [CRW_NUM_HARTS*2-1:0] ld_gnt;
-  output wire [CRW_NUM_HARTS*2-1:0] ld_rvalid;
-  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
+  input  wire [CRW_NUM_HARTS*2-1:0]              ld_valid;
+  input  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0]  ld_waddr;
+  output wire [CRW_NUM_HARTS*2-1:0]              ld_gnt;
+  output wire [CRW_NUM_HARTS*2-1:0]              ld_rvalid;
+  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]     ld_rdata;
 
   // ---------------------------------------------------------------- hart store lanes
-  input wire [CRW_NUM_HARTS*2-1:0] st_valid;
-  input wire [CRW_NUM_HARTS-1:0] st_atom;
-  input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
-  input wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
-  input wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
-  input wire [CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
-  input wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
-  input wire [CRW_NUM_HARTS-1:0] st_full;
-  output wire [CRW_NUM_HARTS*2-1:0] st_gnt;
-  output wire [CRW_NUM_HARTS-1:0] st_held;
-  output wire [CRW_NUM_HARTS-1:0] st_rvalid;
-  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
+  input  wire [CRW_NUM_HARTS*2-1:0]              st_valid;
+  input  wire [CRW_NUM_HARTS-1:0]                st_atom;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   st_dwaddr;
+  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]     st_wdata;
+  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]   st_wmask;
+  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]     st_kind;
+  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]   st_func;
+  input  wire [CRW_NUM_HARTS-1:0]                st_full;
+  output wire [CRW_NUM_HARTS*2-1:0]              st_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                st_held;
+  output wire [CRW_NUM_HARTS-1:0]                st_rvalid;
+  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]       st_rdata;
 
   // ---------------------------------------------------------------- DMA lane
-  input wire [1:0] dma_valid;
-  input wire dma_we;
-  input wire [CRW_DWADDR_W-1:0] dma_dwaddr;
-  input wire [2*CRW_XLEN-1:0] dma_wdata;
-  input wire [CRW_DW_BYTES-1:0] dma_wstrb;
-  output wire [1:0] dma_gnt;
-  output wire [1:0] dma_rvalid;
-  output wire [2*CRW_XLEN-1:0] dma_rdata;
+  input  wire [CRW_DW_WORDS-1:0]                 dma_valid;
+  input  wire                                    dma_we;
+  input  wire [CRW_DWADDR_W-1:0]                 dma_dwaddr;
+  input  wire [2*CRW_XLEN-1:0]                   dma_wdata;
+  input  wire [CRW_DW_BYTES-1:0]                 dma_wstrb;
+  output wire [CRW_DW_WORDS-1:0]                 dma_gnt;
+  output wire [CRW_DW_WORDS-1:0]                 dma_rvalid;
+  output wire [2*CRW_XLEN-1:0]                   dma_rdata;
 
   // ---------------------------------------------------------------- reservations and guards
-  input wire [CRW_NUM_HARTS-1:0] sc_ok;
-  input wire [CRW_NUM_HARTS-1:0] guard_valid;
-  input wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
-  output wire [CRW_NUM_HARTS-1:0] lr_gnt;
-  output wire [CRW_NUM_HARTS-1:0] sc_gnt;
-  output wire [CRW_NUM_AGENTS-1:0] wr_valid;
-  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
-  output wire [CRW_NUM_AGENTS-1:0] wr_gnt;
+  input  wire [CRW_NUM_HARTS-1:0]                sc_ok;
+  input  wire [CRW_NUM_HARTS-1:0]                guard_valid;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   guard_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0]                lr_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                sc_gnt;
+  output wire [CRW_NUM_AGENTS-1:0]               wr_valid;
+  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]  wr_dwaddr;
+  output wire [CRW_NUM_AGENTS-1:0]               wr_gnt;
 
   // ---------------------------------------------------------------- banks
-  output wire [CRW_NUM_BANKS-1:0] bank_req;
-  output wire [CRW_NUM_BANKS-1:0] bank_we;
-  output wire [CRW_NUM_BANKS-1:0] bank_rmw;
-  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
+  output wire [CRW_NUM_BANKS-1:0]                bank_req;
+  output wire [CRW_NUM_BANKS-1:0]                bank_we;
+  output wire [CRW_NUM_BANKS-1:0]                bank_rmw;
+  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]      bank_row;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_wdata;
   output wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
-  input wire [CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
+  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   bank_func;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_rdata;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- return codes
   localparam integer RET_W = 3;
@@ -112,7 +114,8 @@ module crw_bxb (
   localparam [RET_W-1:0] RET_DMA = 3'd6;  // 6..7: DMA half e
 
   localparam integer HALF_BYTES = CRW_WORD_BYTES;
-  localparam [1:0] LAST_AGENT = 2'd2;
+  localparam integer AGENT_W = 2;
+  localparam [AGENT_W-1:0] LAST_AGENT = 2'd2;
 
   // ---------------------------------------------------------------- store-lane kind decode
   reg [CRW_NUM_HARTS-1:0] st_write;
@@ -199,15 +202,15 @@ module crw_bxb (
   // ---------------------------------------------------------------- round-robin
   // The pointer names the agent with the highest priority and moves past the
   // agent granted. A bank with no grant keeps its pointer.
-  reg [               1:0] rr_ptr_q[0:CRW_NUM_BANKS-1];
+  reg [       AGENT_W-1:0] rr_ptr_q[0:CRW_NUM_BANKS-1];
   reg [CRW_NUM_AGENTS-1:0] bank_gnt[0:CRW_NUM_BANKS-1];
-  reg [               1:0] rr_ptr_d[0:CRW_NUM_BANKS-1];
+  reg [       AGENT_W-1:0] rr_ptr_d[0:CRW_NUM_BANKS-1];
 
   always @* begin : p_round_robin
-    integer b;
-    integer k;
-    reg [1:0] agent;
-    reg [3:0] request;
+    integer               b;
+    integer               k;
+    reg     [AGENT_W-1:0] agent;
+    reg     [        3:0] request;
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       request     = {1'b0, agent_req[b]};
       bank_gnt[b] = {CRW_NUM_AGENTS{1'b0}};
@@ -229,7 +232,7 @@ module crw_bxb (
   reg [  CRW_NUM_BANKS-1:0] dma_won;
   reg [CRW_NUM_HARTS*2-1:0] ld_gnt_d;
   reg [CRW_NUM_HARTS*2-1:0] st_gnt_d;
-  reg [                1:0] dma_gnt_d;
+  reg [   CRW_DW_WORDS-1:0] dma_gnt_d;
 
   always @* begin : p_lane_grant
     integer h;
@@ -396,7 +399,7 @@ module crw_bxb (
   reg [CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata_d;
   reg [           CRW_NUM_HARTS-1:0] st_rvalid_d;
   reg [  CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata_d;
-  reg [                         1:0] dma_rvalid_d;
+  reg [            CRW_DW_WORDS-1:0] dma_rvalid_d;
   reg [              2*CRW_XLEN-1:0] dma_rdata_d;
 
   always @* begin : p_return_select
