@@ -21,23 +21,25 @@ module crw_axs_agen (
   `include "crw_geometry.vh"
   `include "crw_axi.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                       clk;
+  input  wire                       rst_ni;
 
   // ---------------------------------------------------------------- burst
-  input wire load;
-  input wire [CRW_AXI_AW-1:0] load_addr;
-  input wire [CRW_AXI_LEN_W-1:0] load_len;
-  input wire [2:0] load_size;
-  input wire [1:0] load_burst;
+  input  wire                       load;
+  input  wire [CRW_AXI_AW-1:0]      load_addr;
+  input  wire [CRW_AXI_LEN_W-1:0]   load_len;
+  input  wire [CRW_AXI_SIZE_W-1:0]  load_size;
+  input  wire [CRW_AXI_BURST_W-1:0] load_burst;
 
   // ---------------------------------------------------------------- current beat
-  input wire step;
-  output wire busy;
-  output wire [CRW_DWADDR_W-1:0] beat_dwaddr;
-  output wire [CRW_DW_BYTES-1:0] beat_lanes;
-  output wire [1:0] beat_resp;
-  output wire beat_last;
+  input  wire                       step;
+  output wire                       busy;
+  output wire [CRW_DWADDR_W-1:0]    beat_dwaddr;
+  output wire [CRW_DW_BYTES-1:0]    beat_lanes;
+  output wire [CRW_AXI_RESP_W-1:0]  beat_resp;
+  output wire                       beat_last;
+  // verilog_format: on
 
   localparam integer AW = CRW_TCM_AW;
   localparam integer WRAP_W = 7;
