@@ -51,76 +51,77 @@ module crw_axs (
 );
 
   `include "crw_geometry.vh"
-  `include "crw_ops.vh"
   `include "crw_axi.vh"
 
   parameter integer AXI_ID_W = 4;
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                       clk;
+  input  wire                       rst_ni;
 
   // ---------------------------------------------------------------- write address
-  input wire [AXI_ID_W-1:0] s_axi_awid;
-  input wire [CRW_AXI_AW-1:0] s_axi_awaddr;
-  input wire [CRW_AXI_LEN_W-1:0] s_axi_awlen;
-  input wire [2:0] s_axi_awsize;
-  input wire [1:0] s_axi_awburst;
+  input  wire [AXI_ID_W-1:0]        s_axi_awid;
+  input  wire [CRW_AXI_AW-1:0]      s_axi_awaddr;
+  input  wire [CRW_AXI_LEN_W-1:0]   s_axi_awlen;
+  input  wire [CRW_AXI_SIZE_W-1:0]  s_axi_awsize;
+  input  wire [CRW_AXI_BURST_W-1:0] s_axi_awburst;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire s_axi_awlock;
-  input wire [3:0] s_axi_awcache;
-  input wire [2:0] s_axi_awprot;
+  input  wire                       s_axi_awlock;
+  input  wire [CRW_AXI_CACHE_W-1:0] s_axi_awcache;
+  input  wire [CRW_AXI_PROT_W-1:0]  s_axi_awprot;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire s_axi_awvalid;
-  output wire s_axi_awready;
+  input  wire                       s_axi_awvalid;
+  output wire                       s_axi_awready;
 
   // ---------------------------------------------------------------- write data
-  input wire [CRW_AXI_DW-1:0] s_axi_wdata;
-  input wire [CRW_AXI_STRB_W-1:0] s_axi_wstrb;
+  input  wire [CRW_AXI_DW-1:0]      s_axi_wdata;
+  input  wire [CRW_AXI_STRB_W-1:0]  s_axi_wstrb;
   // The beat count of the burst ends it, and lock, cache and protection
   // change nothing, so these inputs are watched by the checker alone.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire s_axi_wlast;
+  input  wire                       s_axi_wlast;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire s_axi_wvalid;
-  output wire s_axi_wready;
+  input  wire                       s_axi_wvalid;
+  output wire                       s_axi_wready;
 
   // ---------------------------------------------------------------- write response
-  output wire [AXI_ID_W-1:0] s_axi_bid;
-  output wire [1:0] s_axi_bresp;
-  output wire s_axi_bvalid;
-  input wire s_axi_bready;
+  output wire [AXI_ID_W-1:0]        s_axi_bid;
+  output wire [CRW_AXI_RESP_W-1:0]  s_axi_bresp;
+  output wire                       s_axi_bvalid;
+  input  wire                       s_axi_bready;
 
   // ---------------------------------------------------------------- read address
-  input wire [AXI_ID_W-1:0] s_axi_arid;
-  input wire [CRW_AXI_AW-1:0] s_axi_araddr;
-  input wire [CRW_AXI_LEN_W-1:0] s_axi_arlen;
-  input wire [2:0] s_axi_arsize;
-  input wire [1:0] s_axi_arburst;
+  input  wire [AXI_ID_W-1:0]        s_axi_arid;
+  input  wire [CRW_AXI_AW-1:0]      s_axi_araddr;
+  input  wire [CRW_AXI_LEN_W-1:0]   s_axi_arlen;
+  input  wire [CRW_AXI_SIZE_W-1:0]  s_axi_arsize;
+  input  wire [CRW_AXI_BURST_W-1:0] s_axi_arburst;
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire s_axi_arlock;
-  input wire [3:0] s_axi_arcache;
-  input wire [2:0] s_axi_arprot;
+  input  wire                       s_axi_arlock;
+  input  wire [CRW_AXI_CACHE_W-1:0] s_axi_arcache;
+  input  wire [CRW_AXI_PROT_W-1:0]  s_axi_arprot;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire s_axi_arvalid;
-  output wire s_axi_arready;
+  input  wire                       s_axi_arvalid;
+  output wire                       s_axi_arready;
 
   // ---------------------------------------------------------------- read data
-  output wire [AXI_ID_W-1:0] s_axi_rid;
-  output wire [CRW_AXI_DW-1:0] s_axi_rdata;
-  output wire [1:0] s_axi_rresp;
-  output wire s_axi_rlast;
-  output wire s_axi_rvalid;
-  input wire s_axi_rready;
+  output wire [AXI_ID_W-1:0]        s_axi_rid;
+  output wire [CRW_AXI_DW-1:0]      s_axi_rdata;
+  output wire [CRW_AXI_RESP_W-1:0]  s_axi_rresp;
+  output wire                       s_axi_rlast;
+  output wire                       s_axi_rvalid;
+  input  wire                       s_axi_rready;
 
   // ---------------------------------------------------------------- DMA lane
-  output wire [1:0] dma_valid;
-  output wire dma_we;
-  output wire [CRW_DWADDR_W-1:0] dma_dwaddr;
-  output wire [2*CRW_XLEN-1:0] dma_wdata;
-  output wire [CRW_DW_BYTES-1:0] dma_wstrb;
-  input wire [1:0] dma_gnt;
-  input wire [1:0] dma_rvalid;
-  input wire [2*CRW_XLEN-1:0] dma_rdata;
+  output wire [CRW_DW_WORDS-1:0]    dma_valid;
+  output wire                       dma_we;
+  output wire [CRW_DWADDR_W-1:0]    dma_dwaddr;
+  output wire [2*CRW_XLEN-1:0]      dma_wdata;
+  output wire [CRW_DW_BYTES-1:0]    dma_wstrb;
+  input  wire [CRW_DW_WORDS-1:0]    dma_gnt;
+  input  wire [CRW_DW_WORDS-1:0]    dma_rvalid;
+  input  wire [2*CRW_XLEN-1:0]      dma_rdata;
+  // verilog_format: on
 
 
   localparam integer IDW = AXI_ID_W;
@@ -138,42 +139,42 @@ module crw_axs (
   localparam [2:0] WR_LIMIT = WR_OUTST[2:0];
   localparam [2:0] RBUF_FULL = RBUF_DEPTH[2:0];
 
-  integer           i;
+  integer i;
 
   // ==========================================================================
   // Handshakes
   // ==========================================================================
 
-  reg               arready_q;
-  reg               awready_q;
-  reg               wready_q;
-  wire              rvalid;
-  wire              bvalid;
-  wire              r_last;
+  reg arready_q;
+  reg awready_q;
+  reg wready_q;
+  wire rvalid;
+  wire bvalid;
+  wire r_last;
 
-  wire              ar_hs = s_axi_arvalid & arready_q;
-  wire              aw_hs = s_axi_awvalid & awready_q;
-  wire              w_hs = s_axi_wvalid & wready_q;
-  wire              r_hs = rvalid & s_axi_rready;
-  wire              b_hs = bvalid & s_axi_bready;
+  wire ar_hs = s_axi_arvalid & arready_q;
+  wire aw_hs = s_axi_awvalid & awready_q;
+  wire w_hs = s_axi_wvalid & wready_q;
+  wire r_hs = rvalid & s_axi_rready;
+  wire b_hs = bvalid & s_axi_bready;
 
   // ==========================================================================
   // Read address queue
   // ==========================================================================
 
-  reg     [IDW-1:0] arq_id                                                            [0:QUEUE-1];
-  reg     [ AW-1:0] arq_addr                                                          [0:QUEUE-1];
-  reg     [ LW-1:0] arq_len                                                           [0:QUEUE-1];
-  reg     [    2:0] arq_size                                                          [0:QUEUE-1];
-  reg     [    1:0] arq_burst                                                         [0:QUEUE-1];
-  reg     [    1:0] arq_head_q;
-  reg     [    1:0] arq_tail_q;
-  reg     [    2:0] arq_count_q;
-  reg     [    2:0] rd_outst_q;
+  reg [IDW-1:0] arq_id[0:QUEUE-1];
+  reg [AW-1:0] arq_addr[0:QUEUE-1];
+  reg [LW-1:0] arq_len[0:QUEUE-1];
+  reg [CRW_AXI_SIZE_W-1:0] arq_size[0:QUEUE-1];
+  reg [CRW_AXI_BURST_W-1:0] arq_burst[0:QUEUE-1];
+  reg [1:0] arq_head_q;
+  reg [1:0] arq_tail_q;
+  reg [2:0] arq_count_q;
+  reg [2:0] rd_outst_q;
 
-  wire              rd_busy;
-  wire              rd_load = ~rd_busy & (arq_count_q != 3'd0);
-  wire    [    2:0] rd_outst_d = rd_outst_q + {2'b00, ar_hs} - {2'b00, r_hs & r_last};
+  wire rd_busy;
+  wire rd_load = ~rd_busy & (arq_count_q != 3'd0);
+  wire [2:0] rd_outst_d = rd_outst_q + {2'b00, ar_hs} - {2'b00, r_hs & r_last};
 
   // Bursts are counted from acceptance to their last R beat, and the queue
   // only ever holds a subset of them, so the count alone guards it.
@@ -213,14 +214,14 @@ module crw_axs (
   // Read engine
   // ==========================================================================
 
-  reg  [         IDW-1:0] rd_id_q;
-  wire [          DW-1:0] rd_dwaddr;
-  wire [CRW_DW_BYTES-1:0] rd_lanes;
-  wire [             1:0] rd_resp;
-  wire                    rd_last;
-  wire                    rd_pick;
-  wire                    rd_skip;
-  wire                    rd_step = rd_pick | rd_skip;
+  reg  [           IDW-1:0] rd_id_q;
+  wire [            DW-1:0] rd_dwaddr;
+  wire [  CRW_DW_BYTES-1:0] rd_lanes;
+  wire [CRW_AXI_RESP_W-1:0] rd_resp;
+  wire                      rd_last;
+  wire                      rd_pick;
+  wire                      rd_skip;
+  wire                      rd_step = rd_pick | rd_skip;
 
   crw_axs_agen u_rd_agen (
       .clk        (clk),
@@ -250,19 +251,19 @@ module crw_axs (
   // Write address queue
   // ==========================================================================
 
-  reg  [IDW-1:0] awq_id                                                   [0:QUEUE-1];
-  reg  [ AW-1:0] awq_addr                                                 [0:QUEUE-1];
-  reg  [ LW-1:0] awq_len                                                  [0:QUEUE-1];
-  reg  [    2:0] awq_size                                                 [0:QUEUE-1];
-  reg  [    1:0] awq_burst                                                [0:QUEUE-1];
-  reg  [    1:0] awq_head_q;
-  reg  [    1:0] awq_tail_q;
-  reg  [    2:0] awq_count_q;
-  reg  [    2:0] wr_outst_q;
+  reg  [            IDW-1:0] awq_id                                                   [0:QUEUE-1];
+  reg  [             AW-1:0] awq_addr                                                 [0:QUEUE-1];
+  reg  [             LW-1:0] awq_len                                                  [0:QUEUE-1];
+  reg  [ CRW_AXI_SIZE_W-1:0] awq_size                                                 [0:QUEUE-1];
+  reg  [CRW_AXI_BURST_W-1:0] awq_burst                                                [0:QUEUE-1];
+  reg  [                1:0] awq_head_q;
+  reg  [                1:0] awq_tail_q;
+  reg  [                2:0] awq_count_q;
+  reg  [                2:0] wr_outst_q;
 
-  wire           wr_busy;
-  wire           wr_load = ~wr_busy & (awq_count_q != 3'd0);
-  wire [    2:0] wr_outst_d = wr_outst_q + {2'b00, aw_hs} - {2'b00, b_hs};
+  wire                       wr_busy;
+  wire                       wr_load = ~wr_busy & (awq_count_q != 3'd0);
+  wire [                2:0] wr_outst_d = wr_outst_q + {2'b00, aw_hs} - {2'b00, b_hs};
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,12 +301,12 @@ module crw_axs (
   // Write engine
   // ==========================================================================
 
-  reg  [         IDW-1:0] wr_id_q;
-  reg                     wr_decerr_q;
-  wire [          DW-1:0] wr_dwaddr;
-  wire [CRW_DW_BYTES-1:0] wr_lanes;
-  wire [             1:0] wr_resp;
-  wire                    wr_last;
+  reg  [           IDW-1:0] wr_id_q;
+  reg                       wr_decerr_q;
+  wire [            DW-1:0] wr_dwaddr;
+  wire [  CRW_DW_BYTES-1:0] wr_lanes;
+  wire [CRW_AXI_RESP_W-1:0] wr_resp;
+  wire                      wr_last;
 
   crw_axs_agen u_wr_agen (
       .clk        (clk),
@@ -328,9 +329,9 @@ module crw_axs (
   // refused or has no strobe left presents no half.
   wire [CRW_DW_BYTES-1:0] wr_strb = s_axi_wstrb & wr_lanes;
   wire wr_access = (wr_resp == CRW_AXI_OKAY) & |wr_strb;
-  wire [1:0] wr_halves = {2{wr_access}} & {|wr_strb[7:4], |wr_strb[3:0]};
+  wire [CRW_DW_WORDS-1:0] wr_halves = {2{wr_access}} & {|wr_strb[7:4], |wr_strb[3:0]};
   wire wr_decerr = wr_decerr_q | (wr_resp == CRW_AXI_DECERR);
-  wire [1:0]                wr_bresp = (wr_resp == CRW_AXI_SLVERR) ? CRW_AXI_SLVERR :
+  wire [CRW_AXI_RESP_W-1:0]                wr_bresp = (wr_resp == CRW_AXI_SLVERR) ? CRW_AXI_SLVERR :
                                        wr_decerr ? CRW_AXI_DECERR : CRW_AXI_OKAY;
 
   always @(posedge clk or negedge rst_ni) begin
@@ -352,13 +353,13 @@ module crw_axs (
   reg  [          DW-1:0] wb_dwaddr                                               [0:1];
   reg  [      BEAT_W-1:0] wb_data                                                 [0:1];
   reg  [CRW_DW_BYTES-1:0] wb_strb                                                 [0:1];
-  reg  [             1:0] wb_halves                                               [0:1];
+  reg  [CRW_DW_WORDS-1:0] wb_halves                                               [0:1];
   reg  [             1:0] wb_last;
   reg                     wb_head_q;
   reg                     wb_tail_q;
   reg  [             1:0] wb_count_q;
 
-  reg  [             1:0] lane_valid_q;
+  reg  [CRW_DW_WORDS-1:0] lane_valid_q;
   reg                     lane_we_q;
   wire                    wr_pick;
 
@@ -417,7 +418,7 @@ module crw_axs (
   reg  [             1:0] rb_tail_q;
   reg  [             2:0] rb_count_q;
 
-  wire [             1:0] lane_left = lane_valid_q & ~dma_gnt;
+  wire [CRW_DW_WORDS-1:0] lane_left = lane_valid_q & ~dma_gnt;
   wire                    lane_free = ~|lane_left;
   wire                    lane_done_write = lane_write & lane_free;
 
@@ -426,7 +427,7 @@ module crw_axs (
   // slot freed by an R handshake in this cycle counts, so four slots keep the
   // lane busy at one beat per cycle.
   wire                    rbuf_room = (rb_count_q != RBUF_FULL) | r_hs;
-  wire [             1:0] rd_halves = {|rd_lanes[7:4], |rd_lanes[3:0]};
+  wire [CRW_DW_WORDS-1:0] rd_halves = {|rd_lanes[7:4], |rd_lanes[3:0]};
   wire                    rd_okay = rd_busy & (rd_resp == CRW_AXI_OKAY);
   wire                    rd_ready = rd_okay & rbuf_room;
   wire                    wr_ready = wb_ready & wb_access;
@@ -477,10 +478,10 @@ module crw_axs (
   // Read data return
   // ==========================================================================
 
-  reg [1:0] ret1_halves_q;
-  reg [1:0] ret1_slot_q;
-  reg [1:0] ret2_halves_q;
-  reg [1:0] ret2_slot_q;
+  reg [CRW_DW_WORDS-1:0] ret1_halves_q;
+  reg [             1:0] ret1_slot_q;
+  reg [CRW_DW_WORDS-1:0] ret2_halves_q;
+  reg [             1:0] ret2_slot_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -496,18 +497,18 @@ module crw_axs (
     end
   end
 
-  wire [           1:0] ret_fill = ret2_halves_q & dma_rvalid;
+  wire [  CRW_DW_WORDS-1:0] ret_fill = ret2_halves_q & dma_rvalid;
 
   // ==========================================================================
   // Read buffer
   // ==========================================================================
 
-  reg  [    BEAT_W-1:0] rb_data                               [0:RBUF_DEPTH-1];
-  reg  [       IDW-1:0] rb_id                                 [0:RBUF_DEPTH-1];
-  reg  [           1:0] rb_resp                               [0:RBUF_DEPTH-1];
-  reg  [           1:0] rb_pend                               [0:RBUF_DEPTH-1];
-  reg  [RBUF_DEPTH-1:0] rb_last;
-  reg  [           1:0] rb_head_q;
+  reg  [        BEAT_W-1:0] rb_data                               [0:RBUF_DEPTH-1];
+  reg  [           IDW-1:0] rb_id                                 [0:RBUF_DEPTH-1];
+  reg  [CRW_AXI_RESP_W-1:0] rb_resp                               [0:RBUF_DEPTH-1];
+  reg  [  CRW_DW_WORDS-1:0] rb_pend                               [0:RBUF_DEPTH-1];
+  reg  [    RBUF_DEPTH-1:0] rb_last;
+  reg  [               1:0] rb_head_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -558,7 +559,7 @@ module crw_axs (
   // ==========================================================================
 
   reg [IDW-1:0] bq_id[0:QUEUE-1];
-  reg [1:0] bq_resp[0:QUEUE-1];
+  reg [CRW_AXI_RESP_W-1:0] bq_resp[0:QUEUE-1];
   reg [QUEUE-1:0] bq_done;
   reg [1:0] bq_head_q;
   reg [1:0] bq_mark_q;
