@@ -26,30 +26,32 @@ module crw_mpu (
   `include "crw_ops.vh"
   `include "crw_csr.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                      clk;
+  input  wire                      rst_ni;
 
   // ---------------------------------------------------------------- CSR
-  input wire csr_req_valid;
-  input wire csr_req_write;
-  input wire [11:0] csr_req_addr;
-  input wire [CRW_XLEN-1:0] csr_req_wdata;
-  output wire csr_rsp_valid;
-  output wire [CRW_XLEN-1:0] csr_rsp_rdata;
-  output wire csr_rsp_error;
+  input  wire                      csr_req_valid;
+  input  wire                      csr_req_write;
+  input  wire [CRW_CSR_ADDR_W-1:0] csr_req_addr;
+  input  wire [CRW_XLEN-1:0]       csr_req_wdata;
+  output wire                      csr_rsp_valid;
+  output wire [CRW_XLEN-1:0]       csr_rsp_rdata;
+  output wire                      csr_rsp_error;
 
   // ---------------------------------------------------------------- check
-  input wire chk_valid_bk;
-  input wire chk_priv_bk;
-  input wire chk_read_bk;
-  input wire chk_write_bk;
-  input wire chk_two_bk;
+  input  wire                      chk_valid_bk;
+  input  wire                      chk_priv_bk;
+  input  wire                      chk_read_bk;
+  input  wire                      chk_write_bk;
+  input  wire                      chk_two_bk;
   // The byte offset is never checked because the grain is one word.
   // verilator lint_off UNUSEDSIGNAL
-  input wire [CRW_XLEN-1:0] chk_addr_bk;
+  input  wire [CRW_XLEN-1:0]       chk_addr_bk;
   // verilator lint_on UNUSEDSIGNAL
-  output wire chk_deny_bk;
-  output wire [1:0] chk_deny_word_bk;
+  output wire                      chk_deny_bk;
+  output wire [CRW_DW_WORDS-1:0]   chk_deny_word_bk;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- local constants
   localparam integer NUM_ENTRIES = CRW_PMP_ENTRIES;
@@ -243,9 +245,9 @@ module crw_mpu (
 
   // ================================================================ check
   // ---------------------------------------------------------------- word addresses
-  wire [BOUND_W-1:0] word_addr   [0:1];
-  wire [        1:0] word_inside;
-  wire [        1:0] word_used;
+  wire [     BOUND_W-1:0] word_addr   [0:1];
+  wire [CRW_DW_WORDS-1:0] word_inside;
+  wire [CRW_DW_WORDS-1:0] word_used;
 
   assign word_addr[0]   = {1'b0, chk_addr_bk[CRW_TCM_AW-1:2]};
   assign word_addr[1]   = word_addr[0] + 1'b1;
@@ -264,12 +266,12 @@ module crw_mpu (
   endgenerate
 
   // ---------------------------------------------------------------- priority and permission
-  reg [1:0] hit;
-  reg [1:0] hit_locked;
-  reg [1:0] hit_read;
-  reg [1:0] hit_write;
-  reg [1:0] word_allowed;
-  reg [1:0] deny_word;
+  reg [CRW_DW_WORDS-1:0] hit;
+  reg [CRW_DW_WORDS-1:0] hit_locked;
+  reg [CRW_DW_WORDS-1:0] hit_read;
+  reg [CRW_DW_WORDS-1:0] hit_write;
+  reg [CRW_DW_WORDS-1:0] word_allowed;
+  reg [CRW_DW_WORDS-1:0] deny_word;
 
   always @(*) begin : p_decide
     integer w;
