@@ -32,38 +32,34 @@ module crw_wb (
 
 
   // ---------------------------------------------------------------- stage
-  input wire wb_valid;
-  input wire [CRW_TAG_W-1:0] wb_tag;
-  input wire [1:0] wb_class;
-  input wire wb_fault;
-  input wire [CRW_CAUSE_W-1:0] wb_cause;
-  input wire [1:0] wb_size;
-  input wire wb_unsigned;
-  input wire [1:0] wb_off;
-  input wire wb_two;
-  input wire [1:0] wb_from_bank;
-  input wire [2*CRW_XLEN-1:0] wb_keep_data;
-  input wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
-  input wire [2*CRW_XLEN-1:0] wb_fwd_data;
-  input wire wb_sc_ok;
+  // verilog_format: off
+  input  wire                        wb_valid;
+  input  wire [CRW_TAG_W-1:0]        wb_tag;
+  input  wire [CRW_CLASS_W-1:0]      wb_class;
+  input  wire                        wb_fault;
+  input  wire [CRW_CAUSE_W-1:0]      wb_cause;
+  input  wire [CRW_ACC_SIZE_W-1:0]   wb_size;
+  input  wire                        wb_unsigned;
+  input  wire [CRW_BYTE_OFF_W-1:0]   wb_off;
+  input  wire                        wb_two;
+  input  wire [CRW_DW_WORDS-1:0]     wb_from_bank;
+  input  wire [2*CRW_XLEN-1:0]       wb_keep_data;
+  input  wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
+  input  wire [2*CRW_XLEN-1:0]       wb_fwd_data;
+  input  wire                        wb_sc_ok;
 
   // ---------------------------------------------------------------- returned data
-  input wire [2*CRW_XLEN-1:0] ld_rdata_wb;
-  input wire [CRW_XLEN-1:0] st_rdata_wb;
-  output wire [2*CRW_XLEN-1:0] wb_merged;
+  input  wire [2*CRW_XLEN-1:0]       ld_rdata_wb;
+  input  wire [CRW_XLEN-1:0]         st_rdata_wb;
+  output wire [2*CRW_XLEN-1:0]       wb_merged;
 
   // ---------------------------------------------------------------- response
-  output wire rsp_valid;
-  output wire [CRW_TAG_W-1:0] rsp_tag;
-  output wire [CRW_XLEN-1:0] rsp_data;
-  output wire rsp_fault;
-  output wire [CRW_CAUSE_W-1:0] rsp_cause;
-
-  // ---------------------------------------------------------------- local constants
-  localparam [1:0] CLASS_LOAD = 2'd0;
-  localparam [1:0] CLASS_ACK = 2'd1;
-  localparam [1:0] CLASS_ATOMIC = 2'd2;
-  localparam [1:0] CLASS_SC = 2'd3;
+  output wire                        rsp_valid;
+  output wire [CRW_TAG_W-1:0]        rsp_tag;
+  output wire [CRW_XLEN-1:0]         rsp_data;
+  output wire                        rsp_fault;
+  output wire [CRW_CAUSE_W-1:0]      rsp_cause;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- forwarding merge
   wire [2*CRW_XLEN-1:0] merged;
@@ -107,10 +103,10 @@ module crw_wb (
 
   always @(*) begin
     case (wb_class)
-      CLASS_LOAD:   data = load_value;
-      CLASS_ATOMIC: data = st_rdata_wb;
-      CLASS_SC:     data = {{(CRW_XLEN - 1) {1'b0}}, !wb_sc_ok};
-      CLASS_ACK:    data = {CRW_XLEN{1'b0}};
+      CRW_CLASS_LOAD:   data = load_value;
+      CRW_CLASS_ATOMIC: data = st_rdata_wb;
+      CRW_CLASS_SC:     data = {{(CRW_XLEN - 1) {1'b0}}, !wb_sc_ok};
+      CRW_CLASS_ACK:    data = {CRW_XLEN{1'b0}};
     endcase
   end
 
