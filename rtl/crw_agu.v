@@ -118,174 +118,171 @@ module crw_agu (
   `include "crw_ops.vh"
 
   // ---------------------------------------------------------------- pass type
-  localparam [2:0] PASS_LOAD = 3'd0;
-  localparam [2:0] PASS_STORE = 3'd1;
-  localparam [2:0] PASS_ATOM = 3'd2;
-  localparam [2:0] PASS_ACK = 3'd3;
-  localparam [2:0] PASS_PERF = 3'd4;
-
-  // ---------------------------------------------------------------- response class
-  localparam [1:0] CLASS_LOAD = 2'd0;
-  localparam [1:0] CLASS_ACK = 2'd1;
-  localparam [1:0] CLASS_READ = 2'd2;
-  localparam [1:0] CLASS_SC = 2'd3;
+  localparam integer PASS_W = 3;
+  localparam [PASS_W-1:0] PASS_LOAD = 3'd0;
+  localparam [PASS_W-1:0] PASS_STORE = 3'd1;
+  localparam [PASS_W-1:0] PASS_ATOM = 3'd2;
+  localparam [PASS_W-1:0] PASS_ACK = 3'd3;
+  localparam [PASS_W-1:0] PASS_PERF = 3'd4;
 
   localparam integer IW = CRW_LDQ_IDX_W;
   localparam integer PW = CRW_STB_PTR_W;
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                        clk;
+  input  wire                        rst_ni;
 
   // ---------------------------------------------------------------- request
-  input wire req_valid;
-  output wire req_ready;
-  input wire [CRW_OP_W-1:0] req_op;
-  input wire [CRW_TAG_W-1:0] req_tag;
-  input wire [CRW_XLEN-1:0] req_addr;
-  input wire req_priv;
-  input wire req_aq;
-  input wire req_rl;
-  input wire [3:0] req_pred;
-  input wire [3:0] req_succ;
-  input wire sq_valid;
-  input wire [CRW_TAG_W-1:0] sq_from;
+  input  wire                        req_valid;
+  output wire                        req_ready;
+  input  wire [CRW_OP_W-1:0]         req_op;
+  input  wire [CRW_TAG_W-1:0]        req_tag;
+  input  wire [CRW_XLEN-1:0]         req_addr;
+  input  wire                        req_priv;
+  input  wire                        req_aq;
+  input  wire                        req_rl;
+  input  wire [CRW_FENCE_SET_W-1:0]  req_pred;
+  input  wire [CRW_FENCE_SET_W-1:0]  req_succ;
+  input  wire                        sq_valid;
+  input  wire [CRW_TAG_W-1:0]        sq_from;
 
   // ---------------------------------------------------------------- load queue allocation
-  input wire ldq_free_avail;
-  input wire [IW-1:0] ldq_free_idx;
-  output wire ldq_alloc_is;
-  output wire [CRW_TAG_W-1:0] ldq_alloc_tag_is;
-  output wire [CRW_XLEN-1:0] ldq_alloc_addr_is;
-  output wire ldq_alloc_priv_is;
-  output wire [1:0] ldq_alloc_size_is;
-  output wire ldq_alloc_unsigned_is;
-  output wire ldq_alloc_two_is;
-  output wire [PW-1:0] ldq_alloc_tail_is;
+  input  wire                        ldq_free_avail;
+  input  wire [IW-1:0]               ldq_free_idx;
+  output wire                        ldq_alloc_is;
+  output wire [CRW_TAG_W-1:0]        ldq_alloc_tag_is;
+  output wire [CRW_XLEN-1:0]         ldq_alloc_addr_is;
+  output wire                        ldq_alloc_priv_is;
+  output wire [CRW_ACC_SIZE_W-1:0]   ldq_alloc_size_is;
+  output wire                        ldq_alloc_unsigned_is;
+  output wire                        ldq_alloc_two_is;
+  output wire [PW-1:0]               ldq_alloc_tail_is;
 
   // ---------------------------------------------------------------- load queue pass
-  output wire ldq_pass_is;
-  output wire [IW-1:0] ldq_pass_idx_is;
-  output wire [1:0] ldq_pass_need_is;
-  output wire [1:0] ldq_pass_gnt_is;
-  input wire ldq_sel_retry;
-  input wire ldq_sel_ready;
-  input wire [IW-1:0] ldq_sel_idx;
-  input wire [CRW_TAG_W-1:0] ldq_sel_tag;
-  input wire [CRW_XLEN-1:0] ldq_sel_addr;
-  input wire ldq_sel_priv;
-  input wire [1:0] ldq_sel_size;
-  input wire ldq_sel_unsigned;
-  input wire ldq_sel_two;
-  input wire [1:0] ldq_sel_need;
-  input wire [PW-1:0] ldq_sel_tail;
+  output wire                        ldq_pass_is;
+  output wire [IW-1:0]               ldq_pass_idx_is;
+  output wire [CRW_DW_WORDS-1:0]     ldq_pass_need_is;
+  output wire [CRW_DW_WORDS-1:0]     ldq_pass_gnt_is;
+  input  wire                        ldq_sel_retry;
+  input  wire                        ldq_sel_ready;
+  input  wire [IW-1:0]               ldq_sel_idx;
+  input  wire [CRW_TAG_W-1:0]        ldq_sel_tag;
+  input  wire [CRW_XLEN-1:0]         ldq_sel_addr;
+  input  wire                        ldq_sel_priv;
+  input  wire [CRW_ACC_SIZE_W-1:0]   ldq_sel_size;
+  input  wire                        ldq_sel_unsigned;
+  input  wire                        ldq_sel_two;
+  input  wire [CRW_DW_WORDS-1:0]     ldq_sel_need;
+  input  wire [PW-1:0]               ldq_sel_tail;
 
   // ---------------------------------------------------------------- load queue bank and writeback stage
-  output wire ldq_bk_valid;
-  output wire [IW-1:0] ldq_bk_idx;
-  output wire ldq_bk_final;
-  output wire ldq_bk_fault;
-  input wire ldq_bk_hazard;
-  output wire ldq_free_wb;
-  output wire [IW-1:0] ldq_free_idx_wb;
-  output wire [1:0] ldq_keep_we;
+  output wire                        ldq_bk_valid;
+  output wire [IW-1:0]               ldq_bk_idx;
+  output wire                        ldq_bk_final;
+  output wire                        ldq_bk_fault;
+  input  wire                        ldq_bk_hazard;
+  output wire                        ldq_free_wb;
+  output wire [IW-1:0]               ldq_free_idx_wb;
+  output wire [CRW_DW_WORDS-1:0]     ldq_keep_we;
 
   // ---------------------------------------------------------------- store buffer allocation
-  output wire alloc_valid_is;
-  output wire alloc_two_is;
-  output wire [CRW_TAG_W-1:0] alloc_tag_is;
-  output wire [CRW_KIND_W-1:0] alloc_kind_is;
-  output wire [CRW_AMO_FN_W-1:0] alloc_func_is;
-  output wire alloc_aq_is;
-  output wire alloc_rl_is;
-  output wire [CRW_DWADDR_W-1:0] alloc_dwaddr_is;
-  output wire [CRW_DW_BYTES-1:0] alloc_mask0_is;
-  output wire [CRW_DW_BYTES-1:0] alloc_mask1_is;
-  output wire [1:0] alloc_off_is;
-  input wire [CRW_STB_IDX_W-1:0] alloc_idx_is;
-  input wire [PW-1:0] stb_tail_ptr;
-  input wire [1:0] stb_room;
-  input wire stb_empty;
+  output wire                        alloc_valid_is;
+  output wire                        alloc_two_is;
+  output wire [CRW_TAG_W-1:0]        alloc_tag_is;
+  output wire [CRW_KIND_W-1:0]       alloc_kind_is;
+  output wire [CRW_AMO_FN_W-1:0]     alloc_func_is;
+  output wire                        alloc_aq_is;
+  output wire                        alloc_rl_is;
+  output wire [CRW_DWADDR_W-1:0]     alloc_dwaddr_is;
+  output wire [CRW_DW_BYTES-1:0]     alloc_mask0_is;
+  output wire [CRW_DW_BYTES-1:0]     alloc_mask1_is;
+  output wire [CRW_BYTE_OFF_W-1:0]   alloc_off_is;
+  input  wire [CRW_STB_IDX_W-1:0]    alloc_idx_is;
+  input  wire [PW-1:0]               stb_tail_ptr;
+  input  wire [CRW_DW_WORDS-1:0]     stb_room;
+  input  wire                        stb_empty;
 
   // ---------------------------------------------------------------- store buffer check and forwarding
-  output wire kill_valid_bk;
-  output wire [CRW_STB_IDX_W-1:0] kill_idx_bk;
-  output wire kill_two_bk;
-  output wire fwd_valid_bk;
-  output wire [2*CRW_WADDR_W-1:0] fwd_waddr_bk;
+  output wire                        kill_valid_bk;
+  output wire [CRW_STB_IDX_W-1:0]    kill_idx_bk;
+  output wire                        kill_two_bk;
+  output wire                        fwd_valid_bk;
+  output wire [2*CRW_WADDR_W-1:0]    fwd_waddr_bk;
   output wire [2*CRW_WORD_BYTES-1:0] fwd_bmask_bk;
-  output wire [PW-1:0] fwd_tail_bk;
-  input wire [2*CRW_WORD_BYTES-1:0] fwd_hit_bk;
-  input wire [2*CRW_XLEN-1:0] fwd_data_bk;
+  output wire [PW-1:0]               fwd_tail_bk;
+  input  wire [2*CRW_WORD_BYTES-1:0] fwd_hit_bk;
+  input  wire [2*CRW_XLEN-1:0]       fwd_data_bk;
 
   // ---------------------------------------------------------------- atomic at head
-  input wire atom_req;
-  input wire [CRW_TAG_W-1:0] atom_tag;
-  input wire [CRW_KIND_W-1:0] atom_kind;
-  output wire atom_slot_is;
-  input wire [1:0] st_gnt_is;
-  input wire sc_ok_is;
+  input  wire                        atom_req;
+  input  wire [CRW_TAG_W-1:0]        atom_tag;
+  input  wire [CRW_KIND_W-1:0]       atom_kind;
+  output wire                        atom_slot_is;
+  input  wire [CRW_DW_WORDS-1:0]     st_gnt_is;
+  input  wire                        sc_ok_is;
 
   // ---------------------------------------------------------------- load lane
-  output wire [1:0] ld_valid_is;
-  output wire [2*CRW_WADDR_W-1:0] ld_waddr_is;
-  input wire [1:0] ld_gnt_is;
+  output wire [CRW_DW_WORDS-1:0]     ld_valid_is;
+  output wire [2*CRW_WADDR_W-1:0]    ld_waddr_is;
+  input  wire [CRW_DW_WORDS-1:0]     ld_gnt_is;
 
   // ---------------------------------------------------------------- PMP check
-  output wire chk_valid_bk;
-  output wire chk_priv_bk;
-  output wire chk_read_bk;
-  output wire chk_write_bk;
-  output wire chk_two_bk;
-  output wire [CRW_XLEN-1:0] chk_addr_bk;
+  output wire                        chk_valid_bk;
+  output wire                        chk_priv_bk;
+  output wire                        chk_read_bk;
+  output wire                        chk_write_bk;
+  output wire                        chk_two_bk;
+  output wire [CRW_XLEN-1:0]         chk_addr_bk;
 
   // ---------------------------------------------------------------- ordering
-  input wire bar_active;
-  output wire bar_set_is;
-  output wire [CRW_TAG_W-1:0] bar_tag_is;
-  output wire [PW-1:0] bar_tail_is;
-  output wire bar_loads_is;
-  output wire flt_valid_bk;
-  output wire flt_load_bk;
-  output wire flt_align_bk;
-  input wire flt_fault_bk;
-  input wire [CRW_CAUSE_W-1:0] flt_cause_bk;
+  input  wire                        bar_active;
+  output wire                        bar_set_is;
+  output wire [CRW_TAG_W-1:0]        bar_tag_is;
+  output wire [PW-1:0]               bar_tail_is;
+  output wire                        bar_loads_is;
+  output wire                        flt_valid_bk;
+  output wire                        flt_load_bk;
+  output wire                        flt_align_bk;
+  input  wire                        flt_fault_bk;
+  input  wire [CRW_CAUSE_W-1:0]      flt_cause_bk;
 
   // ---------------------------------------------------------------- writeback
-  output wire wb_valid;
-  output wire [CRW_TAG_W-1:0] wb_tag;
-  output wire [1:0] wb_class;
-  output wire wb_fault;
-  output wire [CRW_CAUSE_W-1:0] wb_cause;
-  output wire [1:0] wb_size;
-  output wire wb_unsigned;
-  output wire [1:0] wb_off;
-  output wire wb_two;
-  output wire [1:0] wb_from_bank;
+  output wire                        wb_valid;
+  output wire [CRW_TAG_W-1:0]        wb_tag;
+  output wire [CRW_CLASS_W-1:0]      wb_class;
+  output wire                        wb_fault;
+  output wire [CRW_CAUSE_W-1:0]      wb_cause;
+  output wire [CRW_ACC_SIZE_W-1:0]   wb_size;
+  output wire                        wb_unsigned;
+  output wire [CRW_BYTE_OFF_W-1:0]   wb_off;
+  output wire                        wb_two;
+  output wire [CRW_DW_WORDS-1:0]     wb_from_bank;
   output wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
-  output wire [2*CRW_XLEN-1:0] wb_fwd_data;
-  output wire wb_sc_ok;
+  output wire [2*CRW_XLEN-1:0]       wb_fwd_data;
+  output wire                        wb_sc_ok;
+  // verilog_format: on
 
   // ==========================================================================
   // Request decode
   // ==========================================================================
 
-  wire                  op_load;
-  wire                  op_store;
-  wire                  op_lr;
-  wire                  op_sc;
-  wire                  op_amo;
-  wire                  op_atom;
-  wire                  op_fence;
-  wire [           3:0] fence_pred;
-  wire [           3:0] fence_succ;
-  wire                  fence_after_w;
-  wire                  bar_op;
-  wire [           1:0] req_size;
-  wire [           3:0] req_bytes;
-  wire [          15:0] req_dword_mask;
-  wire                  req_two;
-  wire                  req_st_two;
-  wire [CRW_KIND_W-1:0] req_kind;
+  wire                       op_load;
+  wire                       op_store;
+  wire                       op_lr;
+  wire                       op_sc;
+  wire                       op_amo;
+  wire                       op_atom;
+  wire                       op_fence;
+  wire [CRW_FENCE_SET_W-1:0] fence_pred;
+  wire [CRW_FENCE_SET_W-1:0] fence_succ;
+  wire                       fence_after_w;
+  wire                       bar_op;
+  wire [ CRW_ACC_SIZE_W-1:0] req_size;
+  wire [ CRW_WORD_BYTES-1:0] req_bytes;
+  wire [               15:0] req_dword_mask;
+  wire                       req_two;
+  wire                       req_st_two;
+  wire [     CRW_KIND_W-1:0] req_kind;
 
   assign op_load  = (req_op == CRW_OP_LB)  | (req_op == CRW_OP_LH) | (req_op == CRW_OP_LW) |
                     (req_op == CRW_OP_LBU) | (req_op == CRW_OP_LHU);
@@ -348,21 +345,21 @@ module crw_agu (
   // Issue stage
   // ==========================================================================
 
-  wire [  CRW_TAG_W-1:0] is_tag;
-  wire [  CRW_TAG_W-1:0] is_sq_dist;
-  wire                   is_squashed;
-  wire [   CRW_XLEN-1:0] pass_addr;
-  wire [            1:0] pass_need;
-  wire [         IW-1:0] pass_idx;
-  wire [CRW_WADDR_W-1:0] pass_w0;
-  wire [            1:0] pass_gnt;
-  wire                   pass_final;
-  wire                   pass_cut;
-  wire                   load_go;
-  wire                   perf_go;
-  wire                   req_go;
-  wire                   is_go;
-  wire [            2:0] is_type;
+  wire [   CRW_TAG_W-1:0] is_tag;
+  wire [   CRW_TAG_W-1:0] is_sq_dist;
+  wire                    is_squashed;
+  wire [    CRW_XLEN-1:0] pass_addr;
+  wire [CRW_DW_WORDS-1:0] pass_need;
+  wire [          IW-1:0] pass_idx;
+  wire [ CRW_WADDR_W-1:0] pass_w0;
+  wire [CRW_DW_WORDS-1:0] pass_gnt;
+  wire                    pass_final;
+  wire                    pass_cut;
+  wire                    load_go;
+  wire                    perf_go;
+  wire                    req_go;
+  wire                    is_go;
+  wire [      PASS_W-1:0] is_type;
 
   // Committed atomics are never squashed.
   assign is_tag = sel_atom ? atom_tag : pass_old ? ldq_sel_tag : req_tag;
@@ -417,31 +414,31 @@ module crw_agu (
   // Issue to bank register
   // ==========================================================================
 
-  reg                      bk_valid_q;
-  reg  [              2:0] bk_type_q;
-  reg  [    CRW_TAG_W-1:0] bk_tag_q;
-  reg  [     CRW_XLEN-1:0] bk_addr_q;
-  reg                      bk_priv_q;
-  reg  [              1:0] bk_size_q;
-  reg                      bk_uns_q;
-  reg                      bk_two_q;
-  reg  [   CRW_KIND_W-1:0] bk_kind_q;
-  reg                      bk_sc_ok_q;
-  reg  [           IW-1:0] bk_idx_q;
-  reg  [              1:0] bk_gnt_q;
-  reg                      bk_final_q;
-  reg  [           PW-1:0] bk_tail_q;
-  reg  [CRW_STB_IDX_W-1:0] bk_stb_idx_q;
-  reg                      bk_stb_two_q;
+  reg                       bk_valid_q;
+  reg  [        PASS_W-1:0] bk_type_q;
+  reg  [     CRW_TAG_W-1:0] bk_tag_q;
+  reg  [      CRW_XLEN-1:0] bk_addr_q;
+  reg                       bk_priv_q;
+  reg  [CRW_ACC_SIZE_W-1:0] bk_size_q;
+  reg                       bk_uns_q;
+  reg                       bk_two_q;
+  reg  [    CRW_KIND_W-1:0] bk_kind_q;
+  reg                       bk_sc_ok_q;
+  reg  [            IW-1:0] bk_idx_q;
+  reg  [  CRW_DW_WORDS-1:0] bk_gnt_q;
+  reg                       bk_final_q;
+  reg  [            PW-1:0] bk_tail_q;
+  reg  [ CRW_STB_IDX_W-1:0] bk_stb_idx_q;
+  reg                       bk_stb_two_q;
 
-  wire                     bk_load;
-  wire                     bk_store;
-  wire                     bk_atom;
-  wire                     bk_perf;
-  wire                     bk_checked;
-  wire                     bk_fault;
-  wire [    CRW_TAG_W-1:0] bk_sq_dist;
-  wire                     bk_squashed;
+  wire                      bk_load;
+  wire                      bk_store;
+  wire                      bk_atom;
+  wire                      bk_perf;
+  wire                      bk_checked;
+  wire                      bk_fault;
+  wire [     CRW_TAG_W-1:0] bk_sq_dist;
+  wire                      bk_squashed;
 
   // A retained pass is dropped when the earlier pass of the same load
   // faults or waits in BK in this cycle.
@@ -499,9 +496,9 @@ module crw_agu (
   // Bank stage
   // ==========================================================================
 
-  wire [CRW_WADDR_W-1:0] bk_w0;
-  wire [            3:0] bk_bytes;
-  wire [            7:0] bk_mask;
+  wire [   CRW_WADDR_W-1:0] bk_w0;
+  wire [CRW_WORD_BYTES-1:0] bk_bytes;
+  wire [  CRW_DW_BYTES-1:0] bk_mask;
 
   assign bk_load = bk_valid_q & (bk_type_q == PASS_LOAD);
   assign bk_store = bk_valid_q & (bk_type_q == PASS_STORE);
@@ -555,14 +552,14 @@ module crw_agu (
   reg                         wb_keep_q;
   reg                         wb_free_q;
   reg  [       CRW_TAG_W-1:0] wb_tag_q;
-  reg  [                 1:0] wb_class_q;
+  reg  [     CRW_CLASS_W-1:0] wb_class_q;
   reg                         wb_fault_q;
   reg  [     CRW_CAUSE_W-1:0] wb_cause_q;
-  reg  [                 1:0] wb_size_q;
+  reg  [  CRW_ACC_SIZE_W-1:0] wb_size_q;
   reg                         wb_uns_q;
-  reg  [                 1:0] wb_off_q;
+  reg  [  CRW_BYTE_OFF_W-1:0] wb_off_q;
   reg                         wb_two_q;
-  reg  [                 1:0] wb_gnt_q;
+  reg  [    CRW_DW_WORDS-1:0] wb_gnt_q;
   reg  [2*CRW_WORD_BYTES-1:0] wb_hit_q;
   reg  [      2*CRW_XLEN-1:0] wb_data_q;
   reg                         wb_sc_ok_q;
@@ -570,14 +567,14 @@ module crw_agu (
 
   wire                        bk_go;
   wire                        bk_rsp;
-  wire [                 1:0] bk_class;
+  wire [     CRW_CLASS_W-1:0] bk_class;
 
   // A load that waits drops its read. An atomic that passes its check
   // answers later from the store lane.
   assign bk_go = bk_valid_q & ~bk_squashed & ~ldq_bk_hazard;
   assign bk_rsp = bk_load ? (bk_fault | bk_final_q) : (~bk_atom | bk_fault);
-  assign bk_class = bk_perf ? ((bk_kind_q == CRW_KIND_SC) ? CLASS_SC : CLASS_READ) :
-                    (bk_load & ~bk_fault) ? CLASS_LOAD : CLASS_ACK;
+  assign bk_class = bk_perf ? ((bk_kind_q == CRW_KIND_SC) ? CRW_CLASS_SC : CRW_CLASS_ATOMIC) :
+                    (bk_load & ~bk_fault) ? CRW_CLASS_LOAD : CRW_CLASS_ACK;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -586,7 +583,7 @@ module crw_agu (
       wb_keep_q  <= 1'b0;
       wb_free_q  <= 1'b0;
       wb_tag_q   <= {CRW_TAG_W{1'b0}};
-      wb_class_q <= CLASS_ACK;
+      wb_class_q <= CRW_CLASS_ACK;
       wb_fault_q <= 1'b0;
       wb_cause_q <= CRW_CAUSE_NONE;
       wb_size_q  <= 2'd0;
