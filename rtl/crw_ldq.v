@@ -53,118 +53,122 @@ module crw_ldq (
   `include "crw_ops.vh"
 
   // ---------------------------------------------------------------- entry state
-  localparam [2:0] ST_FREE = 3'd0;
-  localparam [2:0] ST_WAIT = 3'd1;
-  localparam [2:0] ST_READY = 3'd2;
-  localparam [2:0] ST_RETRY = 3'd3;
-  localparam [2:0] ST_FLIGHT = 3'd4;
+  localparam integer ST_W = 3;
+  localparam [ST_W-1:0] ST_FREE = 3'd0;
+  localparam [ST_W-1:0] ST_WAIT = 3'd1;
+  localparam [ST_W-1:0] ST_READY = 3'd2;
+  localparam [ST_W-1:0] ST_RETRY = 3'd3;
+  localparam [ST_W-1:0] ST_FLIGHT = 3'd4;
 
   // ---------------------------------------------------------------- wait source
-  localparam [1:0] WAIT_STB = 2'd0;
-  localparam [1:0] WAIT_LOAD = 2'd1;
-  localparam [1:0] WAIT_BAR = 2'd2;
+  localparam integer WAIT_W = 2;
+  localparam [WAIT_W-1:0] WAIT_STB = 2'd0;
+  localparam [WAIT_W-1:0] WAIT_LOAD = 2'd1;
+  localparam [WAIT_W-1:0] WAIT_BAR = 2'd2;
 
   localparam integer N = CRW_LDQ_DEPTH;
   localparam integer IW = CRW_LDQ_IDX_W;
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                      clk;
+  input  wire                      rst_ni;
 
   // ---------------------------------------------------------------- occupancy
-  output wire [N-1:0] ldq_valid;
-  output wire ldq_free_avail;
-  output reg [IW-1:0] ldq_free_idx;
+  output wire [N-1:0]              ldq_valid;
+  output wire                      ldq_free_avail;
+  output reg  [IW-1:0]             ldq_free_idx;
 
   // ---------------------------------------------------------------- allocation
-  input wire alloc_valid_is;
-  input wire [CRW_TAG_W-1:0] alloc_tag_is;
-  input wire [CRW_XLEN-1:0] alloc_addr_is;
-  input wire alloc_priv_is;
-  input wire [1:0] alloc_size_is;
-  input wire alloc_unsigned_is;
-  input wire alloc_two_is;
-  input wire [CRW_STB_PTR_W-1:0] alloc_tail_is;
+  input  wire                      alloc_valid_is;
+  input  wire [CRW_TAG_W-1:0]      alloc_tag_is;
+  input  wire [CRW_XLEN-1:0]       alloc_addr_is;
+  input  wire                      alloc_priv_is;
+  input  wire [CRW_ACC_SIZE_W-1:0] alloc_size_is;
+  input  wire                      alloc_unsigned_is;
+  input  wire                      alloc_two_is;
+  input  wire [CRW_STB_PTR_W-1:0]  alloc_tail_is;
 
   // ---------------------------------------------------------------- issue pass
-  input wire pass_valid_is;
-  input wire [IW-1:0] pass_idx_is;
-  input wire [1:0] pass_need_is;
-  input wire [1:0] pass_gnt_is;
+  input  wire                      pass_valid_is;
+  input  wire [IW-1:0]             pass_idx_is;
+  input  wire [CRW_DW_WORDS-1:0]   pass_need_is;
+  input  wire [CRW_DW_WORDS-1:0]   pass_gnt_is;
 
   // ---------------------------------------------------------------- slot candidate
-  output wire sel_retry;
-  output wire sel_ready;
-  output wire [IW-1:0] sel_idx;
-  output wire [CRW_TAG_W-1:0] sel_tag;
-  output wire [CRW_XLEN-1:0] sel_addr;
-  output wire sel_priv;
-  output wire [1:0] sel_size;
-  output wire sel_unsigned;
-  output wire sel_two;
-  output wire [1:0] sel_need;
-  output wire [CRW_STB_PTR_W-1:0] sel_tail;
+  output wire                      sel_retry;
+  output wire                      sel_ready;
+  output wire [IW-1:0]             sel_idx;
+  output wire [CRW_TAG_W-1:0]      sel_tag;
+  output wire [CRW_XLEN-1:0]       sel_addr;
+  output wire                      sel_priv;
+  output wire [CRW_ACC_SIZE_W-1:0] sel_size;
+  output wire                      sel_unsigned;
+  output wire                      sel_two;
+  output wire [CRW_DW_WORDS-1:0]   sel_need;
+  output wire [CRW_STB_PTR_W-1:0]  sel_tail;
 
   // ---------------------------------------------------------------- bank stage
-  input wire bk_valid;
-  input wire [IW-1:0] bk_idx;
-  input wire bk_final;
-  input wire bk_fault;
-  input wire bk_fwd_wait;
-  input wire [CRW_STB_IDX_W-1:0] bk_fwd_wait_idx;
-  output wire bk_hazard;
+  input  wire                      bk_valid;
+  input  wire [IW-1:0]             bk_idx;
+  input  wire                      bk_final;
+  input  wire                      bk_fault;
+  input  wire                      bk_fwd_wait;
+  input  wire [CRW_STB_IDX_W-1:0]  bk_fwd_wait_idx;
+  output wire                      bk_hazard;
 
   // ---------------------------------------------------------------- writeback
-  input wire wb_free_valid;
-  input wire [IW-1:0] wb_free_idx;
-  input wire [1:0] keep_we;
-  input wire [2*CRW_XLEN-1:0] keep_wdata;
-  output wire [2*CRW_XLEN-1:0] keep_data;
+  input  wire                      wb_free_valid;
+  input  wire [IW-1:0]             wb_free_idx;
+  input  wire [CRW_DW_WORDS-1:0]   keep_we;
+  input  wire [2*CRW_XLEN-1:0]     keep_wdata;
+  output wire [2*CRW_XLEN-1:0]     keep_data;
 
   // ---------------------------------------------------------------- wake and squash
-  input wire [CRW_STB_DEPTH-1:0] stb_event;
-  input wire [N-1:0] bar_block;
-  input wire sq_valid;
-  input wire [CRW_TAG_W-1:0] sq_from;
+  input  wire [CRW_STB_DEPTH-1:0]  stb_event;
+  input  wire [N-1:0]              bar_block;
+  input  wire                      sq_valid;
+  input  wire [CRW_TAG_W-1:0]      sq_from;
+  // verilog_format: on
 
   // ==========================================================================
   // Entry storage
   // ==========================================================================
 
-  reg     [              2:0] state_q      [0:N-1];
-  reg     [    CRW_TAG_W-1:0] tag_q        [0:N-1];
-  reg     [     CRW_XLEN-1:0] addr_q       [0:N-1];
-  reg                         priv_q       [0:N-1];
-  reg     [              1:0] size_q       [0:N-1];
-  reg                         uns_q        [0:N-1];
-  reg                         two_q        [0:N-1];
-  reg     [CRW_STB_PTR_W-1:0] tail_q       [0:N-1];
-  reg     [              1:0] need_q       [0:N-1];
-  reg     [              1:0] wkind_q      [0:N-1];
-  reg     [           IW-1:0] widx_q       [0:N-1];
+  reg     [          ST_W-1:0] state_q      [0:N-1];
+  reg     [     CRW_TAG_W-1:0] tag_q        [0:N-1];
+  reg     [      CRW_XLEN-1:0] addr_q       [0:N-1];
+  reg                          priv_q       [0:N-1];
+  reg     [CRW_ACC_SIZE_W-1:0] size_q       [0:N-1];
+  reg                          uns_q        [0:N-1];
+  reg                          two_q        [0:N-1];
+  reg     [ CRW_STB_PTR_W-1:0] tail_q       [0:N-1];
+  reg     [  CRW_DW_WORDS-1:0] need_q       [0:N-1];
+  reg     [        WAIT_W-1:0] wkind_q      [0:N-1];
+  reg     [            IW-1:0] widx_q       [0:N-1];
   // age_q[i][j] set: entry i is older than entry j
-  reg     [            N-1:0] age_q        [0:N-1];
+  reg     [             N-1:0] age_q        [0:N-1];
 
-  reg     [            N-1:0] valid_vec;
-  reg     [            N-1:0] retry_vec;
-  reg     [            N-1:0] ready_vec;
-  reg     [            N-1:0] unperf_vec;
-  reg     [            N-1:0] wake_vec;
-  reg     [            N-1:0] sq_vec;
-  reg     [            N-1:0] older_vec;
-  reg     [            N-1:0] oldest_ready;
+  reg     [             N-1:0] valid_vec;
+  reg     [             N-1:0] retry_vec;
+  reg     [             N-1:0] ready_vec;
+  reg     [             N-1:0] unperf_vec;
+  reg     [             N-1:0] wake_vec;
+  reg     [             N-1:0] sq_vec;
+  reg     [             N-1:0] older_vec;
+  reg     [             N-1:0] oldest_ready;
 
-  wire    [  CRW_WADDR_W-1:0] bk_w0;
-  wire                        bk_two;
-  wire                        bk_older_hit;
-  reg     [           IW-1:0] bk_older_idx;
-  wire                        bk_bar_hit;
-  wire                        bk_done;
-  wire    [              1:0] bk_wait_kind;
-  wire    [           IW-1:0] bk_wait_idx;
-  wire                        bk_wake_now;
+  wire    [   CRW_WADDR_W-1:0] bk_w0;
+  wire                         bk_two;
+  wire                         bk_older_hit;
+  reg     [            IW-1:0] bk_older_idx;
+  wire                         bk_bar_hit;
+  wire                         bk_done;
+  wire    [        WAIT_W-1:0] bk_wait_kind;
+  wire    [            IW-1:0] bk_wait_idx;
+  wire                         bk_wake_now;
 
-  integer                     i;
-  integer                     j;
+  integer                      i;
+  integer                      j;
 
   // ==========================================================================
   // Per-entry status
@@ -214,11 +218,11 @@ module crw_ldq (
   generate
     for (e = 0; e < N; e = e + 1) begin : g_entry
       localparam [IW-1:0] IDX = e;
-      wire this_alloc = alloc_valid_is & (ldq_free_idx == IDX);
-      wire this_pass  = pass_valid_is & (pass_idx_is == IDX);
-      wire this_bk    = bk_valid & (bk_idx == IDX);
-      wire this_free  = wb_free_valid & (wb_free_idx == IDX);
-      wire [1:0] left = pass_need_is & ~pass_gnt_is;
+      wire                    this_alloc = alloc_valid_is & (ldq_free_idx == IDX);
+      wire                    this_pass = pass_valid_is & (pass_idx_is == IDX);
+      wire                    this_bk = bk_valid & (bk_idx == IDX);
+      wire                    this_free = wb_free_valid & (wb_free_idx == IDX);
+      wire [CRW_DW_WORDS-1:0] left = pass_need_is & ~pass_gnt_is;
 
       always @(posedge clk or negedge rst_ni) begin
         if (!rst_ni) begin
