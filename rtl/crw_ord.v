@@ -28,34 +28,36 @@ module crw_ord (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                     clk;
+  input  wire                     rst_ni;
 
   // ---------------------------------------------------------------- barrier set
-  input wire bar_set_is;
-  input wire [CRW_TAG_W-1:0] bar_tag_is;
-  input wire [CRW_STB_PTR_W-1:0] bar_tail_is;
-  input wire bar_loads_is;
+  input  wire                     bar_set_is;
+  input  wire [CRW_TAG_W-1:0]     bar_tag_is;
+  input  wire [CRW_STB_PTR_W-1:0] bar_tail_is;
+  input  wire                     bar_loads_is;
 
   // ---------------------------------------------------------------- queue state
-  input wire [CRW_LDQ_DEPTH-1:0] ldq_valid;
-  input wire ldq_alloc_is;
-  input wire [CRW_LDQ_IDX_W-1:0] ldq_alloc_idx_is;
-  input wire [CRW_STB_PTR_W-1:0] stb_head_ptr;
-  input wire sq_valid;
-  input wire [CRW_TAG_W-1:0] sq_from;
+  input  wire [CRW_LDQ_DEPTH-1:0] ldq_valid;
+  input  wire                     ldq_alloc_is;
+  input  wire [CRW_LDQ_IDX_W-1:0] ldq_alloc_idx_is;
+  input  wire [CRW_STB_PTR_W-1:0] stb_head_ptr;
+  input  wire                     sq_valid;
+  input  wire [CRW_TAG_W-1:0]     sq_from;
 
   // ---------------------------------------------------------------- barrier state
-  output wire bar_active;
+  output wire                     bar_active;
   output wire [CRW_LDQ_DEPTH-1:0] bar_block;
 
   // ---------------------------------------------------------------- fault cause
-  input wire flt_valid_bk;
-  input wire flt_load_bk;
-  input wire flt_align_bk;
-  input wire flt_deny_bk;
-  output wire flt_fault_bk;
-  output wire [CRW_CAUSE_W-1:0] flt_cause_bk;
+  input  wire                     flt_valid_bk;
+  input  wire                     flt_load_bk;
+  input  wire                     flt_align_bk;
+  input  wire                     flt_deny_bk;
+  output wire                     flt_fault_bk;
+  output wire [CRW_CAUSE_W-1:0]   flt_cause_bk;
+  // verilog_format: on
 
   // ==========================================================================
   // Barrier
