@@ -55,67 +55,70 @@ module crw_hart (
 
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
+  `include "crw_csr.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                       clk;
+  input  wire                       rst_ni;
 
   // ---------------------------------------------------------------- request
-  input wire req_valid;
-  output wire req_ready;
-  input wire [CRW_OP_W-1:0] req_op;
-  input wire [CRW_TAG_W-1:0] req_tag;
-  input wire [CRW_XLEN-1:0] req_addr;
-  input wire req_priv;
-  input wire req_aq;
-  input wire req_rl;
-  input wire [3:0] req_pred;
-  input wire [3:0] req_succ;
+  input  wire                       req_valid;
+  output wire                       req_ready;
+  input  wire [CRW_OP_W-1:0]        req_op;
+  input  wire [CRW_TAG_W-1:0]       req_tag;
+  input  wire [CRW_XLEN-1:0]        req_addr;
+  input  wire                       req_priv;
+  input  wire                       req_aq;
+  input  wire                       req_rl;
+  input  wire [CRW_FENCE_SET_W-1:0] req_pred;
+  input  wire [CRW_FENCE_SET_W-1:0] req_succ;
 
   // ---------------------------------------------------------------- store data, commit, squash
-  input wire sd_valid;
-  input wire [CRW_TAG_W-1:0] sd_tag;
-  input wire [CRW_XLEN-1:0] sd_data;
-  input wire cmt_valid;
-  input wire [CRW_TAG_W-1:0] cmt_tag;
-  input wire sq_valid;
-  input wire [CRW_TAG_W-1:0] sq_from;
+  input  wire                       sd_valid;
+  input  wire [CRW_TAG_W-1:0]       sd_tag;
+  input  wire [CRW_XLEN-1:0]        sd_data;
+  input  wire                       cmt_valid;
+  input  wire [CRW_TAG_W-1:0]       cmt_tag;
+  input  wire                       sq_valid;
+  input  wire [CRW_TAG_W-1:0]       sq_from;
 
   // ---------------------------------------------------------------- response
-  output wire rsp_valid;
-  output wire [CRW_TAG_W-1:0] rsp_tag;
-  output wire [CRW_XLEN-1:0] rsp_data;
-  output wire rsp_fault;
-  output wire [CRW_CAUSE_W-1:0] rsp_cause;
+  output wire                       rsp_valid;
+  output wire [CRW_TAG_W-1:0]       rsp_tag;
+  output wire [CRW_XLEN-1:0]        rsp_data;
+  output wire                       rsp_fault;
+  output wire [CRW_CAUSE_W-1:0]     rsp_cause;
 
   // ---------------------------------------------------------------- PMP CSR
-  input wire csr_req_valid;
-  output wire csr_req_ready;
-  input wire csr_req_write;
-  input wire [11:0] csr_req_addr;
-  input wire [CRW_XLEN-1:0] csr_req_wdata;
-  output wire csr_rsp_valid;
-  output wire [CRW_XLEN-1:0] csr_rsp_rdata;
-  output wire csr_rsp_error;
+  input  wire                       csr_req_valid;
+  output wire                       csr_req_ready;
+  input  wire                       csr_req_write;
+  input  wire [CRW_CSR_ADDR_W-1:0]  csr_req_addr;
+  input  wire [CRW_XLEN-1:0]        csr_req_wdata;
+  output wire                       csr_rsp_valid;
+  output wire [CRW_XLEN-1:0]        csr_rsp_rdata;
+  output wire                       csr_rsp_error;
 
   // ---------------------------------------------------------------- load lane
-  output wire [1:0] ld_valid_is;
-  output wire [2*CRW_WADDR_W-1:0] ld_waddr_is;
-  input wire [1:0] ld_gnt_is;
-  input wire [2*CRW_XLEN-1:0] ld_rdata_wb;
+  output wire [CRW_DW_WORDS-1:0]    ld_valid_is;
+  output wire [2*CRW_WADDR_W-1:0]   ld_waddr_is;
+  input  wire [CRW_DW_WORDS-1:0]    ld_gnt_is;
+  input  wire [2*CRW_XLEN-1:0]      ld_rdata_wb;
 
   // ---------------------------------------------------------------- store lane
-  output wire [1:0] st_valid_is;
-  output wire st_atom_is;
-  output wire [CRW_DWADDR_W-1:0] st_dwaddr_is;
-  output wire [2*CRW_XLEN-1:0] st_wdata_is;
-  output wire [CRW_DW_BYTES-1:0] st_wmask_is;
-  output wire [CRW_KIND_W-1:0] st_kind_is;
-  output wire [CRW_AMO_FN_W-1:0] st_func_is;
-  output wire st_full;
-  input wire [1:0] st_gnt_is;
-  input wire st_held_is;
-  input wire sc_ok_is;
-  input wire [CRW_XLEN-1:0] st_rdata_wb;
+  output wire [CRW_DW_WORDS-1:0]    st_valid_is;
+  output wire                       st_atom_is;
+  output wire [CRW_DWADDR_W-1:0]    st_dwaddr_is;
+  output wire [2*CRW_XLEN-1:0]      st_wdata_is;
+  output wire [CRW_DW_BYTES-1:0]    st_wmask_is;
+  output wire [CRW_KIND_W-1:0]      st_kind_is;
+  output wire [CRW_AMO_FN_W-1:0]    st_func_is;
+  output wire                       st_full;
+  input  wire [CRW_DW_WORDS-1:0]    st_gnt_is;
+  input  wire                       st_held_is;
+  input  wire                       sc_ok_is;
+  input  wire [CRW_XLEN-1:0]        st_rdata_wb;
+  // verilog_format: on
 
   localparam integer IW = CRW_LDQ_IDX_W;
   localparam integer PW = CRW_STB_PTR_W;
@@ -132,24 +135,24 @@ module crw_hart (
   wire [       CRW_TAG_W-1:0] ldq_alloc_tag_is;
   wire [        CRW_XLEN-1:0] ldq_alloc_addr_is;
   wire                        ldq_alloc_priv_is;
-  wire [                 1:0] ldq_alloc_size_is;
+  wire [  CRW_ACC_SIZE_W-1:0] ldq_alloc_size_is;
   wire                        ldq_alloc_unsigned_is;
   wire                        ldq_alloc_two_is;
   wire [              PW-1:0] ldq_alloc_tail_is;
   wire                        ldq_pass_is;
   wire [              IW-1:0] ldq_pass_idx_is;
-  wire [                 1:0] ldq_pass_need_is;
-  wire [                 1:0] ldq_pass_gnt_is;
+  wire [    CRW_DW_WORDS-1:0] ldq_pass_need_is;
+  wire [    CRW_DW_WORDS-1:0] ldq_pass_gnt_is;
   wire                        ldq_sel_retry;
   wire                        ldq_sel_ready;
   wire [              IW-1:0] ldq_sel_idx;
   wire [       CRW_TAG_W-1:0] ldq_sel_tag;
   wire [        CRW_XLEN-1:0] ldq_sel_addr;
   wire                        ldq_sel_priv;
-  wire [                 1:0] ldq_sel_size;
+  wire [  CRW_ACC_SIZE_W-1:0] ldq_sel_size;
   wire                        ldq_sel_unsigned;
   wire                        ldq_sel_two;
-  wire [                 1:0] ldq_sel_need;
+  wire [    CRW_DW_WORDS-1:0] ldq_sel_need;
   wire [              PW-1:0] ldq_sel_tail;
   wire                        ldq_bk_valid;
   wire [              IW-1:0] ldq_bk_idx;
@@ -158,7 +161,7 @@ module crw_hart (
   wire                        ldq_bk_hazard;
   wire                        ldq_free_wb;
   wire [              IW-1:0] ldq_free_idx_wb;
-  wire [                 1:0] ldq_keep_we;
+  wire [    CRW_DW_WORDS-1:0] ldq_keep_we;
   wire [      2*CRW_XLEN-1:0] ldq_keep_data;
 
   // ---------------------------------------------------------------- store buffer
@@ -172,11 +175,11 @@ module crw_hart (
   wire [    CRW_DWADDR_W-1:0] alloc_dwaddr_is;
   wire [    CRW_DW_BYTES-1:0] alloc_mask0_is;
   wire [    CRW_DW_BYTES-1:0] alloc_mask1_is;
-  wire [                 1:0] alloc_off_is;
+  wire [  CRW_BYTE_OFF_W-1:0] alloc_off_is;
   wire [   CRW_STB_IDX_W-1:0] alloc_idx_is;
   wire [              PW-1:0] stb_head_ptr;
   wire [              PW-1:0] stb_tail_ptr;
-  wire [                 1:0] stb_room;
+  wire [    CRW_DW_WORDS-1:0] stb_room;
   wire                        stb_empty;
   wire [   CRW_STB_DEPTH-1:0] stb_event;
   wire                        kill_valid_bk;
@@ -203,7 +206,7 @@ module crw_hart (
   wire                        chk_two_bk;
   wire [        CRW_XLEN-1:0] chk_addr_bk;
   wire                        chk_deny_bk;
-  wire [                 1:0] unused_chk_deny_word_bk;
+  wire [    CRW_DW_WORDS-1:0] unused_chk_deny_word_bk;
 
   // ---------------------------------------------------------------- ordering
   wire                        bar_active;
@@ -221,14 +224,14 @@ module crw_hart (
   // ---------------------------------------------------------------- writeback
   wire                        wb_valid;
   wire [       CRW_TAG_W-1:0] wb_tag;
-  wire [                 1:0] wb_class;
+  wire [     CRW_CLASS_W-1:0] wb_class;
   wire                        wb_fault;
   wire [     CRW_CAUSE_W-1:0] wb_cause;
-  wire [                 1:0] wb_size;
+  wire [  CRW_ACC_SIZE_W-1:0] wb_size;
   wire                        wb_unsigned;
-  wire [                 1:0] wb_off;
+  wire [  CRW_BYTE_OFF_W-1:0] wb_off;
   wire                        wb_two;
-  wire [                 1:0] wb_from_bank;
+  wire [    CRW_DW_WORDS-1:0] wb_from_bank;
   wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
   wire [      2*CRW_XLEN-1:0] wb_fwd_data;
   wire                        wb_sc_ok;
