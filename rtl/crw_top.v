@@ -105,132 +105,135 @@ module crw_top (
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
   `include "crw_axi.vh"
+  `include "crw_csr.vh"
 
   parameter integer AXI_ID_W = 4;
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                       clk;
+  input  wire                       rst_ni;
 
   // ---------------------------------------------------------------- hart 0 request
-  input wire h0_req_valid;
-  output wire h0_req_ready;
-  input wire [CRW_OP_W-1:0] h0_req_op;
-  input wire [CRW_TAG_W-1:0] h0_req_tag;
-  input wire [CRW_XLEN-1:0] h0_req_addr;
-  input wire h0_req_priv;
-  input wire h0_req_aq;
-  input wire h0_req_rl;
-  input wire [3:0] h0_req_pred;
-  input wire [3:0] h0_req_succ;
+  input  wire                       h0_req_valid;
+  output wire                       h0_req_ready;
+  input  wire [CRW_OP_W-1:0]        h0_req_op;
+  input  wire [CRW_TAG_W-1:0]       h0_req_tag;
+  input  wire [CRW_XLEN-1:0]        h0_req_addr;
+  input  wire                       h0_req_priv;
+  input  wire                       h0_req_aq;
+  input  wire                       h0_req_rl;
+  input  wire [CRW_FENCE_SET_W-1:0] h0_req_pred;
+  input  wire [CRW_FENCE_SET_W-1:0] h0_req_succ;
 
   // ---------------------------------------------------------------- hart 0 store data, commit, squash
-  input wire h0_sd_valid;
-  input wire [CRW_TAG_W-1:0] h0_sd_tag;
-  input wire [CRW_XLEN-1:0] h0_sd_data;
-  input wire h0_cmt_valid;
-  input wire [CRW_TAG_W-1:0] h0_cmt_tag;
-  input wire h0_sq_valid;
-  input wire [CRW_TAG_W-1:0] h0_sq_from;
+  input  wire                       h0_sd_valid;
+  input  wire [CRW_TAG_W-1:0]       h0_sd_tag;
+  input  wire [CRW_XLEN-1:0]        h0_sd_data;
+  input  wire                       h0_cmt_valid;
+  input  wire [CRW_TAG_W-1:0]       h0_cmt_tag;
+  input  wire                       h0_sq_valid;
+  input  wire [CRW_TAG_W-1:0]       h0_sq_from;
 
   // ---------------------------------------------------------------- hart 0 response
-  output wire h0_rsp_valid;
-  output wire [CRW_TAG_W-1:0] h0_rsp_tag;
-  output wire [CRW_XLEN-1:0] h0_rsp_data;
-  output wire h0_rsp_fault;
-  output wire [CRW_CAUSE_W-1:0] h0_rsp_cause;
+  output wire                       h0_rsp_valid;
+  output wire [CRW_TAG_W-1:0]       h0_rsp_tag;
+  output wire [CRW_XLEN-1:0]        h0_rsp_data;
+  output wire                       h0_rsp_fault;
+  output wire [CRW_CAUSE_W-1:0]     h0_rsp_cause;
 
   // ---------------------------------------------------------------- hart 0 PMP CSR
-  input wire h0_csr_req_valid;
-  output wire h0_csr_req_ready;
-  input wire h0_csr_req_write;
-  input wire [11:0] h0_csr_req_addr;
-  input wire [CRW_XLEN-1:0] h0_csr_req_wdata;
-  output wire h0_csr_rsp_valid;
-  output wire [CRW_XLEN-1:0] h0_csr_rsp_rdata;
-  output wire h0_csr_rsp_error;
+  input  wire                       h0_csr_req_valid;
+  output wire                       h0_csr_req_ready;
+  input  wire                       h0_csr_req_write;
+  input  wire [CRW_CSR_ADDR_W-1:0]  h0_csr_req_addr;
+  input  wire [CRW_XLEN-1:0]        h0_csr_req_wdata;
+  output wire                       h0_csr_rsp_valid;
+  output wire [CRW_XLEN-1:0]        h0_csr_rsp_rdata;
+  output wire                       h0_csr_rsp_error;
 
   // ---------------------------------------------------------------- hart 1 request
-  input wire h1_req_valid;
-  output wire h1_req_ready;
-  input wire [CRW_OP_W-1:0] h1_req_op;
-  input wire [CRW_TAG_W-1:0] h1_req_tag;
-  input wire [CRW_XLEN-1:0] h1_req_addr;
-  input wire h1_req_priv;
-  input wire h1_req_aq;
-  input wire h1_req_rl;
-  input wire [3:0] h1_req_pred;
-  input wire [3:0] h1_req_succ;
+  input  wire                       h1_req_valid;
+  output wire                       h1_req_ready;
+  input  wire [CRW_OP_W-1:0]        h1_req_op;
+  input  wire [CRW_TAG_W-1:0]       h1_req_tag;
+  input  wire [CRW_XLEN-1:0]        h1_req_addr;
+  input  wire                       h1_req_priv;
+  input  wire                       h1_req_aq;
+  input  wire                       h1_req_rl;
+  input  wire [CRW_FENCE_SET_W-1:0] h1_req_pred;
+  input  wire [CRW_FENCE_SET_W-1:0] h1_req_succ;
 
   // ---------------------------------------------------------------- hart 1 store data, commit, squash
-  input wire h1_sd_valid;
-  input wire [CRW_TAG_W-1:0] h1_sd_tag;
-  input wire [CRW_XLEN-1:0] h1_sd_data;
-  input wire h1_cmt_valid;
-  input wire [CRW_TAG_W-1:0] h1_cmt_tag;
-  input wire h1_sq_valid;
-  input wire [CRW_TAG_W-1:0] h1_sq_from;
+  input  wire                       h1_sd_valid;
+  input  wire [CRW_TAG_W-1:0]       h1_sd_tag;
+  input  wire [CRW_XLEN-1:0]        h1_sd_data;
+  input  wire                       h1_cmt_valid;
+  input  wire [CRW_TAG_W-1:0]       h1_cmt_tag;
+  input  wire                       h1_sq_valid;
+  input  wire [CRW_TAG_W-1:0]       h1_sq_from;
 
   // ---------------------------------------------------------------- hart 1 response
-  output wire h1_rsp_valid;
-  output wire [CRW_TAG_W-1:0] h1_rsp_tag;
-  output wire [CRW_XLEN-1:0] h1_rsp_data;
-  output wire h1_rsp_fault;
-  output wire [CRW_CAUSE_W-1:0] h1_rsp_cause;
+  output wire                       h1_rsp_valid;
+  output wire [CRW_TAG_W-1:0]       h1_rsp_tag;
+  output wire [CRW_XLEN-1:0]        h1_rsp_data;
+  output wire                       h1_rsp_fault;
+  output wire [CRW_CAUSE_W-1:0]     h1_rsp_cause;
 
   // ---------------------------------------------------------------- hart 1 PMP CSR
-  input wire h1_csr_req_valid;
-  output wire h1_csr_req_ready;
-  input wire h1_csr_req_write;
-  input wire [11:0] h1_csr_req_addr;
-  input wire [CRW_XLEN-1:0] h1_csr_req_wdata;
-  output wire h1_csr_rsp_valid;
-  output wire [CRW_XLEN-1:0] h1_csr_rsp_rdata;
-  output wire h1_csr_rsp_error;
+  input  wire                       h1_csr_req_valid;
+  output wire                       h1_csr_req_ready;
+  input  wire                       h1_csr_req_write;
+  input  wire [CRW_CSR_ADDR_W-1:0]  h1_csr_req_addr;
+  input  wire [CRW_XLEN-1:0]        h1_csr_req_wdata;
+  output wire                       h1_csr_rsp_valid;
+  output wire [CRW_XLEN-1:0]        h1_csr_rsp_rdata;
+  output wire                       h1_csr_rsp_error;
 
   // ---------------------------------------------------------------- AXI4 write address
-  input wire [AXI_ID_W-1:0] s_axi_awid;
-  input wire [CRW_AXI_AW-1:0] s_axi_awaddr;
-  input wire [CRW_AXI_LEN_W-1:0] s_axi_awlen;
-  input wire [2:0] s_axi_awsize;
-  input wire [1:0] s_axi_awburst;
-  input wire s_axi_awlock;
-  input wire [3:0] s_axi_awcache;
-  input wire [2:0] s_axi_awprot;
-  input wire s_axi_awvalid;
-  output wire s_axi_awready;
+  input  wire [AXI_ID_W-1:0]        s_axi_awid;
+  input  wire [CRW_AXI_AW-1:0]      s_axi_awaddr;
+  input  wire [CRW_AXI_LEN_W-1:0]   s_axi_awlen;
+  input  wire [CRW_AXI_SIZE_W-1:0]  s_axi_awsize;
+  input  wire [CRW_AXI_BURST_W-1:0] s_axi_awburst;
+  input  wire                       s_axi_awlock;
+  input  wire [CRW_AXI_CACHE_W-1:0] s_axi_awcache;
+  input  wire [CRW_AXI_PROT_W-1:0]  s_axi_awprot;
+  input  wire                       s_axi_awvalid;
+  output wire                       s_axi_awready;
 
   // ---------------------------------------------------------------- AXI4 write data
-  input wire [CRW_AXI_DW-1:0] s_axi_wdata;
-  input wire [CRW_AXI_STRB_W-1:0] s_axi_wstrb;
-  input wire s_axi_wlast;
-  input wire s_axi_wvalid;
-  output wire s_axi_wready;
+  input  wire [CRW_AXI_DW-1:0]      s_axi_wdata;
+  input  wire [CRW_AXI_STRB_W-1:0]  s_axi_wstrb;
+  input  wire                       s_axi_wlast;
+  input  wire                       s_axi_wvalid;
+  output wire                       s_axi_wready;
 
   // ---------------------------------------------------------------- AXI4 write response
-  output wire [AXI_ID_W-1:0] s_axi_bid;
-  output wire [1:0] s_axi_bresp;
-  output wire s_axi_bvalid;
-  input wire s_axi_bready;
+  output wire [AXI_ID_W-1:0]        s_axi_bid;
+  output wire [CRW_AXI_RESP_W-1:0]  s_axi_bresp;
+  output wire                       s_axi_bvalid;
+  input  wire                       s_axi_bready;
 
   // ---------------------------------------------------------------- AXI4 read address
-  input wire [AXI_ID_W-1:0] s_axi_arid;
-  input wire [CRW_AXI_AW-1:0] s_axi_araddr;
-  input wire [CRW_AXI_LEN_W-1:0] s_axi_arlen;
-  input wire [2:0] s_axi_arsize;
-  input wire [1:0] s_axi_arburst;
-  input wire s_axi_arlock;
-  input wire [3:0] s_axi_arcache;
-  input wire [2:0] s_axi_arprot;
-  input wire s_axi_arvalid;
-  output wire s_axi_arready;
+  input  wire [AXI_ID_W-1:0]        s_axi_arid;
+  input  wire [CRW_AXI_AW-1:0]      s_axi_araddr;
+  input  wire [CRW_AXI_LEN_W-1:0]   s_axi_arlen;
+  input  wire [CRW_AXI_SIZE_W-1:0]  s_axi_arsize;
+  input  wire [CRW_AXI_BURST_W-1:0] s_axi_arburst;
+  input  wire                       s_axi_arlock;
+  input  wire [CRW_AXI_CACHE_W-1:0] s_axi_arcache;
+  input  wire [CRW_AXI_PROT_W-1:0]  s_axi_arprot;
+  input  wire                       s_axi_arvalid;
+  output wire                       s_axi_arready;
 
   // ---------------------------------------------------------------- AXI4 read data
-  output wire [AXI_ID_W-1:0] s_axi_rid;
-  output wire [CRW_AXI_DW-1:0] s_axi_rdata;
-  output wire [1:0] s_axi_rresp;
-  output wire s_axi_rlast;
-  output wire s_axi_rvalid;
-  input wire s_axi_rready;
+  output wire [AXI_ID_W-1:0]        s_axi_rid;
+  output wire [CRW_AXI_DW-1:0]      s_axi_rdata;
+  output wire [CRW_AXI_RESP_W-1:0]  s_axi_rresp;
+  output wire                       s_axi_rlast;
+  output wire                       s_axi_rvalid;
+  input  wire                       s_axi_rready;
+  // verilog_format: on
 
   // ---------------------------------------------------------------- reset
   wire rst_sync_n;
@@ -277,13 +280,13 @@ module crw_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------- DMA lane
-  wire [                             1:0] dma_valid;
+  wire [                CRW_DW_WORDS-1:0] dma_valid;
   wire                                    dma_we;
   wire [                CRW_DWADDR_W-1:0] dma_dwaddr;
   wire [                  2*CRW_XLEN-1:0] dma_wdata;
   wire [                CRW_DW_BYTES-1:0] dma_wstrb;
-  wire [                             1:0] dma_gnt;
-  wire [                             1:0] dma_rvalid;
+  wire [                CRW_DW_WORDS-1:0] dma_gnt;
+  wire [                CRW_DW_WORDS-1:0] dma_rvalid;
   wire [                  2*CRW_XLEN-1:0] dma_rdata;
 
   // ---------------------------------------------------------------- reservations and guards
