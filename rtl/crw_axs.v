@@ -134,10 +134,13 @@ module crw_axs (
   localparam integer RD_OUTST = CRW_AXI_RD_OUTST;
   localparam integer WR_OUTST = 4;
   localparam integer RBUF_DEPTH = 4;
+  localparam integer QUEUE_PTR_W = 2;
+  localparam integer RBUF_PTR_W = 2;
+  localparam integer COUNT_W = 3;
 
-  localparam [2:0] RD_LIMIT = RD_OUTST[2:0];
-  localparam [2:0] WR_LIMIT = WR_OUTST[2:0];
-  localparam [2:0] RBUF_FULL = RBUF_DEPTH[2:0];
+  localparam [COUNT_W-1:0] RD_LIMIT = RD_OUTST[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] WR_LIMIT = WR_OUTST[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] RBUF_FULL = RBUF_DEPTH[COUNT_W-1:0];
 
   integer i;
 
@@ -167,14 +170,14 @@ module crw_axs (
   reg [LW-1:0] arq_len[0:QUEUE-1];
   reg [CRW_AXI_SIZE_W-1:0] arq_size[0:QUEUE-1];
   reg [CRW_AXI_BURST_W-1:0] arq_burst[0:QUEUE-1];
-  reg [1:0] arq_head_q;
-  reg [1:0] arq_tail_q;
-  reg [2:0] arq_count_q;
-  reg [2:0] rd_outst_q;
+  reg [QUEUE_PTR_W-1:0] arq_head_q;
+  reg [QUEUE_PTR_W-1:0] arq_tail_q;
+  reg [COUNT_W-1:0] arq_count_q;
+  reg [COUNT_W-1:0] rd_outst_q;
 
   wire rd_busy;
   wire rd_load = ~rd_busy & (arq_count_q != 3'd0);
-  wire [2:0] rd_outst_d = rd_outst_q + {2'b00, ar_hs} - {2'b00, r_hs & r_last};
+  wire [COUNT_W-1:0] rd_outst_d = rd_outst_q + {2'b00, ar_hs} - {2'b00, r_hs & r_last};
 
   // Bursts are counted from acceptance to their last R beat, and the queue
   // only ever holds a subset of them, so the count alone guards it.
@@ -256,14 +259,14 @@ module crw_axs (
   reg  [             LW-1:0] awq_len                                                  [0:QUEUE-1];
   reg  [ CRW_AXI_SIZE_W-1:0] awq_size                                                 [0:QUEUE-1];
   reg  [CRW_AXI_BURST_W-1:0] awq_burst                                                [0:QUEUE-1];
-  reg  [                1:0] awq_head_q;
-  reg  [                1:0] awq_tail_q;
-  reg  [                2:0] awq_count_q;
-  reg  [                2:0] wr_outst_q;
+  reg  [    QUEUE_PTR_W-1:0] awq_head_q;
+  reg  [    QUEUE_PTR_W-1:0] awq_tail_q;
+  reg  [        COUNT_W-1:0] awq_count_q;
+  reg  [        COUNT_W-1:0] wr_outst_q;
 
   wire                       wr_busy;
   wire                       wr_load = ~wr_busy & (awq_count_q != 3'd0);
-  wire [                2:0] wr_outst_d = wr_outst_q + {2'b00, aw_hs} - {2'b00, b_hs};
+  wire [        COUNT_W-1:0] wr_outst_d = wr_outst_q + {2'b00, aw_hs} - {2'b00, b_hs};
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,12 +414,12 @@ module crw_axs (
   reg  [          DW-1:0] lane_dwaddr_q;
   reg  [      BEAT_W-1:0] lane_wdata_q;
   reg  [CRW_DW_BYTES-1:0] lane_wstrb_q;
-  reg  [             1:0] lane_slot_q;
+  reg  [  RBUF_PTR_W-1:0] lane_slot_q;
   reg                     lane_last_q;
   reg                     turn_read_q;
 
-  reg  [             1:0] rb_tail_q;
-  reg  [             2:0] rb_count_q;
+  reg  [  RBUF_PTR_W-1:0] rb_tail_q;
+  reg  [     COUNT_W-1:0] rb_count_q;
 
   wire [CRW_DW_WORDS-1:0] lane_left = lane_valid_q & ~dma_gnt;
   wire                    lane_free = ~|lane_left;
@@ -479,9 +482,9 @@ module crw_axs (
   // ==========================================================================
 
   reg [CRW_DW_WORDS-1:0] ret1_halves_q;
-  reg [             1:0] ret1_slot_q;
+  reg [  RBUF_PTR_W-1:0] ret1_slot_q;
   reg [CRW_DW_WORDS-1:0] ret2_halves_q;
-  reg [             1:0] ret2_slot_q;
+  reg [  RBUF_PTR_W-1:0] ret2_slot_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -508,7 +511,7 @@ module crw_axs (
   reg  [CRW_AXI_RESP_W-1:0] rb_resp                               [0:RBUF_DEPTH-1];
   reg  [  CRW_DW_WORDS-1:0] rb_pend                               [0:RBUF_DEPTH-1];
   reg  [    RBUF_DEPTH-1:0] rb_last;
-  reg  [               1:0] rb_head_q;
+  reg  [    RBUF_PTR_W-1:0] rb_head_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -561,9 +564,9 @@ module crw_axs (
   reg [IDW-1:0] bq_id[0:QUEUE-1];
   reg [CRW_AXI_RESP_W-1:0] bq_resp[0:QUEUE-1];
   reg [QUEUE-1:0] bq_done;
-  reg [1:0] bq_head_q;
-  reg [1:0] bq_mark_q;
-  reg [1:0] bq_tail_q;
+  reg [QUEUE_PTR_W-1:0] bq_head_q;
+  reg [QUEUE_PTR_W-1:0] bq_mark_q;
+  reg [QUEUE_PTR_W-1:0] bq_tail_q;
 
   wire bq_push = w_hs & wr_last;
   wire bq_mark = (lane_done_write & lane_last_q) | (wb_skip & wb_last[wb_head_q]);
