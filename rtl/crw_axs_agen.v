@@ -43,12 +43,14 @@ module crw_axs_agen (
 
   localparam integer AW = CRW_TCM_AW;
   localparam integer WRAP_W = 7;
+  localparam integer BUS_SIZE_W = 2;
+  localparam integer BEAT_OFF_W = 3;
 
   // ==========================================================================
   // Burst decode
   // ==========================================================================
 
-  wire [2:0] load_size_mask = {
+  wire [BEAT_OFF_W-1:0] load_size_mask = {
     load_size[1] & load_size[0], load_size[1], load_size[1] | load_size[0]
   };
   wire load_unaligned = |(load_addr[2:0] & load_size_mask);
@@ -76,11 +78,11 @@ module crw_axs_agen (
   reg out_q;
   reg err_q;
   reg wrap_q;
-  reg [1:0] size_q;
+  reg [BUS_SIZE_W-1:0] size_q;
   reg [WRAP_W-1:0] wrap_mask_q;
   reg [CRW_AXI_LEN_W-1:0] left_q;
 
-  wire [2:0] size_mask = {size_q[1] & size_q[0], size_q[1], size_q[1] | size_q[0]};
+  wire [BEAT_OFF_W-1:0] size_mask = {size_q[1] & size_q[0], size_q[1], size_q[1] | size_q[0]};
   wire [3:0] size_bytes = 4'd1 << size_q;
 
   // ---------------------------------------------------------------- next address
