@@ -56,6 +56,7 @@ module crw_mpu (
   // ---------------------------------------------------------------- local constants
   localparam integer NUM_ENTRIES = CRW_PMP_ENTRIES;
   localparam integer CFG_W = 8;
+  localparam integer CFG_SEL_W = 2;
 
   // Region bounds are kept as word addresses clipped to the TCM window. Every
   // word at or above the window top is denied anyway, so a 16-bit compare
@@ -72,7 +73,7 @@ module crw_mpu (
   wire                     csr_is_addr;
   wire                     csr_hit;
   wire                     csr_write_ok;
-  wire [              1:0] csr_cfg_sel;
+  wire [    CFG_SEL_W-1:0] csr_cfg_sel;
   wire [CRW_PMP_IDX_W-1:0] csr_addr_sel;
 
   assign csr_is_cfg   = (csr_req_addr >= CRW_CSR_PMPCFG0) && (csr_req_addr <= CRW_CSR_PMPCFG3);
@@ -245,7 +246,7 @@ module crw_mpu (
 
   // ================================================================ check
   // ---------------------------------------------------------------- word addresses
-  wire [     BOUND_W-1:0] word_addr   [0:1];
+  wire [     BOUND_W-1:0] word_addr   [0:CRW_DW_WORDS-1];
   wire [CRW_DW_WORDS-1:0] word_inside;
   wire [CRW_DW_WORDS-1:0] word_used;
 
@@ -256,7 +257,7 @@ module crw_mpu (
   assign word_used      = {chk_valid_bk && chk_two_bk, chk_valid_bk};
 
   // ---------------------------------------------------------------- region match
-  wire [NUM_ENTRIES-1:0] match[0:1];
+  wire [NUM_ENTRIES-1:0] match[0:CRW_DW_WORDS-1];
 
   generate
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_match
