@@ -21,32 +21,36 @@ module crw_axs_agen (
   `include "crw_geometry.vh"
   `include "crw_axi.vh"
 
-  input wire clk;
-  input wire rst_ni;
+  // verilog_format: off
+  input  wire                       clk;
+  input  wire                       rst_ni;
 
   // ---------------------------------------------------------------- burst
-  input wire load;
-  input wire [CRW_AXI_AW-1:0] load_addr;
-  input wire [CRW_AXI_LEN_W-1:0] load_len;
-  input wire [2:0] load_size;
-  input wire [1:0] load_burst;
+  input  wire                       load;
+  input  wire [CRW_AXI_AW-1:0]      load_addr;
+  input  wire [CRW_AXI_LEN_W-1:0]   load_len;
+  input  wire [CRW_AXI_SIZE_W-1:0]  load_size;
+  input  wire [CRW_AXI_BURST_W-1:0] load_burst;
 
   // ---------------------------------------------------------------- current beat
-  input wire step;
-  output wire busy;
-  output wire [CRW_DWADDR_W-1:0] beat_dwaddr;
-  output wire [CRW_DW_BYTES-1:0] beat_lanes;
-  output wire [1:0] beat_resp;
-  output wire beat_last;
+  input  wire                       step;
+  output wire                       busy;
+  output wire [CRW_DWADDR_W-1:0]    beat_dwaddr;
+  output wire [CRW_DW_BYTES-1:0]    beat_lanes;
+  output wire [CRW_AXI_RESP_W-1:0]  beat_resp;
+  output wire                       beat_last;
+  // verilog_format: on
 
   localparam integer AW = CRW_TCM_AW;
   localparam integer WRAP_W = 7;
+  localparam integer BUS_SIZE_W = 2;
+  localparam integer BEAT_OFF_W = 3;
 
   // ==========================================================================
   // Burst decode
   // ==========================================================================
 
-  wire [2:0] load_size_mask = {
+  wire [BEAT_OFF_W-1:0] load_size_mask = {
     load_size[1] & load_size[0], load_size[1], load_size[1] | load_size[0]
   };
   wire load_unaligned = |(load_addr[2:0] & load_size_mask);
@@ -74,11 +78,11 @@ module crw_axs_agen (
   reg out_q;
   reg err_q;
   reg wrap_q;
-  reg [1:0] size_q;
+  reg [BUS_SIZE_W-1:0] size_q;
   reg [WRAP_W-1:0] wrap_mask_q;
   reg [CRW_AXI_LEN_W-1:0] left_q;
 
-  wire [2:0] size_mask = {size_q[1] & size_q[0], size_q[1], size_q[1] | size_q[0]};
+  wire [BEAT_OFF_W-1:0] size_mask = {size_q[1] & size_q[0], size_q[1], size_q[1] | size_q[0]};
   wire [3:0] size_bytes = 4'd1 << size_q;
 
   // ---------------------------------------------------------------- next address
