@@ -63,6 +63,8 @@ two or more agents are involved.
                                    other began
    Bytes of one word in one read   The write seen in one byte is at or before the write seen in
                                    each other byte it covers
+   An AMO and the write it read    The AMO's write directly follows the write it read in all four
+                                   bytes, with no other write between (sections 5.3 and 5.6)
    =============================== ===============================================================
 
 A hart that reads its own store sees that write at the place of the read in
@@ -70,7 +72,10 @@ program order, also before the store is performed. Bytes that may come from
 the reader's own stores are therefore left out of the last row. A load joins
 the graph when it retires, so a squashed load adds nothing. A store that a
 reset may have dropped is taken out of every agent's view, and it is named
-again only when a read returns its value with no other write matching.
+again only when a read returns its value with no other write matching. A
+store whose commit came in the first reset cycle is dropped. An AMO cut by
+reset may have written only the values it computes from the old words it may
+have read, and the model lists them.
 
 The random tests (``random_private``, ``random_shared``, ``rand_init``,
 ``reset`` and ``reset_late``) give every store, SC, AMOSWAP and DMA write
@@ -99,7 +104,8 @@ The top-level tests are listed below with the seed they run at.
    Test                    Seed  What it checks
    ======================= ===== ===============================================================
    model_litmus            10    Reference model accepts allowed and refuses forbidden litmus
-                                 outcomes
+                                 outcomes, also an AMO separated from the write it read and a
+                                 third value of an AMO cut by reset
    widths_banks            11    Every load and store width at every offset of every bank
    misaligned              12    Misaligned loads and stores across banks, 64-bit words and the
                                  top of the window
@@ -132,6 +138,9 @@ The top-level tests are listed below with the seed they run at.
    reset                   32    Reset in mid-traffic, access in the first cycle after it
    reset_late              33    Reset in mid-traffic, access three cycles after it
    rand_init               34    Start from random register state
+   rand_init               403   The same at another seed
+   rand_init               405   The same at another seed
+   rand_init               406   The same at another seed
    random_private          35    Random traffic on private regions with DMA bursts
    random_private          36    The same at another seed
    random_shared           37    Random traffic on one shared region with DMA bursts
@@ -223,6 +232,19 @@ The top-level tests are listed below with the seed they run at.
                                  program-order prefixes
    held_atomic_guard       200   AMO or SC of hart 1 held by hart 0's guard is granted in the
                                  cycle after hart 0's next LR ends it, that LR arms no guard
+   reset_commit            210   A store, AMO or SC committed in the first reset cycle r leaves
+                                 its word unchanged, one committed in r - 1 is granted in r and
+                                 carried out, every word read back exactly (9)
+   guard_held_worst        211   Held DMA beat and held store of hart 1 against the worst-case
+                                 write traffic from the end of a guard that runs out, granted
+                                 after E and by E + 5 and E + 7, both bounds reached (5.4, 5.6)
+   guard_next_write        212   Store of hart 1 behind its own held AMO or SC while hart 0 runs
+                                 LR/SC loops, held by the next guard only when granted after
+                                 that guard's LR, then granted by E + 7 with the SC answering
+                                 0, otherwise by F + 6, always by F + 76 (5.4)
+   guard_write_chain       213   Stores of hart 1 over both words of a granule, one a cycle,
+                                 behind one held by a guard that ran out, while LR/SC loops of
+                                 hart 0 never fail twice in a row (5.4)
    lrsc_write_stream       230   Constrained LR/SC loop of either hart succeeds by its second
                                  attempt while the DMA port streams writes to the granule with
                                  no gap, the other hart streams stores over both words of the
@@ -236,6 +258,25 @@ The top-level tests are listed below with the seed they run at.
    lrsc_write_stream       237   The same at another seed
    lrsc_write_stream       238   The same at another seed
    lrsc_write_stream       239   The same at another seed
+   write_same_cycle        240   A DMA beat or a store of hart 1 to the other word of the
+                                 granule granted in the cycle of hart 0's LR leaves the
+                                 reservation valid, one granted in the cycle of its SC is
+                                 ordered after the SC, which succeeds (5.4)
+   fence_r_atomic          241   A load behind a FENCE R,R or R,RW that follows an AMO or SC
+                                 held by the other hart's guard waits for the atomic and
+                                 returns the value written before it (4.2, 4.7)
+   fence_rw_atomic         242   The same with FENCE RW,RW, FENCE.TSO and FENCE W,R, accepted
+                                 in the cycle after the atomic's grant (4.2, 4.7)
+   guard_end_lr            243   An LR granted in the cycle the other hart's guard runs out or
+                                 is ended by its SC arms a guard that holds a DMA beat until
+                                 the LR's SC, one granted a cycle earlier arms none (5.4)
+   bank_rotation           244   Grant order of hart 0, hart 1 and a DMA beat at one bank in
+                                 every cycle from reset, across idle cycles (5.6)
+   write_same_cycle        245   The same at another seed
+   fence_r_atomic          246   The same at another seed
+   fence_rw_atomic         247   The same at another seed
+   guard_end_lr            248   The same at another seed
+   bank_rotation           249   The same at another seed
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -281,7 +322,8 @@ of ``make formal`` (section 7).
    Unit       Task        Mode           Depth  Properties or cover points
    ========== =========== ============== ====== ===========================================================
    crw_amo    prove       k-induction    4      a_one_guard, a_guard_ends, a_no_arm_held, a_sc_reserved,
-                                                a_sc_exact, a_resv_state, a_guard_count, a_held_state
+                                                a_sc_exact, a_resv_state, a_guard_count, a_held_state,
+                                                a_wait_ends, a_arm_free, a_arm_tie
    crw_axs    prove       k-induction    2      a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
                                                 a_r_in_burst, a_r_order, a_r_last, a_r_outst
    crw_axs    reach       cover          24     c_w_outst, c_w_done, c_wb_full, c_r_outst, c_r_full
@@ -290,7 +332,7 @@ of ``make formal`` (section 7).
                                                 a_wr_valid1, a_one_grant,
                                                 a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
                                                 a_gave_way, a_load_first, a_full_first, a_ld_bound,
-                                                a_st_bound
+                                                a_st_bound, a_wr_last0, a_wr_last1, a_wr_last_dma
    crw_ldq    order       k-induction    1      a_order_read, a_order_free, a_alloc_free, a_free_once,
                                                 a_occupancy
    crw_ldq    ready       k-induction    1      a_oldest, a_ready_bound
@@ -542,7 +584,8 @@ The ordering features are listed below.
          half first (5.1)
    F-31  One write order per 32-bit word for all agents random_shared                   --         --               crw_protocol
          (5.2)
-   F-32  FENCE with R in succ holds younger loads (5.3) fence                           --         --               crw_protocol
+   F-32  FENCE with R in succ holds younger loads (5.3) fence, fence_r_atomic,          --         --               crw_protocol
+                                                        fence_rw_atomic
    F-33  Atomics perform after commit and older stores, amo_lw, full_stb, lock_handoff  --         --               crw_protocol
          aq holds younger loads (5.3)
    ===== ============================================== =============================== ========== ================ ============
@@ -561,14 +604,19 @@ The LR/SC features are listed below.
          either clears it (5.4)
    F-35  Write of another agent clears the reservation  lrsc_dma, random_shared         --         crw_amo          crw_protocol
          (5.4)
-   F-36  Write in the cycle of the LR is ordered before --                              --         crw_amo          --
-         it (5.4)
+   F-36  Write in the cycle of the LR is ordered before write_same_cycle                --         crw_amo          --
+         it, in the cycle of the SC after it (5.4)
    F-37  Guard of 64 cycles holds the writes of other   lrsc_dma, r2_fence_w            --         crw_amo, crw_bxb crw_protocol
          agents (5.4)
    F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff,       --         crw_amo          --
          expiry (5.4)                                   guard_own_write
-   F-97  Held write granted after the guard end, by     guard_own_write                 --         --               --
-         E + 5 for DMA and E + 7 for a store (5.4)
+   F-97  Held write granted after the guard end, by     guard_own_write,                --         --               --
+         E + 5 for DMA and E + 7 for a store (5.4)      guard_held_worst
+   F-99  Write behind a held write of its agent held by guard_next_write,               --         crw_amo          --
+         one guard at most (5.4)                        guard_write_chain,
+                                                        lrsc_write_stream
+   F-100 LR in the cycle in which the other guard ends  guard_end_lr                    --         crw_amo          --
+         arms its own guard (5.4)
    F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff,    --         crw_amo          crw_protocol
          write, same-cycle LRs alternate (5.4)          held_atomic_guard
    F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*, --         --               crw_protocol
@@ -588,7 +636,8 @@ The outcomes of section 5.5 of the interface specification are listed below.
    F-41  Load and older own store to the same bytes     dr1_drain, fwd_two_stores       crw_stb_tb --               crw_protocol
    F-42  Load and older own store with late data        fwd_two_stores                  crw_stb_tb --               crw_pipeline
    F-43  Load and older own unperformed atomic          amo_lw                          --         --               --
-   F-44  Two harts on one bank in one cycle             latency, throughput             --         crw_bxb          --
+   F-44  Two harts on one bank in one cycle             latency, throughput,            --         crw_bxb          --
+                                                        bank_rotation
    F-45  DMA and hart write to one word                 random_shared                   --         --               crw_protocol
    F-46  DMA write against a hart's LR/SC               lrsc_dma, lrsc_steady_dma       --         crw_amo          crw_protocol
    F-47  Other hart's store to a guarded granule        lrsc_steady, r2_fence_w         --         crw_bxb          crw_protocol
@@ -679,8 +728,8 @@ The reset features are listed below.
          (9)
    F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset,          crw_axs_tb --               --
          (9)                                            axi_reset
-   F-95  Write granted at reset completes, ungranted    reset_exact                     --         --               --
-         write dropped (9)
+   F-95  Write granted at reset completes, ungranted    reset_exact, reset_commit       --         --               --
+         write dropped, commit in r ignored (9)
    F-96  AMO granted in r carried out, in r + 1 dropped reset_exact                     --         --               --
          whole (9)
    F-72  First request accepted by the third cycle, a   reset, axi_reset_first          crw_axs_tb --               --
@@ -726,6 +775,55 @@ pins.
    F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset, reset_late    ``make pnr``
    F-91  DR-10 store-heavy throughput                              throughput                           --
    ===== ========================================================= ==================================== ===============
+
+3.13 Bound assertions
+---------------------
+
+The handshake, queue and reset assertions of the bound checkers are listed
+below. Each failed on a one-line fault planted in a copy of the RTL, or of
+the testbench where the testbench drives the signal, in the test named, and
+the copies were not kept. The checkers count the first reset after a random
+start one edge late, because a disable condition reads the reset after the
+clock edge while the properties sample the state before it.
+
+.. table:: Bound assertions
+
+   ===== ================================== ================================================ ==========================
+   No.   Checker and assertions             Rule (specification section)                     Planted fault seen in
+   ===== ================================== ================================================ ==========================
+   A-01  crw_top_chk a_req_stays            Hart request held with its payload until         random_private (testbench
+                                            accepted, withdrawn only in a squash cycle or in fault)
+                                            reset (4.2, 9)
+   A-02  crw_top_chk a_req_closed,          No request, CSR request or AXI transfer accepted reset, axi_reset_first
+         a_axi_closed                       while reset or the synchronized reset is low (9)
+   A-03  crw_top_chk a_hart_quiet,          Every ready and valid output low while reset is  reset, axi_reset
+         a_axi_quiet                        low (9)
+   A-04  crw_top_chk a_ar_stays,            AXI address and write data held until accepted,  axi_stall (testbench
+         a_aw_stays, a_w_stays              except in reset (8, 9)                           fault)
+   A-05  crw_agu_chk a_req_stays,           Request withdrawn at the unit only by a squash   random_private, reset
+         a_req_closed                       or the unit reset two cycles later, nothing
+                                            accepted in unit reset
+   A-06  crw_axs_chk m_ar_stays,            AXI request withdrawn only when the unit reset   axi_stall (testbench
+         m_aw_stays, m_w_stays              follows                                          fault)
+   A-07  crw_agu_chk a_lane_stays           Load word offered until granted unless squashed  latency
+                                            or waiting (4.7)
+   A-08  crw_agu_chk a_atom_slot_stays      Committed atomic keeps the slot until granted or latency_amo
+                                            held (4.7)
+   A-09  crw_stb_chk a_lane_stays,          Store half offered until granted with its        random_private
+         a_lane_stable, a_lane_bytes,       address, bytes change only by a merge (5.1, 5.6)
+         a_atom_stays
+   A-10  crw_stb_chk a_split_order          Upper write of a store over a 64-bit boundary    split_store_order
+                                            granted after every word of the lower write
+                                            (5.1)
+   A-11  crw_bxb_chk a_reset_quiet          No lane offer, grant or bank request in reset    axi_reset
+                                            (9)
+   A-12  crw_bxb_chk a_rr_legal,            Round robin per bank (5.6)                       random_shared
+         a_rr_moves, a_rr_keeps
+   A-13  crw_ldq_chk a_free_idx             Free index names a free entry                    ldq_full
+   A-14  crw_axs_chk a_arq_*, a_awq_*,      Queue counts and pointers agree, no overflow or  axi_mix, axi_stall,
+         a_wbuf_*, a_rbuf_*, a_bq_*,        underflow, outstanding bursts within limits (8)  axi_strobes, crw_axs_tb
+         a_rd_outst, a_wr_outst
+   ===== ================================== ================================================ ==========================
 
 4. Cover points
 ===============
