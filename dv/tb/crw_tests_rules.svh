@@ -217,18 +217,29 @@ endclass
 // granule, which the guard holds, then a FENCE with R in its successor set
 // and a load of a word X in another bank. Hart 1 then ends the guard with an
 // AMOSWAP of a new value to X, granted in E, which writes X at the end of
-// E + 1. Hart 0's atomic is offered from E + 1 and granted there in G. The
-// FENCE's barrier ends in P, the second cycle after the later of G and the
-// FENCE's acceptance, and the load, waiting since its acceptance, replays in
-// P or P + 1, so it answers in P + 2 or P + 3 with the new value of X. A
+// E + 1. Hart 0's atomic is offered from E + 1 and granted there in G,
+// unless a load of X holds the slot after losing X's bank to the AMOSWAP. A
 // FENCE with W in its predecessor set is accepted in G + 1, when the
-// atomic's slot is free, and the load behind it is accepted while its
-// barrier is pending.
+// atomic's slot is free. In some rounds a load of the atomic's word sits
+// between the atomic and the FENCE. It waits for the atomic and answers in
+// L, and with R in the predecessor set it keeps the barrier pending longer.
+//
+// The barrier ends in P, the second cycle after the latest of the FENCE's
+// acceptance, G and, with R in the predecessor set, L. The load of X is
+// pushed with the FENCE or at a swept cycle after the AMOSWAP. Accepted
+// before P - 1 it waits and replays in P + 1, so it answers in P + 3.
+// Accepted in P - 1 or later it does not wait and answers two cycles after
+// its acceptance. Both kinds must occur in each test.
 class crw_test_fence_after_atomic extends crw_test_rules;
-  localparam int ROUNDS = 30;
-  localparam int WAIT   = 14;
+  localparam int WAIT      = 14;
+  localparam int DELAYS    = 14;
+  localparam int ROUNDS    = 6 * DELAYS;
+  localparam int MIN_KIND  = 2;
 
   bit w_pred;
+  int waited;
+  int in_last;
+  int after_end;
 
   function new(crw_env env, bit w_pred);
     super.new(env);
@@ -238,19 +249,28 @@ class crw_test_fence_after_atomic extends crw_test_rules;
   // without W in the predecessor set: AMOADD and FENCE R,R, SC and FENCE R,R,
   // AMOSWAP and FENCE R,RW; with it: AMOADD and FENCE RW,RW, SC and
   // FENCE.TSO, AMOOR and FENCE W,R
-  task automatic round(int n, int kind);
+  task automatic round(int n, int kind, bit middle, int delay);
     bit [31:0] granule = AREA + 32'h1000 + 32'h40 * n;
     bit [31:0] lr_word = granule + 4 * (n % 2);
     bit [31:0] at_word = granule + 4 * ((n / 3) % 2);
-    bit [31:0] target  = AREA + 32'h1800 + 32'h40 * n + 4 * (2 + n % 6);
+    bit [31:0] target  = AREA + 32'h2800 + 32'h40 * n + 4 * (2 + n % 6);
     bit [31:0] value   = model.fresh_value(target, 4);
     crw_op     lr      = atomic_op(CRW_OP_LR, lr_word);
     crw_op     swap    = atomic_op(CRW_OP_AMOSWAP, target, value);
+    crw_op     mid     = mk(CRW_OP_LW, at_word);
     crw_op     ld      = mk(CRW_OP_LW, target);
     crw_op     held;
     crw_op     fe;
+    crw_op     ahead;
+    bit        r_pred;
+    longint    swap_edge;
+    longint    guard_end;
+    longint    offered;
     longint    grant;
+    longint    latest;
     longint    ends;
+    longint    expected;
+    string     how;
 
     case (kind)
       0: begin held = atomic_op(CRW_OP_AMOADD, at_word, 3);           fe = fence(4'b0010, 4'b0010); end
@@ -261,48 +281,94 @@ class crw_test_fence_after_atomic extends crw_test_rules;
                fe.op = CRW_OP_FENCE_TSO; end
       default: begin held = atomic_op(CRW_OP_AMOOR, at_word, 32'h100); fe = fence(4'b0001, 4'b0010); end
     endcase
+    r_pred = fe.pred[CRW_FENCE_R_BIT] || fe.op == CRW_OP_FENCE_TSO;
+    ahead  = middle ? mid : held;
 
     h[1].exec(lr);
     h[0].push(held);
+    if (middle) h[0].push(mid);
     h[0].push(fe);
-    h[0].push(ld);
-    wait_edge(lr.t_rsp + WAIT);
+    if (delay < 0) h[0].push(ld);
+    swap_edge = lr.t_rsp + WAIT;
+    step_to(swap_edge);
     h[1].push(swap);
+    if (delay >= 0) begin
+      if (delay > 0) step_to(swap_edge + delay);
+      h[0].push(ld);
+    end
     h[0].wait_quiet();
     h[1].wait_quiet();
-    grant = held.t_rsp - 2;
-    ends  = ((fe.t_issue > grant) ? fe.t_issue : grant) + 2;
 
-    check_op("held atomic not granted in the cycle after the guard ended", held, grant == swap.t_rsp - 1,
-             $sformatf("cycle %0d", swap.t_rsp - 1), $sformatf("cycle %0d", grant));
+    // end of the barrier
+    grant  = held.t_rsp - 2;
+    latest = (fe.t_issue > grant) ? fe.t_issue : grant;
+    if (middle && r_pred && mid.t_rsp > latest) latest = mid.t_rsp;
+    ends = latest + 2;
+
+    // A load of X accepted in E has lost X's bank to the AMOSWAP, which would
+    // otherwise have been granted later. The bank grants nothing in E + 1,
+    // so the load holds the slot through E + 2.
+    guard_end = swap.t_rsp - 2;
+    offered   = (ld.t_issue == guard_end) ? guard_end + 3 : guard_end + 1;
+    check_op("held atomic not granted in the first cycle it could take the slot after the guard ended", held,
+             grant == offered, $sformatf("cycle %0d (E %s)", offered, offset(offered - guard_end)),
+             $sformatf("cycle %0d (E %s)", grant, offset(grant - guard_end)));
     if (w_pred)
       check_op("FENCE with W in its predecessor set not accepted when the atomic's slot was freed", fe,
                fe.t_issue == grant + 1, $sformatf("cycle %0d", grant + 1), $sformatf("cycle %0d", fe.t_issue));
     else
-      check_op("FENCE R behind a held atomic not accepted at once", fe, fe.t_issue == held.t_issue + 1,
-               $sformatf("cycle %0d", held.t_issue + 1), $sformatf("cycle %0d", fe.t_issue));
-    check_op("load behind the FENCE not accepted in the next cycle", ld, ld.t_issue == fe.t_issue + 1,
-             $sformatf("cycle %0d", fe.t_issue + 1), $sformatf("cycle %0d", ld.t_issue));
-    check_op("load answered while the FENCE's barrier was pending", ld, ld.t_rsp >= ends + 2,
-             $sformatf("cycle %0d or later (G + %0d)", ends + 2, ends + 2 - grant),
-             $sformatf("cycle %0d (G + %0d)", ld.t_rsp, ld.t_rsp - grant));
-    check_op("load answered late after the FENCE's barrier ended", ld, ld.t_rsp <= ends + 3,
-             $sformatf("cycle %0d or earlier (G + %0d)", ends + 3, ends + 3 - grant),
-             $sformatf("cycle %0d (G + %0d)", ld.t_rsp, ld.t_rsp - grant));
+      check_op("FENCE R behind a held atomic not accepted at once", fe, fe.t_issue == ahead.t_issue + 1,
+               $sformatf("cycle %0d", ahead.t_issue + 1), $sformatf("cycle %0d", fe.t_issue));
+    if (delay < 0 && !middle)
+      check_op("load behind the FENCE not accepted in the next cycle", ld, ld.t_issue == fe.t_issue + 1,
+               $sformatf("cycle %0d", fe.t_issue + 1), $sformatf("cycle %0d", ld.t_issue));
+
+    // wait or no wait by the acceptance cycle
+    if (ld.t_issue < ends - 1) begin
+      expected = ends + 3;
+      how      = "accepted before the barrier's last pending cycle, replayed in the cycle after its end";
+      waited++;
+    end else begin
+      expected = ld.t_issue + 2;
+      if (ld.t_issue == ends - 1) begin
+        how = "accepted in the barrier's last pending cycle, no wait";
+        in_last++;
+      end else begin
+        how = "accepted after the barrier ended, no wait";
+        after_end++;
+      end
+    end
+    check_op({"load behind the FENCE ", how}, ld, ld.t_rsp == expected,
+             $sformatf("cycle %0d (G %s, barrier ends in G %s)", expected, offset(expected - grant), offset(ends - grant)),
+             $sformatf("cycle %0d (G %s, accepted in G %s)", ld.t_rsp, offset(ld.t_rsp - grant), offset(ld.t_issue - grant)));
     check_value("load behind the FENCE and the held atomic", 0, ld, value, ld.rdata);
-    crw_log::note($sformatf("round %0d: %s held %0d cycles, %s accepted in G %s, load in G %s answered in G %s",
-                            n, held.name(), held.t_rsp - held.t_issue, fe.name(), offset(fe.t_issue - grant),
-                            offset(ld.t_issue - grant), offset(ld.t_rsp - grant)));
+    crw_log::note($sformatf("round %0d: %s held %0d cycles, %s%s accepted in G %s, barrier ends in G %s, load in G %s answered in G %s",
+                            n, held.name(), held.t_rsp - held.t_issue, middle ? "load of its word, " : "", fe.name(),
+                            offset(fe.t_issue - grant), offset(ends - grant), offset(ld.t_issue - grant),
+                            offset(ld.t_rsp - grant)));
     wait_quiet();
   endtask
 
   virtual task body();
-    settle(AREA + 32'h1000, 32'h1000 / 4);
+    int start = $urandom_range(0, ROUNDS - 1);
+    settle(AREA + 32'h1000, ROUNDS * 16);
+    settle(AREA + 32'h2800, ROUNDS * 16);
     h[0].gap_pct          = 0;
     h[1].gap_pct          = 0;
     h[0].commit_delay_max = 0;
     h[1].commit_delay_max = 0;
-    for (int n = 0; n < ROUNDS; n++) round(n, 3 * w_pred + n % 3);
+
+    // every kind, with and without the middle load, at every delay
+    for (int n = 0; n < ROUNDS; n++) begin
+      int k = (n + start) % ROUNDS;
+      round(n, 3 * w_pred + k % 3, (k / 3) % 2, k / 6 - 1);
+    end
+    expect_true(waited >= MIN_KIND, "too few loads accepted before the barrier's last pending cycle", 0, AREA,
+                $sformatf("%0d or more", MIN_KIND), $sformatf("%0d of %0d", waited, ROUNDS));
+    expect_true(in_last >= MIN_KIND, "too few loads accepted in the barrier's last pending cycle", 0, AREA,
+                $sformatf("%0d or more", MIN_KIND), $sformatf("%0d of %0d", in_last, ROUNDS));
+    crw_log::note($sformatf("loads accepted before the last pending cycle: %0d, in it: %0d, after the end: %0d",
+                            waited, in_last, after_end));
   endtask
 endclass
 
