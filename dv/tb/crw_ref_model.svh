@@ -95,6 +95,7 @@ class crw_ref_model;
   longint       barriers[2][$];
   crw_fence_rec fences[2][$];
   crw_op        loads[2][$];
+  crw_op        atomics[2][$];
   crw_op        acquires[2][$];
   crw_obs       obs[2][bit [31:0]];
   crw_obs       unretired[2][bit [31:0]][$];
@@ -747,13 +748,19 @@ class crw_ref_model;
         tighten_older(hart, o.seq, t - 1);
         barriers[hart].push_back(o.seq);
       end
-      if (succ[CRW_FENCE_R_BIT] && pred[CRW_FENCE_R_BIT]) begin
+      // Older LR, SC and AMO are granted before the barrier ends, whatever
+      // the predecessor set, so a load behind it reads after their grant.
+      if (succ[CRW_FENCE_R_BIT]) begin
         crw_fence_rec f = new();
         f.seq = o.seq;
-        for (int i = 0; i < loads[hart].size(); i++) if (loads[hart][i].seq < o.seq) f.older.push_back(loads[hart][i]);
-        fences[hart].push_back(f);
+        for (int i = 0; i < loads[hart].size(); i++)
+          if (loads[hart][i].seq < o.seq && (pred[CRW_FENCE_R_BIT] || loads[hart][i].op == CRW_OP_LR))
+            f.older.push_back(loads[hart][i]);
+        for (int i = 0; i < atomics[hart].size(); i++) if (atomics[hart][i].seq < o.seq) f.older.push_back(atomics[hart][i]);
+        if (f.older.size() > 0) fences[hart].push_back(f);
       end
     end
+    if (o.op == CRW_OP_SC || crw_is_amo(o.op)) atomics[hart].push_back(o);
     if (crw_is_atomic(o.op) && o.aq) acquires[hart].push_back(o);
   endfunction
 
@@ -778,6 +785,7 @@ class crw_ref_model;
     end
     for (int i = fences[hart].size() - 1; i >= 0; i--) if (fences[hart][i].seq >= from_seq) fences[hart].delete(i);
     for (int i = acquires[hart].size() - 1; i >= 0; i--) if (acquires[hart][i].seq >= from_seq) acquires[hart].delete(i);
+    for (int i = atomics[hart].size() - 1; i >= 0; i--) if (atomics[hart][i].seq >= from_seq) atomics[hart].delete(i);
     for (int i = loads[hart].size() - 1; i >= 0; i--) if (loads[hart][i].seq >= from_seq) loads[hart].delete(i);
     begin
       longint gone[$];
@@ -800,7 +808,7 @@ class crw_ref_model;
     end
   endfunction
 
-  // Earliest edge at which a load may read, from FENCE R,R and aq barriers
+  // Earliest edge at which a load may read, from FENCE and aq barriers
   function longint read_floor(int hart, crw_op o, output string why);
     longint floor = o.t_issue;
     why = "";
@@ -848,6 +856,7 @@ class crw_ref_model;
     int     size = crw_size(o.op);
     expected = "";
     seen = $sformatf("data 0x%08h fault %0d cause %0d", o.rsp_data, o.rsp_fault, o.rsp_cause);
+    for (int i = atomics[hart].size() - 1; i >= 0; i--) if (atomics[hart][i] == o) atomics[hart].delete(i);
 
     if (o.rsp_fault !== o.exp_fault || (o.exp_fault && o.rsp_cause !== o.exp_cause)) begin
       expected = o.exp_fault ? $sformatf("fault cause %0d", o.exp_cause) : "no fault";
@@ -1033,6 +1042,7 @@ class crw_ref_model;
       pending[h].delete();
       fences[h].delete();
       acquires[h].delete();
+      atomics[h].delete();
       loads[h].delete();
       resv_valid[h] = 0;
 
