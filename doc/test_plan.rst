@@ -263,8 +263,10 @@ The top-level tests are listed below with the seed they run at.
                                  reservation valid, one granted in the cycle of its SC is
                                  ordered after the SC, which succeeds (5.4)
    fence_r_atomic          241   A load behind a FENCE R,R or R,RW that follows an AMO or SC
-                                 held by the other hart's guard waits for the atomic and
-                                 returns the value written before it (4.2, 4.7)
+                                 held by the other hart's guard, placed at 14 points across
+                                 the end of the barrier: accepted before its last pending cycle
+                                 it replays exactly in the cycle after the barrier ends, later
+                                 it does not wait, and it returns the atomic's value (4.2, 4.7)
    fence_rw_atomic         242   The same with FENCE RW,RW, FENCE.TSO and FENCE W,R, accepted
                                  in the cycle after the atomic's grant (4.2, 4.7)
    guard_end_lr            243   An LR granted in the cycle the other hart's guard runs out or
