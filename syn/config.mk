@@ -47,9 +47,14 @@ export PLACE_DENSITY        = 0.60
 export HOLD_SLACK_MARGIN    = 0.2
 export SETUP_SLACK_MARGIN   = 0.0
 
+# The routing stage clears HOLD_SLACK_MARGIN, so the hold repair on the
+# detailed routes reads this copy.
+export ROUTE_HOLD_MARGIN    = $(HOLD_SLACK_MARGIN)
+
 export PRE_CTS_TCL           = $(SYN_DIR)/reset_arcs.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/reset_arcs.tcl
 export PRE_DETAIL_ROUTE_TCL  = $(SYN_DIR)/reset_arcs.tcl
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)/route_hold.tcl
 export PRE_FINAL_REPORT_TCL  = $(SYN_DIR)/reset_arcs.tcl
 
 # ---------------------------------------------------------------- finishing
