@@ -61,3 +61,6 @@ export PRE_FINAL_REPORT_TCL  = $(SYN_DIR)/reset_arcs.tcl
 # Fill cells only, because the decap cells break rule M1.b.
 export FILL_CELLS            = sg13g2_fill_1 sg13g2_fill_2
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
+
+# ---------------------------------------------------------------- netlist for LVS
+export CDL_FILE              = $(CELL_DIR)/cdl/sg13g2_stdcell.cdl $(SRAM_DIR)/cdl/$(SRAM).cdl

@@ -133,3 +133,6 @@ foreach corner $corners {
 }
 
 close $channel
+
+# ---------------------------------------------------------------- netlist for LVS
+write_cdl -masters $::env(CDL_FILE) $::env(RESULTS_DIR)/6_final.cdl
