@@ -199,7 +199,8 @@ settings of ``syn/config.mk``. The floorplan is listed below.
                          (to VSS), and reach the TopMetal1 straps.
    Signal layers         Metal2 to Metal5
    Corners               slow (1.08 V, 125 C) and fast (1.32 V, -40 C, macro -55 C)
-   Hold repair margin    0.2 ns
+   Hold repair           0.2 ns margin, after clock tree synthesis, on the global
+                         routes, and on the detailed routes with extracted wires
    Cell timing           Liberty views of the PDK, as in synthesis
    ===================== ==============================================================
 
@@ -222,6 +223,20 @@ net had been buffered as a chain of some thirty buffers (7 ns), and the path
 from the synchronizer through a clear to an SRAM address pin missed setup by
 1.86 ns at the slow corner. No RTL change was needed.
 
+Hold is repaired to a margin of 0.2 ns at both corners. The stock flow does
+this after clock tree synthesis and on the global routes, with wires
+estimated from the global routes. On the AXI write data inputs that estimate
+was about 0.1 ns more favourable than the extracted wires of the routed
+layout at the fast corner, so these paths ended under the margin (+0.085 ns).
+A further repair on the global routes alone, run last in that stage, still
+gave +0.079 ns after routing. The layout therefore repairs hold once more
+after detailed routing (``syn/route_hold.tcl``). The routed wires are
+extracted with the platform's rules, the repair runs on them, the changed
+cells are legalized, the changed nets get new global routes, their detailed
+wires are removed, and the router runs again. In the ``make pnr`` run this
+step added 3,452 hold buffers (224 ends were under the margin), and the
+router ended with no violation.
+
 9. Layout results
 =================
 
@@ -236,14 +251,15 @@ layout are listed below.
    ===================================== ========================================
    Figure                                Value
    ===================================== ========================================
-   Routed nets                           99,376
+   Routed nets                           102,828
    Unrouted nets                         0
    Router DRC violations                 0
    Core area                             6.741 mm2
-   Utilization, macros included          79.8 %
-   Cells, macros included                98,779
-   Flow run time (4 threads)             198 s, sum of the flow's stages
-   Run time of ``make pnr``              401 s, synthesis and checks included
+   Utilization, macros included          80.1 %
+   Cells, macros included                102,231
+   Hold buffers added after routing      3,452
+   Flow run time (3 threads)             180 s, sum of the flow's stages
+   Run time of ``make pnr``              410 s, synthesis and checks included
    ===================================== ========================================
 
 The cell count includes the clock tree, the buffers and the hold buffers
@@ -257,18 +273,14 @@ corner are listed below.
    ===================================== ========== ==========
    Worst setup slack                     +2.55 ns   +5.61 ns
    Total negative setup slack            0.00 ns    0.00 ns
-   Worst hold slack                      +0.26 ns   +0.085 ns
+   Worst hold slack                      +0.64 ns   +0.22 ns
    Total negative hold slack             0.00 ns    0.00 ns
-   Worst recovery slack                  +10.31 ns  +13.19 ns
-   Worst removal slack                   +0.89 ns   +0.20 ns
+   Worst recovery slack                  +10.09 ns  +13.10 ns
+   Worst removal slack                   +1.10 ns   +0.28 ns
    ===================================== ========== ==========
 
-Note that the worst hold slack at the fast corner (+0.085 ns) is less than
-the 0.2 ns margin of the hold repair. The repair did not reach the margin on
-the AXI write data paths. After it, the timing estimate of global routing
-still gave 0.00 ns at the fast corner from ``s_axi_wdata[57]`` to
-``u_axs.wb_data`` and counted one hold violation. The routed layout with
-extracted wires meets hold on every path.
+The worst hold slack is above the 0.2 ns margin of the hold repair at both
+corners.
 
 10. Worst paths by corner
 =========================
@@ -282,16 +294,16 @@ The three worst paths of each check and corner are listed below.
    ====== ====== ============================================ ============================================ ==========
    slow   setup  ``g_bank[7]`` macro 0 ``A_DOUT[2]`` (AMO)    ``g_bank[7]`` macro 0 ``A_DIN[15]``          +2.55
    slow   setup  ``g_bank[0]`` macro 0 ``A_DOUT[1]`` (AMO)    ``g_bank[0]`` macro 0 ``A_DIN[6]``           +2.57
-   slow   setup  ``g_bank[4]`` macro 1 ``A_DOUT[4]`` (AMO)    ``g_bank[4]`` macro 0 ``A_DIN[5]``           +2.76
+   slow   setup  ``g_bank[3]`` macro 0 ``A_DOUT[15]`` (AMO)   ``g_bank[3]`` macro 1 ``A_DIN[15]``          +2.65
    fast   setup  ``h0_req_addr[0]``                           ``h0_req_ready``                             +5.61
    fast   setup  ``h1_req_op[2]``                             ``h1_req_ready``                             +5.95
    fast   setup  ``rst_ni``                                   ``h0_rsp_valid``                             +6.13
-   slow   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.26
-   slow   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.28
-   slow   hold   ``s_axi_wdata[45]``                          ``u_axs.wb_data``                            +0.28
-   fast   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.085
-   fast   hold   ``s_axi_wdata[15]``                          ``u_axs.wb_data``                            +0.09
-   fast   hold   ``s_axi_wdata[45]``                          ``u_axs.wb_data``                            +0.10
+   slow   hold   ``s_axi_rready``                             ``u_axs.rb_head_q``                          +0.64
+   slow   hold   ``h0_sd_valid``                              ``u_hart0.u_stb.dv_q``                       +0.66
+   slow   hold   ``h0_sd_valid``                              ``u_hart0.u_stb.data_q``                     +0.71
+   fast   hold   ``u_axs.awq_addr[2][22]``                    ``u_axs.awq_addr[2][22]``                    +0.22
+   fast   hold   ``u_axs.awq_addr[1][17]``                    ``u_axs.awq_addr[1][17]``                    +0.22
+   fast   hold   ``u_axs.awq_addr[3][22]``                    ``u_axs.awq_addr[3][22]``                    +0.22
    ====== ====== ============================================ ============================================ ==========
 
 The worst setup paths at the slow corner are the AMO write of the second RMW
@@ -299,8 +311,10 @@ cycle. The clock-to-output of the macro takes 8.95 ns of the 13.21 ns of the
 worst path, which runs from bit 2 of the low half of the word to the data
 input of bit 15 of the same half. The AMO path kept +4.58 ns in the path
 report of synthesis, with ideal clocks and wire loads by fan-out. The worst
-hold paths at both corners run from the AXI write data input to the write
-buffer of the AXI slave.
+hold paths at the slow corner start at inputs. At the fast corner they are the
+hold loops of the AXI write address queue, each from a register back to
+itself. The AXI write data paths, which were the worst before hold was
+repaired on the detailed routes, now keep more than 0.2 ns.
 
 11. Hold on macro pins
 ======================
@@ -315,12 +329,12 @@ below.
    ========== ====== ========== ==========
    Pins       Count  Slow (ns)  Fast (ns)
    ========== ====== ========== ==========
-   ``A_DIN``  256    +0.67      +0.11
-   ``A_ADDR`` 192    +0.71      +0.13
-   ``A_BM``   256    +0.67      +0.17
-   ``A_MEN``  16     +0.91      +0.18
-   ``A_WEN``  16     +1.03      +0.23
-   ``A_REN``  16     +1.02      +0.25
+   ``A_DIN``  256    +0.96      +0.25
+   ``A_ADDR`` 192    +0.96      +0.25
+   ``A_BM``   256    +0.99      +0.26
+   ``A_MEN``  16     +1.16      +0.29
+   ``A_WEN``  16     +1.06      +0.25
+   ``A_REN``  16     +1.15      +0.29
    ========== ====== ========== ==========
 
 12. Reset path
@@ -336,21 +350,21 @@ worst paths are listed below.
    ============================== ====== ============================================== ==========
    Check                          Corner Worst path                                     Slack (ns)
    ============================== ====== ============================================== ==========
-   Reset to SRAM pins, setup      slow   clear of ``u_hart0.u_stb.head_ptr_q`` to       +3.57
+   Reset to SRAM pins, setup      slow   clear of ``u_hart0.u_stb.committed_q`` to      +3.17
                                          ``g_bank[3]`` macro 0 ``A_ADDR[6]``
-   Reset to SRAM pins, setup      fast   clear of ``u_hart0.u_stb.head_ptr_q`` to       +10.33
-                                         ``g_bank[3]`` macro 0 ``A_ADDR[6]``
-   Reset to SRAM pins, hold       slow   clear of ``g_bank[3].u_bank.rmw_active_q`` to  +2.79
+   Reset to SRAM pins, setup      fast   clear of ``u_hart0.u_stb.committed_q`` to      +10.18
+                                         ``g_bank[3]`` macro 1 ``A_ADDR[6]``
+   Reset to SRAM pins, hold       slow   clear of ``g_bank[3].u_bank.rmw_active_q`` to  +3.31
                                          ``g_bank[3]`` macro 1 ``A_DIN[0]``
-   Reset to SRAM pins, hold       fast   clear of ``g_bank[3].u_bank.rmw_active_q`` to  +1.01
-                                         ``g_bank[3]`` macro 1 ``A_DIN[0]``
-   Recovery                       slow   ``u_hart0.u_mpu.cfg_q``                        +10.31
-   Recovery                       fast   ``u_hart0.u_mpu.cfg_q``                        +13.19
-   Removal                        slow   ``u_axs.rb_data``                              +0.89
-   Removal                        fast   ``u_axs.rb_data``                              +0.20
+   Reset to SRAM pins, hold       fast   clear of ``u_hart1.u_stb.mask_q`` to           +1.21
+                                         ``g_bank[5]`` macro 1 ``A_BM[6]``
+   Recovery                       slow   ``u_hart0.u_mpu.cfg_q``                        +10.09
+   Recovery                       fast   ``u_hart0.u_mpu.cfg_q``                        +13.10
+   Removal                        slow   ``u_axs.rb_data``                              +1.10
+   Removal                        fast   ``u_axs.rb_data``                              +0.28
    ============================== ====== ============================================== ==========
 
-At the slow corner the clear of the worst recovery path is reached 5.80 ns
+At the slow corner the clear of the worst recovery path is reached 6.02 ns
 after the clock edge, against 8.90 ns for the latest clear in the first
 layout.
 
@@ -360,7 +374,7 @@ layout.
 The routed netlist is proved equal to the RTL by the equivalence checker,
 with the 16 macros compared at their pins. The reference is the RTL with
 ``SYNTHESIS`` defined, and only exit status 0 of the checker passes. The check
-passed in just over one minute. What the pass claims is listed below.
+passed in about 100 seconds. What the pass claims is listed below.
 
 .. table:: Claims of the equivalence check (``make pnr``)
 
@@ -377,6 +391,20 @@ passed in just over one minute. What the pass claims is listed below.
                                   glitch guard is a best-effort check
    ============================== ==============================================================
 
+A proof with registers paired one to one was tried once, outside ``make
+pnr``, on the synthesized netlist. Paired as it stands, the reference has 66
+constant register bits, 36 that no output depends on and 2 that synthesis
+merged into one, and none of them has a partner in the netlist, so the
+checker gave no answer. The checker's option for registers that nothing
+reads works only with registers unpaired. The attempt therefore trimmed a
+copy of the reference (not the RTL) with Yosys: flip-flops split into bits,
+constant bits replaced by their constants, and flip-flops outside the input
+cone of the outputs removed. That took the reference from 7,690 to 7,605
+register bits, but the checker again gave no answer (exit 2). The trim found
+16 bits constant that the netlist still holds as registers, the cone step
+removed none of the 36 unread bits, and one merged pair was left. The paired
+proof was not run on the routed netlist.
+
 The netlist reset check of section 6 is also run on the routed netlist, with
 the same testbench, and passed.
 
@@ -385,15 +413,28 @@ the same testbench, and passed.
 
 The following checks were not run:
 
-- A full design rule check and LVS of the merged GDS. The router reports no
-  violation, and the power grid analysis of the flow finds every shape of VDD
-  and VSS connected. The minimal KLayout deck of the flow's platform was run
-  once by hand on the GDS of an earlier ``make pnr`` run and stopped after 25
-  minutes, within its density rules. The width and spacing rules of Activ,
-  GatPoly, Cont and Metal1 to Metal5 found no violation. The global density rules of Activ and
-  of Metal1 to Metal5 each reported one violation, as no fill was inserted.
-  The rules after them (local coverage, vias, top metals and pins) were not
-  reached.
+- A complete design rule check and LVS of the merged GDS. The router reports
+  no violation, and the power grid analysis of the flow finds every shape of
+  VDD and VSS connected. The PDK's own KLayout rule check (its rule tables,
+  its additional rules and its density rules, in deep mode, with the macros
+  as the PDK provides them) and its LVS were started by hand with
+  ``syn/drc_lvs.py`` on the merged GDS of a layout made before the hold
+  repair on the detailed routes was added. The layout then differed from the
+  one of section 9 only by those hold buffers and the routes they changed.
+  Both ran at the lowest priority on a shared machine, and both were stopped
+  after 1 h 44 min. The LVS netlist is the routed netlist written as CDL by
+  the flow, with the PDK's cell and macro netlists.
+- The LVS had extracted every device of the layout and had not finished the
+  comparison when it was stopped, so it gave no result.
+- The additional rules of the PDK were stopped after 41 minutes without a
+  result, so that the rule tables could start. Nine rule tables finished
+  (Activ, Activ filler, ContBar, GatPoly, GatPoly filler, NPN substrate tie,
+  NWell, PWell block and Schottky diode), all with no violation. Cont and
+  ThickGateOx were running when the check was stopped, and the others were
+  not reached. The density rules finished with 83 violations, all of the
+  kind expected with no fill inserted: the global density of Activ, Metal1
+  to Metal5, TopMetal1 and TopMetal2 (one each), and the local density of
+  Metal2 to Metal5 (75).
 - Crosstalk, and IR drop with switching activity.
 - A top-level test with traffic on the routed netlist. The netlist tests of
   section 7 run on the synthesized netlist, and the reset check is the only
