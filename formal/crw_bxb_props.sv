@@ -25,18 +25,7 @@ module crw_bxb_props (
     input logic [7:0]  bank_req
 );
 
-  // Assertions wait for the first reset, because a random start state
-  // is legal until the synchronized reset has reached the units.
-  logic reset_seen = 1'b0;
-
-  // The first reset counts one edge late, because disable iff reads the
-  // reset after the edge while the properties sample the state before it.
-  logic reset_hit = 1'b0;
-
-  always @(posedge clk) begin
-    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
-    reset_seen <= reset_hit;
-  end
+  `include "crw_chk_reset.svh"
 
   localparam logic [1:0] KIND_LR  = 2'd1;
   localparam logic [1:0] KIND_AMO = 2'd3;

@@ -1,3 +1,4 @@
++incdir+dv/checkers
 formal/crw_bxb_props.sv
 formal/crw_amo_props.sv
 formal/crw_stb_props.sv

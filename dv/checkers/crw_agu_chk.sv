@@ -95,18 +95,7 @@ module crw_agu_chk (
   input logic                              is_squashed;
   input logic                              pass_cut;
 
-  // Assertions wait for the first reset, because a random start state
-  // is legal until the synchronized reset has reached the units.
-  logic reset_seen = 1'b0;
-
-  // The first reset counts one edge late, because disable iff reads the
-  // reset after the edge while the properties sample the state before it.
-  logic reset_hit = 1'b0;
-
-  always @(posedge clk) begin
-    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
-    reset_seen <= reset_hit;
-  end
+  `include "crw_chk_reset.svh"
 
   // ---------------------------------------------------------------- derived
   function automatic logic at_or_after(input logic [CRW_TAG_W-1:0] tag,

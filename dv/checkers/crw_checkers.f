@@ -1,3 +1,4 @@
++incdir+dv/checkers
 dv/checkers/crw_agu_chk.sv
 dv/checkers/crw_amo_chk.sv
 dv/checkers/crw_axs_chk.sv

@@ -116,18 +116,7 @@ module crw_stb_chk (
   input logic [DEPTH*CRW_KIND_W-1:0]       kind_q;
   input logic                              merge;
 
-  // Assertions wait for the first reset, because a random start state
-  // is legal until the synchronized reset has reached the units.
-  logic reset_seen = 1'b0;
-
-  // The first reset counts one edge late, because disable iff reads the
-  // reset after the edge while the properties sample the state before it.
-  logic reset_hit = 1'b0;
-
-  always @(posedge clk) begin
-    if (rst_ni !== 1'b1) reset_hit <= 1'b1;
-    reset_seen <= reset_hit;
-  end
+  `include "crw_chk_reset.svh"
 
   // ---------------------------------------------------------------- derived
   function automatic logic [DEPTH-1:0] span(input logic [PTR_W-1:0] from,

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 +incdir+dv/tb
 rtl/crw_axs_agen.v
 rtl/crw_axs.v

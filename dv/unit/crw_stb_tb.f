@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/checkers
 rtl/crw_stb_fwd.v
 rtl/crw_stb.v
 dv/unit/crw_stb_tb.sv
