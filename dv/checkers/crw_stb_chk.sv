@@ -165,43 +165,49 @@ module crw_stb_chk (
   end
 
   // ---------------------------------------------------------------- split stores
-  // Stores over a 64-bit boundary, by tag: the lower 64-bit word, the 32-bit
-  // words of the lower write not yet granted, and the tag of the slot that
-  // carries the lower write, which a merge at commit moves to an older slot.
-  logic [CRW_TAG_W-1:0]    head_tag;
+  // Stores over a 64-bit boundary, by the slot of their upper write: the
+  // 32-bit words of the lower write not yet granted, and the slot that carries
+  // the lower write, which a merge at commit moves to an older slot. Slots are
+  // used rather than tags, because a committed entry may share its tag with a
+  // younger request after a squash. Once the lower write is granted its slot
+  // may be taken again, so the record no longer follows that slot.
   logic [1:0]              lane_grant;
-  logic [63:0]             split_q;
-  logic [CRW_DWADDR_W-1:0] split_lower_q [64];
-  logic [1:0]              split_left_q  [64];
-  logic [CRW_TAG_W-1:0]    split_host_q  [64];
+  logic [DEPTH-1:0]        upper_q;
+  logic [CRW_DWADDR_W-1:0] upper_lower_dw_q [DEPTH];
+  logic [1:0]              upper_left_q     [DEPTH];
+  logic [IDX_W-1:0]        upper_host_q     [DEPTH];
+  logic [IDX_W-1:0]        alloc_upper_idx;
 
   function automatic logic [1:0] halves(input logic [CRW_DW_BYTES-1:0] mask);
     return {|mask[HALF+:HALF], |mask[0+:HALF]};
   endfunction
 
-  assign head_tag   = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
-  assign lane_grant = st_gnt_is & st_valid_is;
+  assign lane_grant      = st_gnt_is & st_valid_is;
+  assign alloc_upper_idx = alloc_idx_is + 1'b1;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      split_q <= '0;
+      upper_q <= '0;
     end else begin
-      for (int t = 0; t < 64; t++) begin
-        if (split_q[t] && lane_store && split_host_q[t] == head_tag
-            && st_dwaddr_is == split_lower_q[t]) begin
-          split_left_q[t] <= split_left_q[t] & ~lane_grant;
+      for (int u = 0; u < DEPTH; u++) begin
+        if (upper_q[u] && lane_store && head_idx == upper_host_q[u]
+            && st_dwaddr_is == upper_lower_dw_q[u]) begin
+          upper_left_q[u] <= upper_left_q[u] & ~lane_grant;
         end
-        if (split_q[t] && merge && cmt_tag == CRW_TAG_W'(t)) begin
-          split_host_q[t] <= tag_q[last_idx_q*CRW_TAG_W+:CRW_TAG_W];
-          split_left_q[t] <= split_left_q[t]
+        if (upper_q[u] && upper_left_q[u] != 2'b00 && merge && upper_host_q[u] == cmt_idx) begin
+          upper_host_q[u] <= last_idx_q;
+          upper_left_q[u] <= upper_left_q[u]
                              | halves(mask_q[last_idx_q*CRW_DW_BYTES+:CRW_DW_BYTES]);
         end
       end
       if (alloc_valid_is) begin
-        split_q[alloc_tag_is]       <= alloc_two_is && alloc_kind_is == CRW_KIND_STORE;
-        split_lower_q[alloc_tag_is] <= alloc_dwaddr_is;
-        split_left_q[alloc_tag_is]  <= halves(alloc_mask0_is);
-        split_host_q[alloc_tag_is]  <= alloc_tag_is;
+        upper_q[alloc_idx_is] <= 1'b0;
+        if (alloc_two_is) begin
+          upper_q[alloc_upper_idx]          <= alloc_kind_is == CRW_KIND_STORE;
+          upper_lower_dw_q[alloc_upper_idx] <= alloc_dwaddr_is;
+          upper_left_q[alloc_upper_idx]     <= halves(alloc_mask0_is);
+          upper_host_q[alloc_upper_idx]     <= alloc_idx_is;
+        end
       end
     end
   end
@@ -376,10 +382,9 @@ module crw_stb_chk (
   // The upper write of a store over a 64-bit boundary is granted only after
   // the lower write has been granted in every word.
   a_split_order: assert property (
-      lane_store && lane_grant != 2'b00 && split_q[head_tag]
-      && st_dwaddr_is == split_lower_q[head_tag] + 1'b1
-      |-> split_left_q[head_tag] == 2'b00)
-    else $error("upper write of split store %0d granted before its lower write", head_tag);
+      lane_store && lane_grant != 2'b00 && upper_q[head_idx]
+      |-> upper_left_q[head_idx] == 2'b00)
+    else $error("upper write of a split store in slot %0d granted before its lower write", head_idx);
 
   a_drain_frees: assert property (
       lane_busy && lane_store && (st_valid_is & ~st_gnt_is) == '0
