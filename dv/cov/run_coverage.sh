@@ -42,9 +42,15 @@ runs=()
 if [ -f "$top_f" ] && [ -s "$tests" ]; then
   echo "coverage: building crw_tb from $top_f"
   build crw_tb "$top_f" || fail "build of crw_tb failed"
+  # The longest runs start first, so that they do not set the end of the run.
+  long_runs=()
   while read -r name seed start _; do
-    runs+=("top crw_tb $name $seed${start:+ $start}")
+    case $name in
+      latency*|throughput) long_runs+=("top crw_tb $name $seed${start:+ $start}") ;;
+      *) runs+=("top crw_tb $name $seed${start:+ $start}") ;;
+    esac
   done < <(grep -vE '^\s*(#|$)' "$tests")
+  runs=("${long_runs[@]}" "${runs[@]}")
 else
   echo "coverage: top-level testbench or test list missing, unit testbenches only"
 fi
@@ -71,7 +77,9 @@ run_one() {
     args+=(+verilator+rand+reset+0)
   fi
   local status=0
-  timeout 1200 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
+  # A wall-clock guard against a stuck simulator only. Every test has its own
+  # cycle watchdog, and latency_amo alone takes about 1,000 s in this build.
+  timeout 2400 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
      && ! grep -qE "^$top: FAIL|Assertion failed|%Error" "$log"; then
     echo "PASS $name $seed" >"$log.result"
