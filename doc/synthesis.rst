@@ -43,15 +43,15 @@ The overall results of ``make synth`` are listed below.
    ===================================== ============================
    Figure                                Value
    ===================================== ============================
-   Cells                                 78,145
-   Registers                             7,586
+   Cells                                 77,555
+   Registers                             7,589
    SRAM macros                           16
-   Area, macros included                 5.147 mm2
-   Area, standard cells only             1.025 mm2
+   Area, macros included                 5.148 mm2
+   Area, standard cells only             1.026 mm2
    Area, macros only                     4.122 mm2
-   Worst slack, path report (sign-off)   +1.88 ns
+   Worst slack, path report (sign-off)   +2.52 ns
    Total negative slack, path report     0.00 ns
-   Shortest period, layout estimate      10.79 ns
+   Shortest period, layout estimate      10.83 ns
    ===================================== ============================
 
 4. Worst slack by stage
@@ -60,30 +60,31 @@ The overall results of ``make synth`` are listed below.
 The worst path of each pipeline stage in the path report is listed below.
 In C1 the AMO path of the two-cycle read-modify-write comes first, because it
 holds the macro clock-to-output (8.97 ns), the AMO ALU and the macro data
-setup in one cycle. The CSR rows are the paths of the PMP registers, whose
-region bounds are loaded one cycle after a CSR write.
+setup in one cycle. The AMO path is also the worst path of the groups from
+registers to a macro input and from a macro to other registers, so it is
+listed once. The CSR rows are the paths of the PMP registers, whose region
+bounds are loaded one cycle after a CSR write.
 
 .. table:: Worst slack by stage (``make synth``, path report)
 
    ===== =============================================================== ==========
    Stage Path                                                            Slack (ns)
    ===== =============================================================== ==========
-   C0    ``h1_req_op`` to the store-buffer state of hart 0               +3.00
-   C0    request inputs to a macro write enable (bank 2)                 +4.09
-   C0    registers to a macro address input (bank 2)                     +4.57
-   C0    ``h1_req_op`` to ``h1_req_ready``, no register                  +4.73
-   C1    AMO: macro output, AMO ALU, macro data input (bank 6)           +4.58
-   C1    BK address (``crw_agu``) to the store buffer of hart 0          +3.15
-   C1    BK index (``crw_agu``) to the load queue of hart 1              +3.61
-   C1    macro output to the bank output register (bank 5)               +5.42
-   C2    crossbar registers to ``h1_rsp_data``                           +5.89
-   C2    bank output register to ``h0_rsp_data``                         +7.05
-   CSR   PMP address to region base register of hart 1 (``crw_mpu``)     +1.88
-   CSR   ``h1_csr_req_*`` inputs to the PMP address registers            +5.93
+   C0    ``h0_req_op`` to the read address generator of the AXI slave    +2.69
+   C0    ``h0_req_op`` to a macro write enable (bank 0)                  +4.02
+   C0    ``h0_req_op`` to ``h0_req_ready``, no register                  +5.04
+   C1    AMO: macro output, AMO ALU, macro data input (bank 3)           +4.45
+   C1    BK address (``crw_agu``) to the store buffer of hart 1          +3.23
+   C1    BK index (``crw_agu``) to the load queue of hart 0              +3.82
+   C1    macro output to the bank output register (bank 0)               +5.43
+   C2    crossbar registers to ``h1_rsp_data``                           +6.07
+   C2    bank output register to ``h1_rsp_data``                         +7.13
+   CSR   PMP address to region base register of hart 0 (``crw_mpu``)     +2.52
+   CSR   ``h0_csr_req_*`` inputs to the PMP address registers            +5.23
    ===== =============================================================== ==========
 
 With the 0.85 ns setup of the architecture in place of the Liberty value, the
-AMO path would keep +3.06 ns.
+AMO path would keep +3.00 ns.
 
 5. Top paths
 ============
@@ -96,21 +97,21 @@ worst first. Each line gives the worst endpoint of the group.
    ==== ============================================ ================================ ==========
    Rank Start                                        End                              Slack (ns)
    ==== ============================================ ================================ ==========
-   1    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.base_q``         +1.88
-   2    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.top_q``          +2.46
-   3    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.base_q``         +2.59
-   4    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.top_q``          +2.78
-   5    ``h1_req_op``                                ``u_hart0.u_stb.done_q``         +3.00
-   6    ``u_hart0.u_agu.bk_addr_q``                  ``u_hart0.u_stb.tail_ptr_q``     +3.15
-   7    ``h1_req_op``                                ``u_hart1.u_stb.done_q``         +3.31
-   8    ``h1_req_op``                                ``u_hart0.u_stb.head_ptr_q``     +3.35
-   9    ``h1_req_op``                                ``u_axs.rb_pend``                +3.39
+   1    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.base_q``         +2.52
+   2    ``u_hart1.u_mpu.pmpaddr_q``                  ``u_hart1.u_mpu.base_q``         +2.52
+   3    ``h0_req_op``                                ``u_axs.u_rd_agen.addr_q``       +2.69
+   4    ``h0_req_op``                                ``u_hart0.u_stb.done_q``         +2.75
+   5    ``h0_req_op``                                ``u_amo.guard_dwaddr_q``         +2.85
+   6    ``h0_req_op``                                ``u_amo.guard_count_q``          +2.88
+   7    ``h0_req_op``                                ``u_hart1.u_stb.done_q``         +2.92
+   8    ``u_hart0.u_mpu.pmpaddr_q``                  ``u_hart0.u_mpu.top_q``          +2.95
+   9    ``h0_req_op``                                ``u_hart0.u_stb.data_q``         +3.00
    ==== ============================================ ================================ ==========
 
-Paths 5 and 8 start at the request port of hart 1 and end in the state of
-hart 0, and path 9 ends in the read buffer of the AXI slave. The two harts and
-the AXI slave meet only at the crossbar, so these paths pass through the bank
-arbitration in C0.
+Path 1 and path 2 differ by less than 2 ps. Paths 3 to 7 and path 9 start
+at the operation input of hart 0. Path 3 ends in the read address generator
+of the AXI slave, paths 5 and 6 in the wait record of the guard in the AMO
+unit, and path 7 in the store buffer of hart 1.
 
 6. Netlist reset check
 ======================
@@ -120,7 +121,7 @@ the PDK, starting with every register unknown. The reset input is held low
 for 4 clock cycles with every valid input low and every other input unknown,
 and is then released for 32 cycles. Every ready and valid output (13 in all)
 must be low while reset is asserted and known after it is released. The check
-passed.
+passed, with 36 samples taken.
 
 7. Netlist tests
 ================
@@ -143,26 +144,29 @@ does not apply to it. The tests and their results are listed below.
    ================ ===== =============================================== ======== ======
    Test             Seed  Traffic                                         Cycles   Result
    ================ ===== =============================================== ======== ======
-   random_shared    37    Both harts with AMOs, LR/SC, fences and         4,745    pass
+   random_shared    37    Both harts with AMOs, LR/SC, fences and         4,750    pass
                           squashes, and DMA bursts, in one shared region
-   random_shared    38    The same at another seed                        4,732    pass
+   random_shared    38    The same at another seed                        4,762    pass
    amo_contention   24    AMOs at one bank alone, with DMA, with the      4,063    pass
                           other hart and with both
-   reset            32    Reset asserted three times inside traffic       1,650    pass
+   reset            32    Reset asserted three times inside traffic       1,648    pass
    ================ ===== =============================================== ======== ======
 
-Each test printed the same lines on the netlist as on the RTL with the same
-seed, cycle counts and reference-model counts included. The four tests take
-about 10 seconds, two at a time, and the whole of ``make synth`` about one
-minute.
+The four tests ran two at a time, and the reference model reported no order
+error in any of them. On the netlist of an earlier RTL revision each test
+printed the same lines as on the RTL with the same seed, cycle counts and
+reference-model counts included. That comparison with the RTL was not
+repeated in the release run, and the run times of the tests and of ``make
+synth`` were not reported.
 
 Note that the macros see unknown enables at the first two clock edges of
 every test. The two-flop reset synchronizer clears the unit registers at the
 second edge, so the macro inputs are known from the third edge on, and the
-model makes the macro contents unknown before the first write. No unknown
-enable or address was seen after that. With the macro model of the PDK in
-place of the one in ``dv/gate``, ``random_shared`` at seed 37 printed the same
-lines on the netlist of an earlier RTL revision. That run was not repeated.
+model makes the macro contents unknown before the first write. Every macro
+reported two accesses with an unknown enable or address in each test, and
+none after that. With the macro model of the PDK in place of the one in
+``dv/gate``, ``random_shared`` at seed 37 printed the same lines on the
+netlist of an earlier RTL revision. That run was not repeated.
 
 The netlist also ran every test of ``dv/tests/tests.list`` (46 tests) with
 ``make synth GATE_TESTS=dv/tests/tests.list``, outside the normal run. All 46
@@ -206,10 +210,10 @@ settings of ``syn/config.mk``. The floorplan is listed below.
 
 Every bank has its own AMO ALU in ``crw_amo``, and the AMO path (macro
 clock-to-output, ALU, macro data setup) holds no register, so the placer is
-free to put each ALU in the channel beside its bank. The placer put the
-crossbar registers in the middle of the channel (x from 1700 um to 1970 um),
-the registers of hart 0 to the left and those of hart 1 to the right. The
-outer banks lie about 1.5 mm from the crossbar.
+free to put each ALU in the channel beside its bank. In the routed layout
+of the release run the crossbar registers lie in the middle of the channel
+(x from 1650 um to 1905 um), the registers of hart 1 to the left and those of
+hart 0 to the right. The outer banks lie about 1.5 mm from the crossbar.
 
 The reset synchronizer drives the asynchronous clear of every unit flop.
 From clock tree synthesis on, the timer follows the clear arcs of the flops,
@@ -225,17 +229,18 @@ from the synchronizer through a clear to an SRAM address pin missed setup by
 
 Hold is repaired to a margin of 0.2 ns at both corners. The stock flow does
 this after clock tree synthesis and on the global routes, with wires
-estimated from the global routes. On the AXI write data inputs that estimate
-was about 0.1 ns more favourable than the extracted wires of the routed
-layout at the fast corner, so these paths ended under the margin (+0.085 ns).
-A further repair on the global routes alone, run last in that stage, still
-gave +0.079 ns after routing. The layout therefore repairs hold once more
+estimated from the global routes. In a layout of an earlier RTL revision,
+that estimate was about 0.1 ns more favourable on the AXI write data inputs
+than the extracted wires of the routed layout at the fast corner, so these
+paths ended under the margin (+0.085 ns). A further repair on the global
+routes alone, run last in that stage, still gave +0.079 ns after routing.
+These two attempts were made on that earlier layout and were not repeated. The layout therefore repairs hold once more
 after detailed routing (``syn/route_hold.tcl``). The routed wires are
 extracted with the platform's rules, the repair runs on them, the changed
 cells are legalized, the changed nets get new global routes, their detailed
-wires are removed, and the router runs again. In the ``make pnr`` run this
-step added 3,452 hold buffers (224 ends were under the margin), and the
-router ended with no violation.
+wires are removed, and the router runs again. In the release run of
+``make pnr`` this step found 194 ends under the margin and added 3,159 hold
+buffers, and the router ended with no violation.
 
 9. Layout results
 =================
@@ -243,40 +248,42 @@ router ended with no violation.
 The sign-off of ``make pnr`` requires every net routed, no violation left by
 the router, and no negative setup or hold slack at the slow and the fast
 corner at the 15.6 ns period, with clocks propagated through the clock tree
-and wires extracted from the routed layout. The overall results of the
-layout are listed below.
+and wires extracted from the routed layout. The figures of this document come
+from the release run of ``make pnr``, which passed this sign-off. The overall
+results of the layout are listed below.
 
 .. table:: Overall layout results (``make pnr``)
 
    ===================================== ========================================
    Figure                                Value
    ===================================== ========================================
-   Routed nets                           102,828
+   Routed nets                           103,467
    Unrouted nets                         0
    Router DRC violations                 0
    Core area                             6.741 mm2
-   Utilization, macros included          80.1 %
-   Cells, macros included                102,231
-   Hold buffers added after routing      3,452
-   Flow run time (3 threads)             180 s, sum of the flow's stages
-   Run time of ``make pnr``              410 s, synthesis and checks included
+   Utilization, macros included          80.2 %
+   Cells, macros included                102,868
+   Hold buffers added after routing      3,159
+   Flow run time (3 threads)             262 s, sum of the flow's stages
+   Run time of ``make pnr``              586 s, synthesis and checks included
    ===================================== ========================================
 
 The cell count includes the clock tree, the buffers and the hold buffers
-added by the layout, and leaves out fill cells. The timing figures of each
-corner are listed below.
+added by the layout, and leaves out fill cells. The run times were measured
+on a machine that was running other jobs at the same time. The timing
+figures of each corner are listed below.
 
 .. table:: Timing by corner (``make pnr``)
 
    ===================================== ========== ==========
    Figure                                Slow       Fast
    ===================================== ========== ==========
-   Worst setup slack                     +2.55 ns   +5.61 ns
+   Worst setup slack                     +1.97 ns   +5.58 ns
    Total negative setup slack            0.00 ns    0.00 ns
-   Worst hold slack                      +0.64 ns   +0.22 ns
+   Worst hold slack                      +0.55 ns   +0.21 ns
    Total negative hold slack             0.00 ns    0.00 ns
-   Worst recovery slack                  +10.09 ns  +13.10 ns
-   Worst removal slack                   +1.10 ns   +0.28 ns
+   Worst recovery slack                  +8.99 ns   +12.65 ns
+   Worst removal slack                   +1.11 ns   +0.26 ns
    ===================================== ========== ==========
 
 The worst hold slack is above the 0.2 ns margin of the hold repair at both
@@ -292,29 +299,34 @@ The three worst paths of each check and corner are listed below.
    ====== ====== ============================================ ============================================ ==========
    Corner Check  Start                                        End                                          Slack (ns)
    ====== ====== ============================================ ============================================ ==========
-   slow   setup  ``g_bank[7]`` macro 0 ``A_DOUT[2]`` (AMO)    ``g_bank[7]`` macro 0 ``A_DIN[15]``          +2.55
-   slow   setup  ``g_bank[0]`` macro 0 ``A_DOUT[1]`` (AMO)    ``g_bank[0]`` macro 0 ``A_DIN[6]``           +2.57
-   slow   setup  ``g_bank[3]`` macro 0 ``A_DOUT[15]`` (AMO)   ``g_bank[3]`` macro 1 ``A_DIN[15]``          +2.65
-   fast   setup  ``h0_req_addr[0]``                           ``h0_req_ready``                             +5.61
-   fast   setup  ``h1_req_op[2]``                             ``h1_req_ready``                             +5.95
-   fast   setup  ``rst_ni``                                   ``h0_rsp_valid``                             +6.13
-   slow   hold   ``s_axi_rready``                             ``u_axs.rb_head_q``                          +0.64
-   slow   hold   ``h0_sd_valid``                              ``u_hart0.u_stb.dv_q``                       +0.66
-   slow   hold   ``h0_sd_valid``                              ``u_hart0.u_stb.data_q``                     +0.71
-   fast   hold   ``u_axs.awq_addr[2][22]``                    ``u_axs.awq_addr[2][22]``                    +0.22
-   fast   hold   ``u_axs.awq_addr[1][17]``                    ``u_axs.awq_addr[1][17]``                    +0.22
-   fast   hold   ``u_axs.awq_addr[3][22]``                    ``u_axs.awq_addr[3][22]``                    +0.22
+   slow   setup  ``g_bank[4]`` macro 1 ``A_DOUT[7]`` (AMO)    ``g_bank[4]`` macro 0 ``A_DIN[0]``           +1.97
+   slow   setup  clear of ``u_hart1.u_stb.head_ptr_q[0]``     ``u_hart1.u_agu.bk_kind_q[1]``               +2.02
+   slow   setup  ``g_bank[7]`` macro 0 ``A_DOUT[6]`` (AMO)    ``g_bank[7]`` macro 1 ``A_DIN[5]``           +2.04
+   fast   setup  ``rst_ni``                                   ``s_axi_rvalid``                             +5.58
+   fast   setup  ``rst_ni``                                   ``h1_req_ready``                             +5.64
+   fast   setup  ``rst_ni``                                   ``h1_csr_rsp_valid``                         +5.76
+   slow   hold   ``s_axi_wdata[45]``                          ``u_axs.wb_data[0][45]``                     +0.55
+   slow   hold   ``s_axi_wdata[20]``                          ``u_axs.wb_data[0][20]``                     +0.57
+   slow   hold   ``s_axi_wdata[40]``                          ``u_axs.wb_data[0][40]``                     +0.57
+   fast   hold   ``u_hart0.u_mpu.pmpaddr_q[6][10]``           ``u_hart0.u_mpu.pmpaddr_q[6][10]``           +0.21
+   fast   hold   ``u_axs.awq_addr[2][18]``                    ``u_axs.awq_addr[2][18]``                    +0.21
+   fast   hold   ``u_axs.awq_addr[3][31]``                    ``u_axs.awq_addr[3][31]``                    +0.22
    ====== ====== ============================================ ============================================ ==========
 
-The worst setup paths at the slow corner are the AMO write of the second RMW
-cycle. The clock-to-output of the macro takes 8.95 ns of the 13.21 ns of the
-worst path, which runs from bit 2 of the low half of the word to the data
-input of bit 15 of the same half. The AMO path kept +4.58 ns in the path
-report of synthesis, with ideal clocks and wire loads by fan-out. The worst
-hold paths at the slow corner start at inputs. At the fast corner they are the
-hold loops of the AXI write address queue, each from a register back to
-itself. The AXI write data paths, which were the worst before hold was
-repaired on the detailed routes, now keep more than 0.2 ns.
+The first and third setup paths at the slow corner are the AMO write of the
+second RMW cycle. The clock-to-output of the macro takes 8.95 ns of the
+13.89 ns of the worst path, which runs from output bit 7 of macro 1 to data
+input bit 0 of macro 0 in bank 4. A hold delay cell of 0.65 ns lies on this
+path. The AMO path kept
++4.45 ns in the path report of synthesis, with ideal clocks and wire loads by
+fan-out. The second path is a reset that asserts, timed from the reset
+synchronizer through the clear of a store-buffer pointer of hart 1. The worst
+setup paths at the fast corner run from the reset input to outputs. The worst
+hold paths at the slow corner run from the AXI write data inputs to the write
+buffer of the AXI slave. At the fast corner they are hold loops, each from a
+register back to itself, in the PMP address registers of hart 0 and in the
+AXI write address queue. No AXI write data path is among the worst hold paths
+of the fast corner.
 
 11. Hold on macro pins
 ======================
@@ -329,12 +341,12 @@ below.
    ========== ====== ========== ==========
    Pins       Count  Slow (ns)  Fast (ns)
    ========== ====== ========== ==========
-   ``A_DIN``  256    +0.96      +0.25
-   ``A_ADDR`` 192    +0.96      +0.25
-   ``A_BM``   256    +0.99      +0.26
-   ``A_MEN``  16     +1.16      +0.29
-   ``A_WEN``  16     +1.06      +0.25
-   ``A_REN``  16     +1.15      +0.29
+   ``A_DIN``  256    +0.90      +0.22
+   ``A_ADDR`` 192    +0.89      +0.23
+   ``A_BM``   256    +0.94      +0.24
+   ``A_MEN``  16     +1.24      +0.29
+   ``A_WEN``  16     +1.07      +0.23
+   ``A_REN``  16     +1.11      +0.26
    ========== ====== ========== ==========
 
 12. Reset path
@@ -350,21 +362,21 @@ worst paths are listed below.
    ============================== ====== ============================================== ==========
    Check                          Corner Worst path                                     Slack (ns)
    ============================== ====== ============================================== ==========
-   Reset to SRAM pins, setup      slow   clear of ``u_hart0.u_stb.committed_q`` to      +3.17
-                                         ``g_bank[3]`` macro 0 ``A_ADDR[6]``
-   Reset to SRAM pins, setup      fast   clear of ``u_hart0.u_stb.committed_q`` to      +10.18
-                                         ``g_bank[3]`` macro 1 ``A_ADDR[6]``
-   Reset to SRAM pins, hold       slow   clear of ``g_bank[3].u_bank.rmw_active_q`` to  +3.31
-                                         ``g_bank[3]`` macro 1 ``A_DIN[0]``
-   Reset to SRAM pins, hold       fast   clear of ``u_hart1.u_stb.mask_q`` to           +1.21
-                                         ``g_bank[5]`` macro 1 ``A_BM[6]``
-   Recovery                       slow   ``u_hart0.u_mpu.cfg_q``                        +10.09
-   Recovery                       fast   ``u_hart0.u_mpu.cfg_q``                        +13.10
-   Removal                        slow   ``u_axs.rb_data``                              +1.10
-   Removal                        fast   ``u_axs.rb_data``                              +0.28
+   Reset to SRAM pins, setup      slow   clear of ``u_hart1.u_stb.head_ptr_q`` to       +2.35
+                                         ``g_bank[3]`` macro 0 ``A_ADDR[11]``
+   Reset to SRAM pins, setup      fast   clear of ``u_hart1.u_stb.head_ptr_q`` to       +9.78
+                                         ``g_bank[3]`` macro 0 ``A_ADDR[11]``
+   Reset to SRAM pins, hold       slow   clear of ``u_hart0.u_ldq.need_q`` to           +3.36
+                                         ``g_bank[1]`` macro 1 ``A_ADDR[9]``
+   Reset to SRAM pins, hold       fast   clear of ``u_hart0.u_ldq.need_q`` to           +1.20
+                                         ``g_bank[1]`` macro 1 ``A_ADDR[9]``
+   Recovery                       slow   ``u_hart1.u_ldq.addr_q``                       +8.99
+   Recovery                       fast   ``u_hart1.u_ldq.addr_q``                       +12.65
+   Removal                        slow   ``u_hart0.u_mpu.pmpaddr_q``                    +1.11
+   Removal                        fast   ``u_hart0.u_mpu.pmpaddr_q``                    +0.26
    ============================== ====== ============================================== ==========
 
-At the slow corner the clear of the worst recovery path is reached 6.02 ns
+At the slow corner the clear of the worst recovery path is reached 7.08 ns
 after the clock edge, against 8.90 ns for the latest clear in the first
 layout.
 
@@ -373,8 +385,8 @@ layout.
 
 The routed netlist is proved equal to the RTL by the equivalence checker,
 with the 16 macros compared at their pins. The reference is the RTL with
-``SYNTHESIS`` defined, and only exit status 0 of the checker passes. The check
-passed in about 100 seconds. What the pass claims is listed below.
+``SYNTHESIS`` defined, and only exit status 0 of the checker passes. In the
+release run the check passed (exit 0) in 73 seconds. What the pass claims is listed below.
 
 .. table:: Claims of the equivalence check (``make pnr``)
 
@@ -392,7 +404,8 @@ passed in about 100 seconds. What the pass claims is listed below.
    ============================== ==============================================================
 
 A proof with registers paired one to one was tried once, outside ``make
-pnr``, on the synthesized netlist. Paired as it stands, the reference has 66
+pnr``, on the synthesized netlist of an earlier RTL revision. It was not
+repeated on the release netlist. Paired as it stands, the reference has 66
 constant register bits, 36 that no output depends on and 2 that synthesis
 merged into one, and none of them has a partner in the netlist, so the
 checker gave no answer. The checker's option for registers that nothing
@@ -406,7 +419,7 @@ removed none of the 36 unread bits, and one merged pair was left. The paired
 proof was not run on the routed netlist.
 
 The netlist reset check of section 6 is also run on the routed netlist, with
-the same testbench, and passed.
+the same testbench. In the release run it passed, with 36 samples taken.
 
 14. Checks not run
 ==================
@@ -418,10 +431,9 @@ The following checks were not run:
   VDD and VSS connected. The PDK's own KLayout rule check (its rule tables,
   its additional rules and its density rules, in deep mode, with the macros
   as the PDK provides them) and its LVS were started by hand with
-  ``syn/drc_lvs.py`` on the merged GDS of a layout made before the hold
-  repair on the detailed routes was added. The layout then differed from the
-  one of section 9 only by those hold buffers and the routes they changed.
-  Both ran at the lowest priority on a shared machine, and both were stopped
+  ``syn/drc_lvs.py`` on the merged GDS of an earlier layout, made from an
+  earlier RTL revision before the hold repair on the detailed routes was
+  added. They were not repeated on the layout of the release run. Both ran at the lowest priority on a shared machine, and both were stopped
   after 1 h 44 min. The LVS netlist is the routed netlist written as CDL by
   the flow, with the PDK's cell and macro netlists.
 - The LVS had extracted every device of the layout and had not finished the
