@@ -900,45 +900,51 @@ No test of the lists fails. A failing test would be named in
 7. Runs behind this plan
 ========================
 
-The runs of this section were made before named widths were added to the
-include files, and no logic uses those widths yet. After they were added,
-``make lint`` passed, and ``load_to_use``, ``latency``, ``latency_amo`` and
-``throughput`` were run with the runner of ``make test-top`` and printed the
-same figures as before.
+7.1 Release run
+---------------
 
-7.1 CI run
-----------
+Every target was run on the release commit, on a machine with 8 cores.
+``.ci/run`` ran the six CI targets side by side on a clean clone, the
+coverage and mutant runs at a lower priority, and all passed in 1,779 s.
+``make model`` and ``make pnr``, which runs ``make synth`` first, ran on a
+second clean clone of the same commit while the CI run was under way, and
+both passed. The commits after the release run change documents only. The
+result of each target is listed below.
 
-The present state of the lists was run with ``.ci/run`` on a clean clone, on
-a machine with 8 cores. The six CI targets ran side by side, the coverage and
-mutant runs at a lower priority, and all passed. The whole run took 1,213 s.
-The result of each target is listed below.
+.. table:: Release run
 
-.. table:: CI run
-
-   ================= =============================================================== ========
+   ================= =============================================================== ==========
    Target            Result                                                          Time
-   ================= =============================================================== ========
-   ``make lint``     Passed                                                          < 1 min
+   ================= =============================================================== ==========
+   ``make lint``     Passed                                                          35 s
    ``make elab``     Passed                                                          < 1 min
-   ``make test``     86 of 86 tests passed, no order error                           142 s
-   ``make formal``   12 of 12 tasks of section 2.3 passed, each within its limit     232 s
+   ``make test``     113 of 113 tests passed (104 top-level, 9 unit), none listed    181 s
+                     as a known failure, no order error
+   ``make formal``   13 of 13 tasks of section 2.3 passed, each within its limit     225 s
                      of 540 s
-   ``make coverage`` Lines 99.9 % (1,057 of 1,058) and branches 99.9 % (893 of 894)  1,213 s
+   ``make coverage`` Lines 99.9 % (1,056 of 1,057) and branches 99.9 % (893 of 894)  1,779 s
                      of ``rtl/``, 39 of 39 cover points hit
-   ``make mutants``  25 of 30 rows killed, 3 equivalent by their proofs, 2 waived    905 s
-   ================= =============================================================== ========
+   ``make mutants``  25 of 30 rows killed, 3 equivalent by their proofs, 2 waived    1,322 s
+   ``make model``    crw_protocol passed with 87,273 states, crw_pipeline with       551 s
+                     113,489 states, each within its limit of 300 s
+   ``make synth``    Worst slack +2.52 ns at the slow corner, 77,555 cells, netlist  with pnr
+                     reset check and the four netlist tests passed
+   ``make pnr``      Every net routed, no router DRC violation, worst setup and hold 586 s
+                     slack positive at both corners, equivalence proved (exit 0),
+                     routed reset check passed
+   ================= =============================================================== ==========
 
-In ``make test`` the reference model named the write behind 945,620 reads,
-narrowed 36 reads to an AMO and the write it read, and left 1,381 reads
-undecided, 2 of them in the random tests, in 5,790,948 order checks.
+In ``make test`` the reference model named the write behind 974,549 of
+975,923 reads, narrowed 25 reads to an AMO and the write it read, and left
+1,349 reads undecided, 1 of them in the random tests, in 6,010,111 order
+checks, with no order error. The layout figures are given in the synthesis
+and layout results and in the README.
 
 7.2 Other runs
 --------------
 
-The netlist tests passed on the synthesized netlist in ``make synth``, run
-by ``make pnr``. The figures of both targets are given in the synthesis and
-layout results.
+The netlist reset check and the netlist tests passed on the synthesized
+netlist in ``make synth``, run by ``make pnr``.
 
 The bound checks of ``slot_busy``, ``guard_own_write``, ``reset_exact``,
 ``ldq_full`` and ``split_store_order`` each failed on a copy of the test with
@@ -946,35 +952,21 @@ one bound, cycle or operation changed, and the copies were not kept. The test
 ``held_atomic_guard`` failed in each of its six rounds on the RTL from before
 a held SC or AMO was counted as a waiting write.
 
-The following were not run for this state of the RTL and the lists:
+The tests added for release 1.0 (``reset_commit`` to ``guard_write_chain``,
+``lrsc_write_stream``, ``write_same_cycle`` to ``bank_rotation``) were run at
+their listed seeds and at three to five further seeds each, and their checks
+each failed on a copy of the test or of the expected rule with one
+expectation changed. ``lrsc_write_stream`` failed at all ten of its seeds on
+the RTL from before the wait record ended with the held write. The counts
+added to ``dr1_drain``, ``dr3_merge`` and ``lr_same_cycle`` each failed on a
+copy of the test whose sweep never reached its case. The bound assertions of
+section 3.13 each failed on the planted fault named there.
 
-- ``make model``. The model files have not changed since the run given in
-  the microarchitecture document, section 16.3, in which both models passed.
+The following were not run for the release commit:
+
 - The whole top-level list on the netlist. It last ran with
   ``make synth GATE_TESTS=dv/tests/tests.list`` on the netlist of an earlier
   RTL revision, when the list held 46 tests, and all passed.
-- Seeds other than the listed ones. Tests were run at further seeds while
-  they were added, on earlier RTL revisions, and those runs were not
-  repeated.
-
-7.3 Release run
----------------
-
-The table below is filled from the release run, which runs every target on
-the released state of the lists and the RTL.
-
-.. table:: Release run
-
-   ================= =============================================================== ========
-   Target            Result                                                          Time
-   ================= =============================================================== ========
-   ``make lint``
-   ``make elab``
-   ``make test``
-   ``make formal``
-   ``make coverage``
-   ``make mutants``
-   ``make model``
-   ``make synth``
-   ``make pnr``
-   ================= =============================================================== ========
+- Seeds other than the listed ones, apart from the runs named above, which
+  were made while the tests were added.
+- A complete rule check and LVS of the merged layout (known issues).

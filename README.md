@@ -46,20 +46,21 @@ run of `dv/tests/tests.list`).
 | Accesses per cycle per hart, stores only | 0.85 | 0.897 / 0.897 | throughput |
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout with extracted wires. The report reader `syn/pnr_report.py`
-printed all but the last two rows, which are the equivalence check and the
-reset check of the routed netlist.
+routed layout with extracted wires, in the release run. The report reader
+`syn/pnr_report.py` printed all but the last two rows, which are the
+equivalence check and the reset check of the routed netlist.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Unrouted nets | 0 | 0 of 99,376 |
+| Unrouted nets | 0 | 0 of 103,467 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, slow corner | 0 ns or more | +2.55 ns |
-| Worst hold slack, slow corner | 0 ns or more | +0.26 ns |
-| Worst setup slack, fast corner | 0 ns or more | +5.61 ns |
-| Worst hold slack, fast corner | 0 ns or more | +0.085 ns |
-| Reset through the flop clears to the SRAM pins, setup and hold | 0 ns or more | +3.57 ns, +1.01 ns |
-| Core area, utilization, cells | | 6.741 mm2, 79.8 %, 98,779 |
+| Worst setup slack, slow corner | 0 ns or more | +1.97 ns |
+| Worst hold slack, slow corner | 0 ns or more | +0.55 ns |
+| Worst setup slack, fast corner | 0 ns or more | +5.59 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.21 ns |
+| Hold on all 752 SRAM macro pins, slow and fast | 0 ns or more | +0.89 ns, +0.22 ns |
+| Reset through the flop clears to the SRAM pins, setup and hold, slow corner | 0 ns or more | +2.35 ns, +3.36 ns |
+| Core area, utilization, cells | | 6.741 mm2, 80.2 %, 102,868 |
 | Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
 | Reset check of the routed netlist | pass | pass |
 
@@ -127,10 +128,37 @@ CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
 `build/ci`, and prints every log when all have ended. The coverage and mutant
 runs take a lower priority, so that the proofs stay inside their time limit.
-On a machine with 8 cores the whole run took 1,213 s, set by the coverage run
-(test 142 s, formal 232 s, mutants 905 s, lint and elab under a minute). It
-was not timed on fewer cores. The results of that run are given in section 7
-of the test plan.
+In the release run on a machine with 8 cores the whole run took 1,779 s, set
+by the coverage run, whose slowest test (latency_amo) takes about 1,000 s in
+the Verilator build. `make model` needs the Debian package `rumur`, which
+`.ci/run` does not install.
+
+## Release 1.0
+
+Release 1.0 has every feature that the requirements ask for, apart from the
+later work they list, and no known data corruption or hang. Every target
+below was run on the release commit on a machine with 8 cores: the six CI
+targets by `.ci/run` on a clean clone, and `make model` and `make pnr` (which
+runs `make synth` first) on a second clean clone while the CI run was under
+way. The commits after the release run change documents only.
+
+| Target | Result | Time |
+|---|---|---|
+| lint | passed | 35 s |
+| elab | passed | under 1 min |
+| test | 113 of 113 passed (104 top-level, 9 unit), none a known failure, no write-order error | 181 s |
+| formal | 13 of 13 proof tasks passed | 225 s |
+| coverage | lines 99.9 % (1,056 of 1,057), branches 99.9 % (893 of 894) of `rtl/`, 39 of 39 cover points | 1,779 s |
+| mutants | 25 of 30 rows killed, 3 equivalent by their proofs, 2 waived | 1,322 s |
+| model | both Murphi models passed (87,273 and 113,489 states) | 551 s |
+| synth | slow-corner worst slack +2.52 ns, 77,555 cells, netlist reset check and 4 netlist tests passed | with pnr |
+| pnr | as in the layout table above | 586 s |
+
+Not run for the release: the whole top-level list on the netlist, netlist
+simulation with cell delays, an equivalence proof with paired registers, and a
+complete rule check and LVS of the merged layout. These and the other open
+items are in the known issues. Section 7 of the test plan gives the runs in
+full.
 
 ## Known issues
 
