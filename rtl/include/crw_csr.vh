@@ -1,5 +1,5 @@
 // ============================================================================
-// crw_csr.vh : PMP CSR numbers and pmpcfg fields
+// crw_csr.vh : PMP and ECC CSR numbers, pmpcfg fields
 // ============================================================================
 
 localparam integer              CRW_CSR_ADDR_W    = 12;
@@ -8,6 +8,16 @@ localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG0   = 12'h3a0;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG3   = 12'h3a3;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR0  = 12'h3b0;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR15 = 12'h3bf;
+
+// ---------------------------------------------------------------- ECC CSR numbers
+localparam [CRW_CSR_ADDR_W-1:0]  CRW_CSR_ECCCTL    = 12'h7c0;
+localparam [CRW_CSR_ADDR_W-1:0]  CRW_CSR_ECCSCRUB  = 12'h7c1;
+localparam [CRW_CSR_ADDR_W-1:0]  CRW_CSR_ECCREC    = 12'h7c2;
+localparam [CRW_CSR_ADDR_W-1:0]  CRW_CSR_ECCADDR   = 12'h7c3;
+localparam [CRW_CSR_ADDR_W-1:0]  CRW_CSR_ECCCNT    = 12'h7c4;
+localparam [CRW_CSR_ADDR_W-1:0]  CRW_CSR_ECCINJ    = 12'h7c5;
+localparam integer              CRW_CSR_BLOCK_W   = 8;
+localparam [CRW_CSR_BLOCK_W-1:0] CRW_CSR_ECC_BLOCK = 8'h7c;
 
 // ---------------------------------------------------------------- pmpcfg byte
 localparam integer              CRW_PMPCFG_R      = 0;
