@@ -1,5 +1,5 @@
 /* ============================================================================
- * crw_lsu_regs.h : PMP CSR numbers and pmpcfg fields
+ * crw_lsu_regs.h : PMP and ECC CSR numbers and fields
  * ============================================================================ */
 
 #ifndef CRW_LSU_REGS_H
@@ -79,5 +79,111 @@
  * to the pmpaddr of the entry below. A CSR number outside the registers above
  * is refused with an error and changes nothing. */
 #define CRW_PMPCFG_RESERVED_MASK 0x60u
+
+/* ---------------------------------------------------------------- ECC CSR numbers */
+/* Both harts reach the same ECC registers, except eccinj, of which each hart
+ * has its own. A number from 0x7C6 to 0x7CF is refused with an error. */
+#define CRW_CSR_ECCCTL           0x7C0u
+#define CRW_CSR_ECCSCRUB         0x7C1u
+#define CRW_CSR_ECCREC           0x7C2u
+#define CRW_CSR_ECCADDR          0x7C3u
+#define CRW_CSR_ECCCNT           0x7C4u
+#define CRW_CSR_ECCINJ           0x7C5u
+
+/* ---------------------------------------------------------------- eccctl */
+#define CRW_ECCCTL_SCRUB         0u
+#define CRW_ECCCTL_CEIE          1u
+#define CRW_ECCCTL_UEIE          2u
+#define CRW_ECCCTL_INIT          31u
+
+#define CRW_ECCCTL_SCRUB_MASK    (1u << CRW_ECCCTL_SCRUB)
+#define CRW_ECCCTL_CEIE_MASK     (1u << CRW_ECCCTL_CEIE)
+#define CRW_ECCCTL_UEIE_MASK     (1u << CRW_ECCCTL_UEIE)
+#define CRW_ECCCTL_INIT_MASK     (1u << CRW_ECCCTL_INIT)
+
+/* Writing INIT starts the initialization of every TCM row with a zero
+ * codeword, which takes CRW_ECC_INIT_CYCLES cycles from the cycle after the
+ * write. INIT reads 1 until it has finished, and a write of INIT while it
+ * runs is ignored. */
+#define CRW_ECC_INIT_CYCLES      4096u
+
+/* ---------------------------------------------------------------- eccscrub */
+#define CRW_ECCSCRUB_INTERVAL_LO 0u
+#define CRW_ECCSCRUB_PASSES_LO   16u
+
+#define CRW_ECCSCRUB_INTERVAL_MASK  (0xFFFFu << CRW_ECCSCRUB_INTERVAL_LO)
+#define CRW_ECCSCRUB_PASSES_MASK    (0xFFFFu << CRW_ECCSCRUB_PASSES_LO)
+#define CRW_ECCSCRUB_INTERVAL_RESET 0x03FFu
+
+/* Each bank gets one scrub read every INTERVAL + 1 cycles while SCRUB is
+ * set, in a cycle in which it grants nothing. PASSES counts the times every
+ * bank has read all its rows and stops at 0xFFFF. */
+#define CRW_ECCSCRUB_INTERVAL(n) (((n) & 0xFFFFu) << CRW_ECCSCRUB_INTERVAL_LO)
+#define CRW_ECCSCRUB_PASSES(v)   (((v) >> CRW_ECCSCRUB_PASSES_LO) & 0xFFFFu)
+
+/* ---------------------------------------------------------------- eccrec */
+#define CRW_ECCREC_VALID         0u
+#define CRW_ECCREC_UE            1u
+#define CRW_ECCREC_OVF           2u
+#define CRW_ECCREC_AGENT_LO      3u
+#define CRW_ECCREC_SYNDROME_LO   8u
+
+#define CRW_ECCREC_VALID_MASK    (1u << CRW_ECCREC_VALID)
+#define CRW_ECCREC_UE_MASK       (1u << CRW_ECCREC_UE)
+#define CRW_ECCREC_OVF_MASK      (1u << CRW_ECCREC_OVF)
+#define CRW_ECCREC_AGENT_MASK    (3u << CRW_ECCREC_AGENT_LO)
+#define CRW_ECCREC_SYNDROME_MASK (0x7Fu << CRW_ECCREC_SYNDROME_LO)
+
+#define CRW_ECCREC_AGENT(v)      (((v) >> CRW_ECCREC_AGENT_LO) & 3u)
+#define CRW_ECCREC_SYNDROME(v)   (((v) >> CRW_ECCREC_SYNDROME_LO) & 0x7Fu)
+
+/* Agents in the AGENT field */
+#define CRW_ECC_AGENT_HART0      0u
+#define CRW_ECC_AGENT_HART1      1u
+#define CRW_ECC_AGENT_DMA        2u
+#define CRW_ECC_AGENT_SCRUB      3u
+
+/* The record is read-only. A write with VALID set clears the record and
+ * eccaddr, and errors found in the same cycle are recorded after the clear. */
+#define CRW_ECCREC_CLEAR         CRW_ECCREC_VALID_MASK
+
+/* ---------------------------------------------------------------- eccaddr */
+/* Byte address of the recorded word in the TCM, bits 1:0 zero. */
+#define CRW_ECCADDR_MASK         0x0001FFFCu
+
+/* ---------------------------------------------------------------- ecccnt */
+#define CRW_ECCCNT_CE_LO         0u
+#define CRW_ECCCNT_UE_LO         16u
+
+#define CRW_ECCCNT_CE_MASK       (0xFFFFu << CRW_ECCCNT_CE_LO)
+#define CRW_ECCCNT_UE_MASK       (0xFFFFu << CRW_ECCCNT_UE_LO)
+
+/* Both counts stop at 0xFFFF. A write sets them, and the errors of the same
+ * cycle are counted on top of the written value. */
+#define CRW_ECCCNT_CE(v)         (((v) >> CRW_ECCCNT_CE_LO) & 0xFFFFu)
+#define CRW_ECCCNT_UE(v)         (((v) >> CRW_ECCCNT_UE_LO) & 0xFFFFu)
+
+/* ---------------------------------------------------------------- eccinj */
+#define CRW_ECCINJ_BIT_A_LO      0u
+#define CRW_ECCINJ_BIT_B_LO      8u
+#define CRW_ECCINJ_DOUBLE        16u
+#define CRW_ECCINJ_DONE          30u
+#define CRW_ECCINJ_ARM           31u
+
+#define CRW_ECCINJ_BIT_A_MASK    (0x3Fu << CRW_ECCINJ_BIT_A_LO)
+#define CRW_ECCINJ_BIT_B_MASK    (0x3Fu << CRW_ECCINJ_BIT_B_LO)
+#define CRW_ECCINJ_DOUBLE_MASK   (1u << CRW_ECCINJ_DOUBLE)
+#define CRW_ECCINJ_DONE_MASK     (1u << CRW_ECCINJ_DONE)
+#define CRW_ECCINJ_ARM_MASK      (1u << CRW_ECCINJ_ARM)
+
+/* Codeword bits 31:0 hold the data and bits 38:32 the check bits. A bit
+ * number above 38 flips nothing. The armed flip applies to the next writing
+ * grant of the hart's own store, then ARM reads 0 and DONE reads 1. Any
+ * write of eccinj clears DONE. */
+#define CRW_ECC_CODEWORD_BITS    39u
+#define CRW_ECCINJ_SINGLE(a) \
+  (CRW_ECCINJ_ARM_MASK | (((a) & 0x3Fu) << CRW_ECCINJ_BIT_A_LO))
+#define CRW_ECCINJ_DOUBLE_FLIP(a, b) \
+  (CRW_ECCINJ_SINGLE(a) | CRW_ECCINJ_DOUBLE_MASK | (((b) & 0x3Fu) << CRW_ECCINJ_BIT_B_LO))
 
 #endif
