@@ -24,7 +24,9 @@ module crw_axs_formal #(
     input logic            arvalid,
     input logic            rready,
     input logic [1:0]      dma_gnt,
-    input logic [63:0]     dma_rdata
+    input logic [1:0]      dma_poison,
+    input logic [63:0]     dma_rdata,
+    input logic [1:0]      dma_rue
 );
 
   // ---------------------------------------------------------------- reset
@@ -91,8 +93,10 @@ module crw_axs_formal #(
       .dma_wdata    (),
       .dma_wstrb    (),
       .dma_gnt      (dma_gnt),
+      .dma_poison   (dma_poison),
       .dma_rvalid   (dma_rvalid),
-      .dma_rdata    (dma_rdata)
+      .dma_rdata    (dma_rdata),
+      .dma_rue      (dma_rue)
   );
 
   wire aw_hs = awvalid && awready;

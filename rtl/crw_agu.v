@@ -108,6 +108,7 @@ module crw_agu (
     wb_unsigned,
     wb_off,
     wb_two,
+    wb_amo,
     wb_from_bank,
     wb_fwd_hit,
     wb_fwd_data,
@@ -256,6 +257,7 @@ module crw_agu (
   output wire                        wb_unsigned;
   output wire [CRW_BYTE_OFF_W-1:0]   wb_off;
   output wire                        wb_two;
+  output wire                        wb_amo;
   output wire [CRW_DW_WORDS-1:0]     wb_from_bank;
   output wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
   output wire [2*CRW_XLEN-1:0]       wb_fwd_data;
@@ -559,6 +561,7 @@ module crw_agu (
   reg                         wb_uns_q;
   reg  [  CRW_BYTE_OFF_W-1:0] wb_off_q;
   reg                         wb_two_q;
+  reg                         wb_amo_q;
   reg  [    CRW_DW_WORDS-1:0] wb_gnt_q;
   reg  [2*CRW_WORD_BYTES-1:0] wb_hit_q;
   reg  [      2*CRW_XLEN-1:0] wb_data_q;
@@ -590,6 +593,7 @@ module crw_agu (
       wb_uns_q   <= 1'b0;
       wb_off_q   <= 2'd0;
       wb_two_q   <= 1'b0;
+      wb_amo_q   <= 1'b0;
       wb_gnt_q   <= 2'b00;
       wb_hit_q   <= {2 * CRW_WORD_BYTES{1'b0}};
       wb_data_q  <= {2 * CRW_XLEN{1'b0}};
@@ -609,6 +613,7 @@ module crw_agu (
         wb_uns_q   <= bk_uns_q;
         wb_off_q   <= bk_addr_q[1:0];
         wb_two_q   <= bk_two_q;
+        wb_amo_q   <= bk_perf & (bk_kind_q == CRW_KIND_AMO);
         wb_gnt_q   <= bk_gnt_q;
         wb_hit_q   <= fwd_hit_bk;
         wb_data_q  <= fwd_data_bk;
@@ -631,6 +636,7 @@ module crw_agu (
   assign wb_unsigned     = wb_uns_q;
   assign wb_off          = wb_off_q;
   assign wb_two          = wb_two_q;
+  assign wb_amo          = wb_amo_q;
   assign wb_from_bank    = wb_gnt_q;
   assign wb_fwd_hit      = wb_hit_q;
   assign wb_fwd_data     = wb_data_q;

@@ -46,8 +46,10 @@ module crw_axs (
     dma_wdata,
     dma_wstrb,
     dma_gnt,
+    dma_poison,
     dma_rvalid,
-    dma_rdata
+    dma_rdata,
+    dma_rue
 );
 
   `include "crw_geometry.vh"
@@ -119,8 +121,10 @@ module crw_axs (
   output wire [2*CRW_XLEN-1:0]      dma_wdata;
   output wire [CRW_DW_BYTES-1:0]    dma_wstrb;
   input  wire [CRW_DW_WORDS-1:0]    dma_gnt;
+  input  wire [CRW_DW_WORDS-1:0]    dma_poison;
   input  wire [CRW_DW_WORDS-1:0]    dma_rvalid;
   input  wire [2*CRW_XLEN-1:0]      dma_rdata;
+  input  wire [CRW_DW_WORDS-1:0]    dma_rue;
   // verilog_format: on
 
 
@@ -501,6 +505,7 @@ module crw_axs (
   end
 
   wire [  CRW_DW_WORDS-1:0] ret_fill = ret2_halves_q & dma_rvalid;
+  wire                      ret_ue = |(ret_fill & dma_rue);
 
   // ==========================================================================
   // Read buffer
@@ -510,6 +515,7 @@ module crw_axs (
   reg  [           IDW-1:0] rb_id                                 [0:RBUF_DEPTH-1];
   reg  [CRW_AXI_RESP_W-1:0] rb_resp                               [0:RBUF_DEPTH-1];
   reg  [  CRW_DW_WORDS-1:0] rb_pend                               [0:RBUF_DEPTH-1];
+  reg  [    RBUF_DEPTH-1:0] rb_ue;
   reg  [    RBUF_DEPTH-1:0] rb_last;
   reg  [    RBUF_PTR_W-1:0] rb_head_q;
 
@@ -521,6 +527,7 @@ module crw_axs (
         rb_resp[i] <= 2'b00;
         rb_pend[i] <= 2'b00;
       end
+      rb_ue      <= {RBUF_DEPTH{1'b0}};
       rb_last    <= {RBUF_DEPTH{1'b0}};
       rb_head_q  <= 2'd0;
       rb_tail_q  <= 2'd0;
@@ -531,17 +538,23 @@ module crw_axs (
         rb_id[rb_tail_q]   <= rd_id_q;
         rb_resp[rb_tail_q] <= rd_resp;
         rb_pend[rb_tail_q] <= {2{rd_pick}} & rd_halves;
+        rb_ue[rb_tail_q]   <= 1'b0;
         rb_last[rb_tail_q] <= rd_last;
         rb_tail_q          <= rb_tail_q + 2'd1;
       end
-      if (ret_fill[0]) begin
-        rb_data[ret2_slot_q][0+:HALF_W] <= dma_rdata[0+:HALF_W];
-        rb_pend[ret2_slot_q][0]         <= 1'b0;
+
+      // A half with a UE clears the whole beat and turns it into SLVERR. A
+      // half of that beat returned later is dropped.
+      if (ret_ue | (rb_ue[ret2_slot_q] & |ret_fill)) begin
+        rb_data[ret2_slot_q] <= {BEAT_W{1'b0}};
+        rb_resp[ret2_slot_q] <= CRW_AXI_SLVERR;
+        rb_ue[ret2_slot_q]   <= 1'b1;
+      end else begin
+        if (ret_fill[0]) rb_data[ret2_slot_q][0+:HALF_W] <= dma_rdata[0+:HALF_W];
+        if (ret_fill[1]) rb_data[ret2_slot_q][HALF_W+:HALF_W] <= dma_rdata[HALF_W+:HALF_W];
       end
-      if (ret_fill[1]) begin
-        rb_data[ret2_slot_q][HALF_W+:HALF_W] <= dma_rdata[HALF_W+:HALF_W];
-        rb_pend[ret2_slot_q][1]              <= 1'b0;
-      end
+      if (ret_fill[0]) rb_pend[ret2_slot_q][0] <= 1'b0;
+      if (ret_fill[1]) rb_pend[ret2_slot_q][1] <= 1'b0;
       if (r_hs) begin
         rb_head_q <= rb_head_q + 2'd1;
       end
@@ -571,6 +584,21 @@ module crw_axs (
   wire bq_push = w_hs & wr_last;
   wire bq_mark = (lane_done_write & lane_last_q) | (wb_skip & wb_last[wb_head_q]);
 
+  // ---------------------------------------------------------------- poisoned halves
+  // The beats of a burst may be granted before its last W beat is taken, so
+  // poison is gathered for the burst on the lane and applied when it is marked.
+  reg  lane_poison_q;
+  wire poison_now = lane_we_q & |(lane_valid_q & dma_gnt & dma_poison);
+  wire burst_poison = lane_poison_q | poison_now;
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_poison_q <= 1'b0;
+    end else begin
+      lane_poison_q <= burst_poison & ~bq_mark;
+    end
+  end
+
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       for (i = 0; i < QUEUE; i = i + 1) begin
@@ -590,6 +618,7 @@ module crw_axs (
       if (bq_mark) begin
         bq_done[bq_mark_q] <= 1'b1;
         bq_mark_q          <= bq_mark_q + 2'd1;
+        if (burst_poison) bq_resp[bq_mark_q] <= CRW_AXI_SLVERR;
       end
       if (b_hs) begin
         bq_done[bq_head_q] <= 1'b0;

@@ -42,7 +42,9 @@ module crw_ldq (
     wb_free_idx,
     keep_we,
     keep_wdata,
+    keep_ue_wdata,
     keep_data,
+    keep_ue,
     stb_event,
     bar_block,
     sq_valid,
@@ -121,7 +123,9 @@ module crw_ldq (
   input  wire [IW-1:0]             wb_free_idx;
   input  wire [CRW_DW_WORDS-1:0]   keep_we;
   input  wire [2*CRW_XLEN-1:0]     keep_wdata;
+  input  wire [CRW_DW_WORDS-1:0]   keep_ue_wdata;
   output wire [2*CRW_XLEN-1:0]     keep_data;
+  output wire [CRW_DW_WORDS-1:0]   keep_ue;
 
   // ---------------------------------------------------------------- wake and squash
   input  wire [CRW_STB_DEPTH-1:0]  stb_event;
@@ -350,17 +354,27 @@ module crw_ldq (
   // ==========================================================================
 
   // Only the retained load can be half-done, so one buffer serves the queue.
+  // Each word keeps its UE flag with its data.
   reg [2*CRW_XLEN-1:0] keep_q;
+  reg [CRW_DW_WORDS-1:0] keep_ue_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      keep_q <= {2 * CRW_XLEN{1'b0}};
+      keep_q    <= {2 * CRW_XLEN{1'b0}};
+      keep_ue_q <= {CRW_DW_WORDS{1'b0}};
     end else begin
-      if (keep_we[0]) keep_q[CRW_XLEN-1:0] <= keep_wdata[CRW_XLEN-1:0];
-      if (keep_we[1]) keep_q[2*CRW_XLEN-1:CRW_XLEN] <= keep_wdata[2*CRW_XLEN-1:CRW_XLEN];
+      if (keep_we[0]) begin
+        keep_q[CRW_XLEN-1:0] <= keep_wdata[CRW_XLEN-1:0];
+        keep_ue_q[0]         <= keep_ue_wdata[0];
+      end
+      if (keep_we[1]) begin
+        keep_q[2*CRW_XLEN-1:CRW_XLEN] <= keep_wdata[2*CRW_XLEN-1:CRW_XLEN];
+        keep_ue_q[1]                  <= keep_ue_wdata[1];
+      end
     end
   end
 
   assign keep_data = keep_q;
+  assign keep_ue   = keep_ue_q;
 
 endmodule

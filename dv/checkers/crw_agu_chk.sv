@@ -33,6 +33,7 @@ module crw_agu_chk (
     ld_waddr_is,
     ld_gnt_is,
     atom_req,
+    atom_kind,
     atom_slot_is,
     st_gnt_is,
     bar_active,
@@ -42,7 +43,8 @@ module crw_agu_chk (
     wb_tag,
     wb_class,
     wb_fault,
-    wb_cause
+    wb_cause,
+    wb_amo
 );
 
   `include "crw_geometry.vh"
@@ -71,6 +73,7 @@ module crw_agu_chk (
   input logic [2*CRW_WADDR_W-1:0]          ld_waddr_is;
   input logic [1:0]                        ld_gnt_is;
   input logic                              atom_req;
+  input logic [CRW_KIND_W-1:0]             atom_kind;
   input logic                              atom_slot_is;
   input logic [1:0]                        st_gnt_is;
   input logic                              bar_active;
@@ -81,6 +84,7 @@ module crw_agu_chk (
   input logic [1:0]                        wb_class;
   input logic                              wb_fault;
   input logic [CRW_CAUSE_W-1:0]            wb_cause;
+  input logic                              wb_amo;
 
   // ---------------------------------------------------------------- internal state
   input logic                              accept;
@@ -230,6 +234,18 @@ module crw_agu_chk (
       wb_valid && wb_fault |-> wb_class == 2'd1 &&
           wb_cause inside {CRW_CAUSE_LD_MIS, CRW_CAUSE_LD_ACC, CRW_CAUSE_ST_MIS, CRW_CAUSE_ST_ACC})
     else $error("fault response with class %0d cause %0d", wb_class, wb_cause);
+
+  // The writeback stage tells an AMO from an LR, because their UE faults
+  // differ in cause.
+  a_atom_rsp: assert property (
+      atom_slot_is && st_gnt_is != 2'b00
+      |-> ##2 wb_valid && wb_amo == ($past(atom_kind, 2) == CRW_KIND_AMO)
+              && wb_class == (($past(atom_kind, 2) == CRW_KIND_SC) ? 2'd3 : 2'd2))
+    else $error("granted atomic answers two cycles later with a wrong class or AMO flag");
+
+  a_amo_class: assert property (
+      wb_valid && wb_amo |-> wb_class == 2'd2)
+    else $error("AMO flag on a response that is not an atomic");
 
   a_kill_fault: assert property (
       kill_valid_bk && !sq_valid |=> wb_valid && wb_fault)

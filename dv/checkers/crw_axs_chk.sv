@@ -42,11 +42,14 @@ module crw_axs_chk #(
     dma_wdata,
     dma_wstrb,
     dma_gnt,
+    dma_poison,
     dma_rvalid,
+    dma_rue,
     rb_count_q,
     rb_head_q,
     rb_tail_q,
     rd_step,
+    rd_pick,
     arq_head_q,
     arq_tail_q,
     arq_count_q,
@@ -113,13 +116,16 @@ module crw_axs_chk #(
   input logic [2*CRW_XLEN-1:0]         dma_wdata;
   input logic [CRW_DW_BYTES-1:0]       dma_wstrb;
   input logic [1:0]                    dma_gnt;
+  input logic [1:0]                    dma_poison;
   input logic [1:0]                    dma_rvalid;
+  input logic [1:0]                    dma_rue;
   input logic [2:0]                    rb_count_q;
 
   // ---------------------------------------------------------------- queues
   input logic [1:0]                    rb_head_q;
   input logic [1:0]                    rb_tail_q;
   input logic                          rd_step;
+  input logic                          rd_pick;
   input logic [1:0]                    arq_head_q;
   input logic [1:0]                    arq_tail_q;
   input logic [2:0]                    arq_count_q;
@@ -220,22 +226,72 @@ module crw_axs_chk #(
   // Read-buffer credits
   // ==========================================================================
 
-  // Every OKAY beat on R was one read beat on the lane, and no more than the
-  // buffer depth may be on the lane, in flight or buffered at once.
-  logic beat_open;
-  int   credits_used;
+  // R beats in the order the read engine steps through them, each marked
+  // when it reads the banks, and the read beats on the lane with the halves
+  // still to return and their UE flag. No more than the buffer depth of read
+  // beats may be on the lane, in flight or buffered at once.
+  typedef struct {
+    logic [1:0] left;
+    logic       ue;
+  } lane_read_t;
+
+  logic       beat_open;
+  int         credits_used;
+  logic       step_q[$];
+  lane_read_t lane_q[$];
+  logic       r_from_lane;
 
   wire  lane_start = dma_valid != 2'b00 && !beat_open;
   wire  read_start = lane_start && !dma_we;
+
+  always_comb r_from_lane = step_q.size() != 0 && step_q[0];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_open    <= 1'b0;
       credits_used <= 0;
+      step_q.delete();
+      lane_q.delete();
     end else begin
       beat_open    <= lane_left != 2'b00;
-      credits_used <= credits_used + int'(read_start)
-                      - int'(r_hs && s_axi_rresp == CRW_AXI_OKAY);
+      credits_used <= credits_used + int'(read_start) - int'(r_hs && r_from_lane);
+
+      if (dma_rvalid != 2'b00) begin
+        int k;
+        k = 0;
+        while (k < lane_q.size() && lane_q[k].left == 2'b00) k++;
+        if (k == lane_q.size()) begin
+          $error("read data returned with no read beat on the lane");
+        end else begin
+          if ((dma_rvalid & ~lane_q[k].left) != 2'b00)
+            $error("half returned twice or not read, rvalid %b", dma_rvalid);
+          lane_q[k].ue   = lane_q[k].ue | |(dma_rvalid & dma_rue);
+          lane_q[k].left = lane_q[k].left & ~dma_rvalid;
+        end
+      end
+
+      if (r_hs && step_q.size() != 0) begin
+        if (step_q[0]) begin
+          if (lane_q.size() == 0 || lane_q[0].left != 2'b00) begin
+            $error("R beat before its read data returned");
+          end else begin
+            a_r_ue : assert (lane_q[0].ue
+                             ? (s_axi_rresp == CRW_AXI_SLVERR && s_axi_rdata == '0)
+                             : s_axi_rresp == CRW_AXI_OKAY)
+            else $error("R beat of a lane read with UE %0d answered %0d with data %h",
+                        lane_q[0].ue, s_axi_rresp, s_axi_rdata);
+            void'(lane_q.pop_front());
+          end
+        end else begin
+          a_r_refused : assert (s_axi_rresp != CRW_AXI_OKAY && s_axi_rdata == '0)
+          else $error("R beat that read no bank answered %0d with data %h", s_axi_rresp,
+                      s_axi_rdata);
+        end
+        void'(step_q.pop_front());
+      end
+
+      if (rd_step) step_q.push_back(rd_pick);
+      if (read_start) lane_q.push_back('{dma_valid, 1'b0});
     end
   end
 
@@ -266,6 +322,37 @@ module crw_axs_chk #(
   a_rbuf_ptrs  : assert property (rb_tail_q - rb_head_q == rb_count_q[1:0]);
   a_rbuf_push  : assert property (rd_step |-> rb_count_q != 3'(RBUF_DEPTH) || r_hs);
   a_rbuf_pop   : assert property (s_axi_rvalid |-> rb_count_q != 3'd0);
+
+  // ---------------------------------------------------------------- poisoned writes
+  // Poison gathered over the lane writes of each burst, in the order the
+  // bursts are marked done, which is the order of B.
+  logic poison_acc;
+  logic poison_q[$];
+
+  logic poison_head;
+
+  wire  poison_now = dma_we && (dma_valid & dma_gnt & dma_poison) != 2'b00;
+
+  always_comb poison_head = poison_q.size() != 0 && poison_q[0];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_acc <= 1'b0;
+      poison_q.delete();
+    end else begin
+      if (b_hs && poison_q.size() != 0) begin
+        a_b_poison : assert (!poison_q[0] || s_axi_bresp == CRW_AXI_SLVERR)
+        else $error("B of a burst with a poisoned write answered %0d", s_axi_bresp);
+        void'(poison_q.pop_front());
+      end
+      if (bq_mark) begin
+        poison_q.push_back(poison_acc || poison_now);
+        poison_acc <= 1'b0;
+      end else begin
+        poison_acc <= poison_acc || poison_now;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------- write responses
   // A slot is done from the grant of its last beat until its B is taken.
@@ -336,6 +423,8 @@ module crw_axs_chk #(
 
   c_rready_low : cover property (s_axi_rvalid && !s_axi_rready && rb_count_q == 3'd4);
   c_both_halves_split : cover property (dma_valid == 2'b11 && dma_gnt == 2'b01);
+  c_read_ue           : cover property (r_hs && s_axi_rresp == CRW_AXI_SLVERR && r_from_lane);
+  c_write_poison      : cover property (b_hs && s_axi_bresp == CRW_AXI_SLVERR && poison_head);
 
 endmodule
 

@@ -21,6 +21,10 @@ module crw_ldq_chk (
     wb_free_valid,
     wb_free_idx,
     keep_we,
+    keep_ue_wdata,
+    keep_ue,
+    sq_valid,
+    sq_from,
     state_q,
     tag_q,
     age_q,
@@ -67,6 +71,10 @@ module crw_ldq_chk (
   input logic                              wb_free_valid;
   input logic [IW-1:0]                     wb_free_idx;
   input logic [1:0]                        keep_we;
+  input logic [1:0]                        keep_ue_wdata;
+  input logic [1:0]                        keep_ue;
+  input logic                              sq_valid;
+  input logic [CRW_TAG_W-1:0]              sq_from;
 
   // ---------------------------------------------------------------- internal state
   input logic [2:0]                        state_q [N];
@@ -186,8 +194,31 @@ module crw_ldq_chk (
       keep_we != 2'b00 |-> sel_retry || $past(pass_valid_is))
     else $error("half-done load kept without a retained pass");
 
+  for (genvar w = 0; w < 2; w++) begin : g_keep
+    a_keep_ue: assert property (
+        keep_ue[w] == ($past(keep_we[w]) ? $past(keep_ue_wdata[w]) : $past(keep_ue[w])))
+      else $error("UE flag of kept word %0d not written with its data", w);
+  end
+
+  function automatic logic at_or_after(input logic [CRW_TAG_W-1:0] tag,
+                                       input logic [CRW_TAG_W-1:0] from);
+    logic [CRW_TAG_W-1:0] distance;
+    distance = tag - from;
+    return ~distance[CRW_TAG_W-1];
+  endfunction
+
   generate
     for (genvar i = 0; i < N; i++) begin : g_entry
+      a_squash_removes: assert property (
+          sq_valid |=> !(valid_vec[i] && at_or_after(tag_q[i], $past(sq_from))))
+        else $error("entry %0d at or after the squashed tag survived the squash", i);
+
+      a_squash_spares_older: assert property (
+          sq_valid && valid_vec[i] && !at_or_after(tag_q[i], sq_from)
+          && !(wb_free_valid && wb_free_idx == IW'(i))
+          |=> valid_vec[i] && $stable(tag_q[i]))
+        else $error("squash removed entry %0d, which is older than the squashed tag", i);
+
       a_entry_bound: assert property (
           busy_q[i] < MAX_WAIT)
         else $error("entry %0d busy for %0d cycles", i, MAX_WAIT);

@@ -10,6 +10,8 @@ module crw_ord_chk (
     ldq_valid,
     ldq_alloc_is,
     ldq_alloc_idx_is,
+    sq_valid,
+    sq_from,
     bar_active,
     bar_block,
     flt_valid_bk,
@@ -18,6 +20,7 @@ module crw_ord_chk (
     flt_deny_bk,
     flt_fault_bk,
     flt_cause_bk,
+    tag_q,
     loads_q,
     young_q
 );
@@ -38,6 +41,8 @@ module crw_ord_chk (
   input logic [N-1:0]                      ldq_valid;
   input logic                              ldq_alloc_is;
   input logic [CRW_LDQ_IDX_W-1:0]          ldq_alloc_idx_is;
+  input logic                              sq_valid;
+  input logic [CRW_TAG_W-1:0]              sq_from;
   input logic                              bar_active;
   input logic [N-1:0]                      bar_block;
   input logic                              flt_valid_bk;
@@ -48,6 +53,7 @@ module crw_ord_chk (
   input logic [CRW_CAUSE_W-1:0]            flt_cause_bk;
 
   // ---------------------------------------------------------------- internal state
+  input logic [CRW_TAG_W-1:0]              tag_q;
   input logic [N-1:0]                      loads_q;
   input logic [N-1:0]                      young_q;
 
@@ -89,6 +95,15 @@ module crw_ord_chk (
   a_young_new: assert property (
       bar_active && ldq_alloc_is && !bar_set_is |=> young_q[$past(ldq_alloc_idx_is)] || !bar_active)
     else $error("load taken under the barrier is not held by it");
+
+  // A squash from the barrier op or an older tag ends the barrier. The op may
+  // be an LR or AMO that has already answered with a fault.
+  logic [CRW_TAG_W-1:0] own_distance;
+  assign own_distance = tag_q - sq_from;
+
+  a_squash_ends: assert property (
+      bar_active && sq_valid && !own_distance[CRW_TAG_W-1] |=> !bar_active)
+    else $error("barrier still active after a squash of its op");
 
   a_bar_bound: assert property (
       active_q < MAX_WAIT)

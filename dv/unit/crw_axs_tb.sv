@@ -44,8 +44,10 @@ module crw_axs_tb;
   logic [63:0] dma_wdata;
   logic [7:0]  dma_wstrb;
   logic [1:0]  dma_gnt;
+  logic [1:0]  dma_poison;
   logic [1:0]  dma_rvalid;
   logic [63:0] dma_rdata;
+  logic [1:0]  dma_rue;
 
   crw_axs #(
       .AXI_ID_W(ID_W)
@@ -93,15 +95,24 @@ module crw_axs_tb;
       .dma_wdata    (dma_wdata),
       .dma_wstrb    (dma_wstrb),
       .dma_gnt      (dma_gnt),
+      .dma_poison   (dma_poison),
       .dma_rvalid   (dma_rvalid),
-      .dma_rdata    (dma_rdata)
+      .dma_rdata    (dma_rdata),
+      .dma_rue      (dma_rue)
   );
 
   // ================================================================ lane model
   // Eight banks behind a per-half grant with random delay. A half granted in
   // cycle t is written at the end of t, or read at the end of t with its data
-  // returned in t+2.
+  // returned in t+2. Words listed in tcm_ue hold an uncorrectable error: a
+  // read returns junk with its UE flag, a write of one to three bytes is
+  // written poisoned and leaves the error, and a whole-word write clears it.
   bit   [7:0] tcm       [TCM_BYTES];
+  bit         tcm_ue    [int];
+  logic [1:0] rd_pipe_ue;
+  logic [1:0] junk_poison;
+  int         ue_reads;
+  int         poisoned_writes;
   int         gnt_wait  [2];
   int         gnt_delay_max = 3;
   int         gnt_zero_pct  = 50;
@@ -121,6 +132,11 @@ module crw_axs_tb;
 
   for (genvar e = 0; e < 2; e++) begin : g_gnt
     assign dma_gnt[e] = dma_valid[e] === 1'b1 && gnt_wait[e] == 0 && !gnt_freeze && rst_ni;
+
+    // Poison is defined only with the grant of a write, so it is junk otherwise.
+    assign dma_poison[e] = (dma_gnt[e] && dma_we === 1'b1)
+                           ? (dma_wstrb[e*4+:4] != 4'hf && tcm_ue.exists(dma_dwaddr * 2 + e))
+                           : junk_poison[e];
   end
 
   function automatic int draw_wait();
@@ -137,7 +153,9 @@ module crw_axs_tb;
     for (int e = 0; e < 2; e++) begin
       dma_rvalid[e]       <= rst_ni && rd_pipe_valid[e];
       dma_rdata[e*32+:32] <= (rst_ni && rd_pipe_valid[e]) ? rd_pipe_data[e] : $urandom;
+      dma_rue[e]          <= (rst_ni && rd_pipe_valid[e]) ? rd_pipe_ue[e] : 1'($urandom);
     end
+    junk_poison <= 2'($urandom);
 
     if (!rst_ni) begin
       if (dma_valid !== 2'b00) fail($sformatf("dma_valid=%b in reset", dma_valid));
@@ -181,10 +199,17 @@ module crw_axs_tb;
             lane_writes++;
             for (int k = 0; k < 4; k++)
               if (dma_wstrb[e*4+k]) tcm[base+k] = dma_wdata[(e*4+k)*8+:8];
+            if (dma_wstrb[e*4+:4] == 4'hf) tcm_ue.delete(base / 4);
+            else if (tcm_ue.exists(base / 4)) poisoned_writes++;
           end else begin
             lane_reads++;
             rd_pipe_valid[e] = 1'b1;
+            rd_pipe_ue[e]    = tcm_ue.exists(base / 4);
             for (int k = 0; k < 4; k++) rd_pipe_data[e][k*8+:8] = tcm[base+k];
+            if (rd_pipe_ue[e]) begin
+              rd_pipe_data[e] = $urandom;
+              ue_reads++;
+            end
           end
           gnt_wait[e] = draw_wait();
         end else if (dma_valid[e] === 1'b1 && gnt_wait[e] > 0 && !gnt_freeze) begin
@@ -202,6 +227,22 @@ module crw_axs_tb;
 
   // ================================================================ reference model
   bit [7:0] ref_mem[TCM_BYTES];
+  bit       ref_ue [int];
+
+  // Mark a random share of the words in [lo, hi) uncorrectable, in the lane
+  // model and in the reference.
+  function automatic void seed_ue(bit [31:0] lo, bit [31:0] hi, int per_mille);
+    for (int w = lo / 4; w < hi / 4; w++)
+      if ($urandom_range(999) < per_mille) begin
+        tcm_ue[w] = 1'b1;
+        ref_ue[w] = 1'b1;
+      end
+  endfunction
+
+  function automatic void set_ue(bit [31:0] addr);
+    tcm_ue[addr / 4] = 1'b1;
+    ref_ue[addr / 4] = 1'b1;
+  endfunction
 
   function automatic bit in_window(bit [31:0] addr);
     return addr < TCM_BYTES;
@@ -238,20 +279,54 @@ module crw_axs_tb;
     else hi = lo + nb - 1;
   endfunction
 
+  // A read beat reads the 32-bit halves that hold its byte lanes.
   function automatic bit [1:0] expect_resp(crw_axi_burst b, int n);
     bit [31:0] addr_n;
     int lo, hi;
+    int word;
     if (burst_illegal(b)) return SLVERR;
     beat_lanes(b, n, addr_n, lo, hi);
     if (!in_window(addr_n)) return DECERR;
+    word = (addr_n & ~32'd7) / 4;
+    if (!b.is_write && ((lo < 4 && ref_ue.exists(word)) || (hi >= 4 && ref_ue.exists(word + 1))))
+      return SLVERR;
+    return OKAY;
+  endfunction
+
+  // B of a write burst: the beats are applied to the reference UE words in
+  // order, and a half of one to three bytes over a UE word is poisoned.
+  function automatic bit [1:0] expect_bresp(crw_axi_burst b);
+    bit poisoned = 0;
+    bit outside  = 0;
+    if (burst_illegal(b)) return SLVERR;
+    for (int n = 0; n <= b.len; n++) begin
+      bit [31:0] addr_n;
+      int lo, hi;
+      bit [7:0] lanes = 0;
+      bit [7:0] strb;
+      beat_lanes(b, n, addr_n, lo, hi);
+      if (!in_window(addr_n)) begin
+        outside = 1;
+        continue;
+      end
+      for (int k = lo; k <= hi; k++) lanes[k] = 1'b1;
+      strb = b.strb[n] & lanes;
+      for (int e = 0; e < 2; e++) begin
+        int word = (addr_n & ~32'd7) / 4 + e;
+        if (strb[e*4+:4] == 4'h0) continue;
+        if (strb[e*4+:4] == 4'hf) ref_ue.delete(word);
+        else if (ref_ue.exists(word)) poisoned = 1;
+      end
+    end
+    if (poisoned) return SLVERR;
+    if (outside) return DECERR;
     return OKAY;
   endfunction
 
   // a FIXED burst outside the window may be refused either way
-  function automatic bit resp_ok(crw_axi_burst b, int n, bit [1:0] seen);
-    bit [1:0] want = expect_resp(b, n);
+  function automatic bit resp_ok(crw_axi_burst b, bit [1:0] want, bit [1:0] seen);
     if (seen == want) return 1;
-    if (want == SLVERR && seen == DECERR && !in_window(b.addr)) return 1;
+    if (burst_illegal(b) && want == SLVERR && seen == DECERR && !in_window(b.addr)) return 1;
     return 0;
   endfunction
 
@@ -283,6 +358,8 @@ module crw_axs_tb;
     int           aborted;
     int           max_reads_accepted;
     int           reads_accepted;
+    int           ue_beats;
+    int           poison_bursts;
 
     virtual function void write_issued(crw_axi_burst b);
       issued_writes.push_back(b);
@@ -295,8 +372,12 @@ module crw_axs_tb;
         return;
       end
       writes_done++;
-      if (!resp_ok(b, 0, b.resp) || (expect_resp(b, 0) == OKAY && b.resp != OKAY))
-        fail($sformatf("%s: BRESP %0d, expected %0d", b.describe(), b.resp, expect_resp(b, 0)));
+      begin
+        bit [1:0] want = expect_bresp(b);
+        if (!resp_ok(b, want, b.resp))
+          fail($sformatf("%s: BRESP %0d, expected %0d", b.describe(), b.resp, want));
+        if (want == SLVERR && !burst_illegal(b)) poison_bursts++;
+      end
       if (b.resp != OKAY) error_bursts++;
       check_writes.push_back(b);
     endfunction
@@ -321,11 +402,12 @@ module crw_axs_tb;
         bit [1:0]  want = expect_resp(b, n);
         bit [31:0] addr_n;
         int        lo, hi;
-        if (!resp_ok(b, n, b.rresp[n])) begin
+        if (!resp_ok(b, want, b.rresp[n])) begin
           fail($sformatf("%s beat %0d: RRESP %0d, expected %0d", b.describe(), n,
                          b.rresp[n], want));
           continue;
         end
+        if (want == SLVERR && !burst_illegal(b)) ue_beats++;
         if (want != OKAY) begin
           error_bursts += (n == 0);
           if (b.data[n] != 64'd0)
@@ -382,7 +464,11 @@ module crw_axs_tb;
         bit [7:0] val_q[$];
         if (!cut[i].is_write || !cut[i].addr_done) continue;
         write_bytes(cut[i], addr_q, val_q);
-        foreach (addr_q[j]) cand[addr_q[j]].push_back(val_q[j]);
+        foreach (addr_q[j]) begin
+          cand[addr_q[j]].push_back(val_q[j]);
+          if (tcm_ue.exists(addr_q[j] / 4)) ref_ue[addr_q[j] / 4] = 1'b1;
+          else ref_ue.delete(addr_q[j] / 4);
+        end
       end
       foreach (cand[a]) begin
         bit ok;
@@ -410,6 +496,10 @@ module crw_axs_tb;
         bad++;
       end
     if (bad > 4) fail($sformatf("%s: %0d bytes differ in all", where, bad));
+    foreach (tcm_ue[w])
+      if (!ref_ue.exists(w)) fail($sformatf("%s: word %h holds a UE the reference lacks", where, w * 4));
+    foreach (ref_ue[w])
+      if (!tcm_ue.exists(w)) fail($sformatf("%s: word %h lost its UE", where, w * 4));
   endfunction
 
   // ================================================================ stimulus
@@ -674,6 +764,62 @@ module crw_axs_tb;
     drain("errors");
   endtask
 
+  // Uncorrectable words under reads and writes. The scoreboard holds the
+  // expected responses, and the counts show that each case was reached.
+  task automatic directed_ue();
+    bit [63:0] data[$];
+    bit [7:0]  strb[$];
+    bit [63:0] rdata[$];
+    bit [1:0]  rresp[$];
+    bit [1:0]  resp;
+    int        ue_before = sb.ue_beats;
+    int        poison_before = sb.poison_bursts;
+    for (int n = 0; n < 8; n++) begin
+      data.push_back({$urandom, $urandom});
+      strb.push_back(8'hff);
+    end
+    master.write_burst(32'h0_5000, 7, 3, INCR, data, strb, resp);
+
+    // one beat with an even-half UE among clean beats, then with an odd-half UE
+    set_ue(32'h0_5008);
+    master.read_burst(32'h0_5000, 3, 3, INCR, rdata, rresp);
+    set_ue(32'h0_501c);
+    master.read_burst(32'h0_5010, 3, 3, INCR, rdata, rresp);
+
+    // narrow beats that read only the clean half of a dword with a UE
+    master.read_burst(32'h0_500c, 0, 2, INCR, rdata, rresp);
+    master.read_burst(32'h0_5018, 1, 1, INCR, rdata, rresp);
+
+    // both halves of a beat uncorrectable, in a WRAP burst
+    set_ue(32'h0_5020);
+    set_ue(32'h0_5024);
+    master.read_burst(32'h0_5028, 3, 3, WRAP, rdata, rresp);
+
+    // partial write over a UE word, which stays uncorrectable
+    master.write_burst(32'h0_5000, 1, 3, INCR, data[0:1], '{8'hff, 8'h03}, resp);
+    master.read_burst(32'h0_5008, 0, 3, INCR, rdata, rresp);
+
+    // a narrow write of one byte over the odd UE half, then a whole word
+    master.write_burst(32'h0_501d, 0, 0, INCR, data[0:0], '{8'hff}, resp);
+    master.write_burst(32'h0_5018, 0, 3, INCR, data[1:1], '{8'hf0}, resp);
+    master.read_burst(32'h0_5018, 0, 3, INCR, rdata, rresp);
+
+    // whole-word writes clear the UE of both halves
+    master.write_burst(32'h0_5020, 0, 3, INCR, data[2:2], '{8'hff}, resp);
+    master.read_burst(32'h0_5020, 1, 3, INCR, rdata, rresp);
+
+    // SLVERR for the poisoned half takes precedence over DECERR
+    set_ue(32'h1_fff8);
+    master.write_burst(32'h1_fff8, 1, 3, INCR, data[0:1], '{8'h07, 8'hff}, resp);
+    master.write_burst(32'h1_fff8, 1, 3, INCR, data[0:1], '{8'h0f, 8'hff}, resp);
+    master.read_burst(32'h1_fff8, 1, 3, INCR, rdata, rresp);
+    drain("ue");
+    if (sb.ue_beats - ue_before < 4)
+      fail($sformatf("only %0d read beats with a UE seen", sb.ue_beats - ue_before));
+    if (sb.poison_bursts - poison_before < 3)
+      fail($sformatf("only %0d poisoned write bursts seen", sb.poison_bursts - poison_before));
+  endtask
+
   // RREADY and BREADY held low with four reads and several writes open
   task automatic directed_backpressure();
     int saw_four = 0;
@@ -774,8 +920,12 @@ module crw_axs_tb;
     directed_basic();
     drain("basic");
     directed_errors();
+    directed_ue();
     directed_backpressure();
     compare_memory("after directed");
+
+    // a sprinkle of uncorrectable words for the random phases
+    seed_ue(0, TCM_BYTES, 10);
 
     // random phases with changing knobs
     for (int phase = 0; phase < 8; phase++) begin
@@ -802,6 +952,8 @@ module crw_axs_tb;
 
     $display("crw_axs_tb: %0d writes, %0d reads, %0d error bursts, %0d cut by reset, %0d lane writes, %0d lane reads",
              sb.writes_done, sb.reads_done, sb.error_bursts, sb.aborted, lane_writes, lane_reads);
+    $display("crw_axs_tb: %0d UE beats, %0d poisoned bursts, %0d UE half reads, %0d poisoned half writes",
+             sb.ue_beats, sb.poison_bursts, ue_reads, poisoned_writes);
     errors += master.errors;
     if (sb.reads_done < bursts / 4 || sb.writes_done < bursts / 4)
       fail("too few bursts completed");
