@@ -13,7 +13,11 @@ module crw_amo_formal (
     input logic [2:0]   wr_valid,
     input logic [13:0]  dma_dwaddr,
     input logic [2:0]   wr_gnt,
-    input logic [2:0]   wr_last
+    input logic [2:0]   wr_last,
+    input logic [1:0]   lr_ue,
+    input logic [255:0] amo_old,
+    input logic [255:0] amo_operand,
+    input logic [31:0]  amo_func
 );
 
   localparam logic [1:0] KIND_STORE = 2'd0;
@@ -36,11 +40,10 @@ module crw_amo_formal (
   crw_amo dut (
       .clk         (clk),
       .rst_ni      (rst_ni),
-      .rmw_active  (8'h00),
-      .rmw_func    (32'h0),
-      .rmw_operand (256'h0),
-      .ram_rdata   (256'h0),
-      .rmw_result  (),
+      .amo_old     (amo_old),
+      .amo_operand (amo_operand),
+      .amo_func    (amo_func),
+      .amo_result  (),
       .st_valid    (st_valid),
       .st_kind     (st_kind),
       .st_dwaddr   (st_dwaddr),
@@ -51,6 +54,7 @@ module crw_amo_formal (
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
       .wr_last     (wr_last),
+      .lr_ue       (lr_ue),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr)
   );
@@ -132,7 +136,7 @@ module crw_amo_formal (
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       guard_stays[g] = guard_valid[g] &&
-                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || guard_age_q[g] == 7'd63);
+                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || lr_ue[g] || guard_age_q[g] == 7'd63);
     end
     for (int h = 0; h < 2; h++) begin
       lr_blocked[h] = 1'b0;
@@ -152,13 +156,18 @@ module crw_amo_formal (
 
   wire lr_same = lr_gnt == 2'b11 && st_dwaddr[13:0] == st_dwaddr[27:14];
 
+  // ---------------------------------------------------------------- LR answered with a UE
+  logic [1:0] lr_ue_alone_q;
+
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       held_wait_q   <= '0;
       lr_blocked_q  <= '0;
       lr_free_q     <= '0;
       lr_tie_free_q <= 1'b0;
+      lr_ue_alone_q <= '0;
     end else begin
+      lr_ue_alone_q <= lr_ue & ~lr_gnt;
       for (int a = 0; a < 3; a++) begin
         held_wait_q[a] <= wr_valid[a] && !wr_last[a] &&
                           (wr_held[a] || (held_wait_q[a] &&
@@ -189,6 +198,10 @@ module crw_amo_formal (
           if (a != h && wrote[a] && wr_dwaddr[a*14+:14] == dwaddr) begin
             valid = 1'b0;
           end
+        end
+        // an LR answering with a UE ends the reservation of its hart
+        if (lr_ue[h]) begin
+          valid = 1'b0;
         end
         if (lr_gnt[h]) begin
           valid  = 1'b1;
@@ -260,6 +273,12 @@ module crw_amo_formal (
         a_sc_exact:    assert (sc_ok[h] ==
                                (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
                                 resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]));
+
+        // ---------------------------------------------------------------- LR answered with a UE
+        // The reservation and the guard end in the response cycle, unless an
+        // LR of the hart is granted in that cycle.
+        a_lr_ue_resv:  assert (!lr_ue_alone_q[h] || !dut.resv_valid_q[h]);
+        a_lr_ue_guard: assert (!lr_ue_alone_q[h] || !guard_valid[h]);
 
         // ---------------------------------------------------------------- induction helpers
         a_resv_state:  assert (resv_valid_q[h] == dut.resv_valid_q[h] &&

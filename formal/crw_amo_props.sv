@@ -15,11 +15,13 @@ module crw_amo_props (
     input logic [41:0] wr_dwaddr,
     input logic [2:0]  wr_gnt,
     input logic [2:0]  wr_last,
+    input logic [1:0]  lr_ue,
     input logic [1:0]  guard_valid,
     input logic [27:0] guard_dwaddr,
     input logic [2:0]  wait_q,
     input logic [2:0]  wait_last_q,
-    input logic [41:0] wait_dwaddr_q
+    input logic [41:0] wait_dwaddr_q,
+    input logic [1:0]  dut_resv_valid
 );
 
   `include "crw_chk_reset.svh"
@@ -75,6 +77,10 @@ module crw_amo_props (
             valid = 1'b0;
           end
         end
+        // an LR answering with a UE ends the reservation of its hart
+        if (lr_ue[h]) begin
+          valid = 1'b0;
+        end
         if (lr_gnt[h]) begin
           valid  = 1'b1;
           dwaddr = st_dwaddr[h*14+:14];
@@ -114,7 +120,7 @@ module crw_amo_props (
     end
     for (int g = 0; g < 2; g++) begin
       guard_stays[g] = guard_valid[g] &&
-                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || guard_age_q[g] == 7'd63);
+                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || lr_ue[g] || guard_age_q[g] == 7'd63);
     end
     for (int h = 0; h < 2; h++) begin
       lr_blocked[h] = 1'b0;
@@ -170,6 +176,8 @@ module crw_amo_props (
                                         guard_dwaddr[h*14+:14] == $past(st_dwaddr[h*14+:14]));
     p_sc_reserved: assert property (sc_ok[h] |-> resv_valid_q[h] &&
                                     resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]);
+    p_lr_ue_resv:  assert property (lr_ue[h] && !lr_gnt[h] |=> !dut_resv_valid[h]);
+    p_lr_ue_guard: assert property (lr_ue[h] && !lr_gnt[h] |=> !guard_valid[h]);
     p_sc_exact:    assert property (sc_ok[h] == (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
                                                  resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]));
   end
@@ -177,21 +185,23 @@ module crw_amo_props (
 endmodule
 
 bind crw_amo crw_amo_props u_amo_props (
-    .clk          (clk),
-    .rst_ni       (rst_ni),
-    .st_valid     (st_valid),
-    .st_kind      (st_kind),
-    .st_dwaddr    (st_dwaddr),
-    .sc_ok        (sc_ok),
-    .lr_gnt       (lr_gnt),
-    .sc_gnt       (sc_gnt),
-    .wr_valid     (wr_valid),
-    .wr_dwaddr    (wr_dwaddr),
-    .wr_gnt       (wr_gnt),
-    .wr_last      (wr_last),
-    .guard_valid  (guard_valid),
-    .guard_dwaddr (guard_dwaddr),
-    .wait_q       (wait_q),
-    .wait_last_q  (wait_last_q),
-    .wait_dwaddr_q(wait_dwaddr_q)
+    .clk           (clk),
+    .rst_ni        (rst_ni),
+    .st_valid      (st_valid),
+    .st_kind       (st_kind),
+    .st_dwaddr     (st_dwaddr),
+    .sc_ok         (sc_ok),
+    .lr_gnt        (lr_gnt),
+    .sc_gnt        (sc_gnt),
+    .wr_valid      (wr_valid),
+    .wr_dwaddr     (wr_dwaddr),
+    .wr_gnt        (wr_gnt),
+    .wr_last       (wr_last),
+    .lr_ue         (lr_ue),
+    .guard_valid   (guard_valid),
+    .guard_dwaddr  (guard_dwaddr),
+    .wait_q        (wait_q),
+    .wait_last_q   (wait_last_q),
+    .wait_dwaddr_q (wait_dwaddr_q),
+    .dut_resv_valid(resv_valid_q)
 );

@@ -5,11 +5,10 @@
 module crw_amo (
     clk,
     rst_ni,
-    rmw_active,
-    rmw_func,
-    rmw_operand,
-    ram_rdata,
-    rmw_result,
+    amo_old,
+    amo_operand,
+    amo_func,
+    amo_result,
     st_valid,
     st_kind,
     st_dwaddr,
@@ -20,6 +19,7 @@ module crw_amo (
     wr_dwaddr,
     wr_gnt,
     wr_last,
+    lr_ue,
     guard_valid,
     guard_dwaddr
 );
@@ -32,15 +32,10 @@ module crw_amo (
   input  wire                                   rst_ni;
 
   // ---------------------------------------------------------------- bank ALUs
-  // The ALUs run every cycle and the bank takes the result only in its RMW
-  // cycle, so rmw_active is watched by the checker alone.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [CRW_NUM_BANKS-1:0]               rmw_active;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  rmw_func;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      rmw_operand;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      ram_rdata;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      rmw_result;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      amo_old;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      amo_operand;
+  input  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  amo_func;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      amo_result;
 
   // ---------------------------------------------------------------- store lanes
   input  wire [CRW_NUM_HARTS*2-1:0]             st_valid;
@@ -55,6 +50,7 @@ module crw_amo (
   input  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
   input  wire [CRW_NUM_AGENTS-1:0]              wr_gnt;
   input  wire [CRW_NUM_AGENTS-1:0]              wr_last;
+  input  wire [CRW_NUM_HARTS-1:0]               lr_ue;
 
   // ---------------------------------------------------------------- guards
   output wire [CRW_NUM_HARTS-1:0]               guard_valid;
@@ -76,15 +72,16 @@ module crw_amo (
   // Bank ALUs
   // ==========================================================================
 
+  // The old value comes from the fill register of the bank, so the path runs
+  // from registers through the ALU and the bank's encoder to the macro input.
   // The low 31 bits are compared once and the sign bits are folded in after,
-  // so the signed and unsigned compares share one comparator and the sign
-  // handling stays off the long carry chain behind the macro output.
+  // so the signed and unsigned compares share one comparator.
   genvar b;
   generate
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin : g_alu
-      wire [CRW_XLEN-1:0] old_value = ram_rdata[b*CRW_XLEN+:CRW_XLEN];
-      wire [CRW_XLEN-1:0] operand = rmw_operand[b*CRW_XLEN+:CRW_XLEN];
-      wire [CRW_AMO_FN_W-1:0] func = rmw_func[b*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+      wire [CRW_XLEN-1:0] old_value = amo_old[b*CRW_XLEN+:CRW_XLEN];
+      wire [CRW_XLEN-1:0] operand = amo_operand[b*CRW_XLEN+:CRW_XLEN];
+      wire [CRW_AMO_FN_W-1:0] func = amo_func[b*CRW_AMO_FN_W+:CRW_AMO_FN_W];
 
       wire [CRW_XLEN-1:0] sum = old_value + operand;
       wire low_less = old_value[CRW_XLEN-2:0] < operand[CRW_XLEN-2:0];
@@ -108,7 +105,7 @@ module crw_amo (
         endcase
       end
 
-      assign rmw_result[b*CRW_XLEN+:CRW_XLEN] = result;
+      assign amo_result[b*CRW_XLEN+:CRW_XLEN] = result;
     end
   endgenerate
 
@@ -156,6 +153,8 @@ module crw_amo (
   // touches the other word of the granule, because the LR holds its own bank.
   // Ordering it after the LR instead lets another agent that writes the
   // granule every cycle break every reservation before the guard can act.
+  // An LR that read an uncorrectable word answers with a fault, so its
+  // reservation and its guard end in the response cycle (lr_ue).
   always @* begin
     resv_valid_d  = resv_valid_q;
     resv_dwaddr_d = resv_dwaddr_q;
@@ -164,6 +163,9 @@ module crw_amo (
         if (a != h && write_done[a] && wr_dwaddr[a*DW+:DW] == resv_dwaddr_q[h*DW+:DW]) begin
           resv_valid_d[h] = 1'b0;
         end
+      end
+      if (lr_ue[h]) begin
+        resv_valid_d[h] = 1'b0;
       end
       if (lr_gnt[h]) begin
         resv_valid_d[h]         = 1'b1;
@@ -210,7 +212,7 @@ module crw_amo (
   always @* begin
     for (h = 0; h < HARTS; h = h + 1) begin
       guard_end[h]   = guard_on_q[h]
-                       & (sc_gnt[h] | lr_gnt[h] | wr_gnt[h]
+                       & (sc_gnt[h] | lr_gnt[h] | wr_gnt[h] | lr_ue[h]
                           | (guard_count_q[h*CNT_W+:CNT_W] == {CNT_W{1'b0}}));
       guard_stays[h] = guard_on_q[h] & ~guard_end[h];
     end

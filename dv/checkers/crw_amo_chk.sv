@@ -5,11 +5,10 @@
 module crw_amo_chk (
     clk,
     rst_ni,
-    rmw_active,
-    rmw_func,
-    rmw_operand,
-    ram_rdata,
-    rmw_result,
+    amo_old,
+    amo_operand,
+    amo_func,
+    amo_result,
     st_valid,
     st_kind,
     st_dwaddr,
@@ -19,6 +18,7 @@ module crw_amo_chk (
     wr_valid,
     wr_dwaddr,
     wr_gnt,
+    lr_ue,
     guard_valid,
     guard_dwaddr
 );
@@ -33,11 +33,10 @@ module crw_amo_chk (
 
   input logic                                   clk;
   input logic                                   rst_ni;
-  input logic [CRW_NUM_BANKS-1:0]               rmw_active;
-  input logic [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  rmw_func;
-  input logic [CRW_NUM_BANKS*XW-1:0]            rmw_operand;
-  input logic [CRW_NUM_BANKS*XW-1:0]            ram_rdata;
-  input logic [CRW_NUM_BANKS*XW-1:0]            rmw_result;
+  input logic [CRW_NUM_BANKS*XW-1:0]            amo_old;
+  input logic [CRW_NUM_BANKS*XW-1:0]            amo_operand;
+  input logic [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  amo_func;
+  input logic [CRW_NUM_BANKS*XW-1:0]            amo_result;
   input logic [H*2-1:0]                         st_valid;
   input logic [H*CRW_KIND_W-1:0]                st_kind;
   input logic [H*DW-1:0]                        st_dwaddr;
@@ -47,6 +46,7 @@ module crw_amo_chk (
   input logic [A-1:0]                           wr_valid;
   input logic [A*DW-1:0]                        wr_dwaddr;
   input logic [A-1:0]                           wr_gnt;
+  input logic [H-1:0]                           lr_ue;
   input logic [H-1:0]                           guard_valid;
   input logic [H*DW-1:0]                        guard_dwaddr;
 
@@ -89,12 +89,14 @@ module crw_amo_chk (
     endcase
   endfunction
 
+  // The ALUs run every cycle and the bank takes a result only for an AMO
+  // grant, so every known function is checked in every cycle.
   for (genvar b = 0; b < CRW_NUM_BANKS; b++) begin : g_alu
     a_result : assert property (
-        rmw_active[b] && rmw_func[b*4+:4] <= CRW_AMO_MAXU
-        |-> rmw_result[b*XW+:XW]
-            == amo_ref(rmw_func[b*4+:4], ram_rdata[b*XW+:XW], rmw_operand[b*XW+:XW]));
-    a_func : assert property (rmw_active[b] |-> rmw_func[b*4+:4] <= CRW_AMO_MAXU);
+        amo_func[b*4+:4] <= CRW_AMO_MAXU && !$isunknown(amo_old[b*XW+:XW])
+        && !$isunknown(amo_operand[b*XW+:XW])
+        |-> amo_result[b*XW+:XW]
+            == amo_ref(amo_func[b*4+:4], amo_old[b*XW+:XW], amo_operand[b*XW+:XW]));
   end
 
   // ==========================================================================
@@ -130,6 +132,7 @@ module crw_amo_chk (
           writes = wr_gnt[a] && !(a < H && kind(a) == CRW_KIND_SC && !sc_ok_ref[a]);
           if (a != h && writes && wr_dwaddr[a*DW+:DW] == ad) v = 1'b0;
         end
+        if (lr_ue[h]) v = 1'b0;
         if (lr_gnt[h]) begin
           v  = 1'b1;
           ad = st_addr(h);
@@ -160,6 +163,7 @@ module crw_amo_chk (
     // ------------------------------------------------------------ guard ends
     a_end_sc : assert property (sc_gnt[h] |=> !guard_valid[h]);
     a_end_write : assert property (wr_gnt[h] && !lr_gnt[h] |=> !guard_valid[h]);
+    a_end_ue : assert property (lr_ue[h] && !lr_gnt[h] |=> !guard_valid[h]);
 
     // ------------------------------------------------------------ guard length
     int unsigned age;
