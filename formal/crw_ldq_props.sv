@@ -5,6 +5,7 @@
 module crw_ldq_props (
     input logic        clk,
     input logic        rst_ni,
+    input logic        init_busy,
     input logic [7:0]  ldq_valid,
     input logic        ldq_free_avail,
     input logic [2:0]  ldq_free_idx,
@@ -177,7 +178,7 @@ module crw_ldq_props (
       for (int e = 0; e < 8; e++) begin
         if (!counted[e] || (bk_hazard && bk_idx == 3'(e))) begin
           ready_count_q[e] <= '0;
-        end else if (sel_retry || pass_valid_is) begin
+        end else if ((sel_retry || pass_valid_is) && !init_busy) begin
           ready_count_q[e] <= ready_count_q[e] + 4'(ready_count_q[e] != 4'hf);
         end
       end
@@ -201,7 +202,9 @@ module crw_ldq_props (
       lost_idx_q <= '{default: '0};
     end else begin
       for (int w = 0; w < 2; w++) begin
-        if (!(pass_valid_is && pass_need_is[w]) || pass_gnt_is[w]) begin
+        if (init_busy) begin
+          lost_q[w] <= lost_q[w];
+        end else if (!(pass_valid_is && pass_need_is[w]) || pass_gnt_is[w]) begin
           lost_q[w] <= 3'd0;
         end else begin
           lost_q[w] <= (lost_run[w] ? lost_q[w] : 3'd0) + 3'd1;
@@ -253,16 +256,19 @@ module crw_ldq_props (
   // ---------------------------------------------------------------- environment of the proof
   p_bank_pass:   assert property (bk_valid |->
                                   pass_valid_q && pass_idx_q == bk_idx && pass_gnt_q != 2'b00);
-  p_fair_grant0: assert property (pass_valid_is && pass_need_is[0] && lost_run[0] &&
+  p_fair_grant0: assert property (!init_busy && pass_valid_is && pass_need_is[0] && lost_run[0] &&
                                   lost_q[0] >= 3'(LOST_MAX) |-> pass_gnt_is[0]);
-  p_fair_grant1: assert property (pass_valid_is && pass_need_is[1] && lost_run[1] &&
+  p_fair_grant1: assert property (!init_busy && pass_valid_is && pass_need_is[1] && lost_run[1] &&
                                   lost_q[1] >= 3'(LOST_MAX) |-> pass_gnt_is[1]);
 
 endmodule
 
+// The grant bounds do not count the cycles of an initialization, in which the
+// crossbar grants nothing.
 bind crw_ldq crw_ldq_props u_ldq_props (
     .clk           (clk),
     .rst_ni        (rst_ni),
+    .init_busy     (crw_top.init_busy),
     .ldq_valid     (ldq_valid),
     .ldq_free_avail(ldq_free_avail),
     .ldq_free_idx  (ldq_free_idx),

@@ -5,6 +5,7 @@
 module crw_agu_chk (
     clk,
     rst_ni,
+    init_busy,
     req_valid,
     req_ready,
     req_op,
@@ -54,6 +55,7 @@ module crw_agu_chk (
 
   input logic                              clk;
   input logic                              rst_ni;
+  input logic                              init_busy;
 
   // ---------------------------------------------------------------- ports
   input logic                              req_valid;
@@ -130,7 +132,7 @@ module crw_agu_chk (
         if (accept && req_tag == CRW_TAG_W'(t) &&
             !(sq_valid && at_or_after(req_tag, sq_from))) open_next = 1'b1;
         open_q[t] <= open_next;
-        age_q[t]  <= open_next ? age_q[t] + 1 : 0;
+        age_q[t]  <= open_next ? age_q[t] + (init_busy ? 0 : 1) : 0;
       end
     end
   end
@@ -280,4 +282,9 @@ module crw_agu_chk (
 
 endmodule
 
-bind crw_agu crw_agu_chk u_agu_chk (.*);
+// The wait bounds do not count the cycles of an initialization, in which
+// the crossbar grants nothing.
+bind crw_agu crw_agu_chk u_agu_chk (
+    .*,
+    .init_busy(crw_top.init_busy)
+);

@@ -5,6 +5,7 @@
 module crw_ldq_chk (
     clk,
     rst_ni,
+    init_busy,
     ldq_free_avail,
     ldq_free_idx,
     alloc_valid_is,
@@ -53,6 +54,7 @@ module crw_ldq_chk (
 
   input logic                              clk;
   input logic                              rst_ni;
+  input logic                              init_busy;
 
   // ---------------------------------------------------------------- ports
   input logic                              ldq_free_avail;
@@ -117,7 +119,7 @@ module crw_ldq_chk (
     if (!rst_ni) begin
       for (int i = 0; i < N; i++) busy_q[i] <= 0;
     end else begin
-      for (int i = 0; i < N; i++) busy_q[i] <= valid_vec[i] ? busy_q[i] + 1 : 0;
+      for (int i = 0; i < N; i++) busy_q[i] <= valid_vec[i] ? busy_q[i] + (init_busy ? 0 : 1) : 0;
     end
   end
 
@@ -209,6 +211,8 @@ module crw_ldq_chk (
 
   generate
     for (genvar i = 0; i < N; i++) begin : g_entry
+      wire [CRW_TAG_W-1:0] entry_tag = tag_q[i];
+
       a_squash_removes: assert property (
           sq_valid |=> !(valid_vec[i] && at_or_after(tag_q[i], $past(sq_from))))
         else $error("entry %0d at or after the squashed tag survived the squash", i);
@@ -216,7 +220,7 @@ module crw_ldq_chk (
       a_squash_spares_older: assert property (
           sq_valid && valid_vec[i] && !at_or_after(tag_q[i], sq_from)
           && !(wb_free_valid && wb_free_idx == IW'(i))
-          |=> valid_vec[i] && $stable(tag_q[i]))
+          |=> valid_vec[i] && $stable(entry_tag))
         else $error("squash removed entry %0d, which is older than the squashed tag", i);
 
       a_entry_bound: assert property (
@@ -240,4 +244,9 @@ module crw_ldq_chk (
 
 endmodule
 
-bind crw_ldq crw_ldq_chk u_ldq_chk (.*);
+// The wait bounds do not count the cycles of an initialization, in which
+// the crossbar grants nothing.
+bind crw_ldq crw_ldq_chk u_ldq_chk (
+    .*,
+    .init_busy(crw_top.init_busy)
+);
