@@ -25,11 +25,12 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/crw_waivers.vlt -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -DSYNTHESIS rtl/lint/crw_waivers.vlt -f $(RTL_F) \
-	  rtl/lint/RM_IHPSG13_1P_4096x16_c3_bm_bist.v
+	  rtl/lint/RM_IHPSG13_1P_4096x16_c3_bm_bist.v rtl/lint/RM_IHPSG13_1P_4096x8_c3_bm_bist.v
 
 lint-slang:
 	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -f $(RTL_F)
-	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -DSYNTHESIS -f $(RTL_F) rtl/lint/RM_IHPSG13_1P_4096x16_c3_bm_bist.v
+	$(SLANG) --quiet -Wextra -Werror --top $(TOP) -DSYNTHESIS -f $(RTL_F) rtl/lint/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
+	  rtl/lint/RM_IHPSG13_1P_4096x8_c3_bm_bist.v
 
 # ---------------------------------------------------------------- tests
 test: test-unit test-top

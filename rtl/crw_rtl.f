@@ -1,9 +1,12 @@
 +incdir+rtl/include
 rtl/crw_rst_sync.v
-rtl/crw_ram_4096x32.v
+rtl/crw_ram_4096x39.v
+rtl/crw_ecc_enc.v
+rtl/crw_ecc_dec.v
 rtl/crw_bank.v
 rtl/crw_amo.v
 rtl/crw_bxb.v
+rtl/crw_ecc.v
 rtl/crw_axs_agen.v
 rtl/crw_axs.v
 rtl/crw_mpu.v

@@ -3,12 +3,15 @@
 // crw_waivers.vlt : Lint waivers, each with its reason
 // ============================================================================
 
-// The macro view has ports only, so its output is undriven by design.
+// The macro views have ports only, so their outputs are undriven by design.
 lint_off -rule UNDRIVEN -file "*RM_IHPSG13_1P_4096x16_c3_bm_bist.v"
 lint_off -rule UNUSEDSIGNAL -file "*RM_IHPSG13_1P_4096x16_c3_bm_bist.v"
+lint_off -rule UNDRIVEN -file "*RM_IHPSG13_1P_4096x8_c3_bm_bist.v"
+lint_off -rule UNUSEDSIGNAL -file "*RM_IHPSG13_1P_4096x8_c3_bm_bist.v"
 
 // A unit uses only some of the parameters of each file it includes.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'CRW_*"
 
-// The half width is used only by the macro build of the RAM wrapper.
-lint_off -rule UNUSEDPARAM -file "*crw_ram_4096x32.v" -match "*HALF_W*"
+// The macro widths are used only by the macro build of the RAM wrapper.
+lint_off -rule UNUSEDPARAM -file "*crw_ram_4096x39.v" -match "*HALF_W*"
+lint_off -rule UNUSEDPARAM -file "*crw_ram_4096x39.v" -match "*CHECK_W*"
