@@ -62,6 +62,9 @@ module crw_stb_formal #(
   logic [7:0]  st_wmask_is;
   logic [1:0]  st_kind_is;
   logic        st_full;
+  logic [3:0]  pf_valid_is;
+  logic [27:0] pf_dwaddr_is;
+  logic [15:0] pf_wmask_is;
 
   crw_stb #(
       .DEPTH(DEPTH)
@@ -115,7 +118,10 @@ module crw_stb_formal #(
       .st_func_is     (),
       .st_full        (st_full),
       .st_gnt_is      (st_gnt_is),
-      .st_held_is     (st_held_is)
+      .st_held_is     (st_held_is),
+      .pf_valid_is    (pf_valid_is),
+      .pf_dwaddr_is   (pf_dwaddr_is),
+      .pf_wmask_is    (pf_wmask_is)
   );
 
   function automatic logic at_or_after(input logic [5:0] tag, input logic [5:0] from);
@@ -516,6 +522,31 @@ module crw_stb_formal #(
   logic [IDX_W-1:0] head_idx;
   assign head_idx = stb_head_ptr[IDX_W-1:0];
 
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // By the records, every slot from head + 1 up to a candidate is a committed
+  // store that passed its check. A candidate 0 that is offered becomes the
+  // head when the head leaves.
+  logic [1:0]       pf_plain;
+  logic             pf_first_q;
+  logic [PTR_W-1:0] pf_head_q;
+
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      logic [IDX_W-1:0] idx;
+      idx         = head_idx + IDX_W'(c + 1);
+      run         = run && c + 1 < DEPTH && waiting[idx] && slot_valid_q[idx] &&
+                    slot_store_q[idx] && !slot_dead_q[idx];
+      pf_plain[c] = run;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pf_first_q <= rst_ni && pf_valid_is[1:0] != 2'b00;
+    pf_head_q  <= stb_head_ptr;
+  end
+
   always_comb begin
     if (rst_ni) begin
       // ---------------------------------------------------------------- pointers
@@ -535,6 +566,12 @@ module crw_stb_formal #(
       a_lane_live:    assert (st_valid_is == 2'b00 ||
                               (waiting[head_idx] && slot_valid_q[head_idx] &&
                                !slot_dead_q[head_idx] && slot_dv_q[head_idx]));
+
+      // ---------------------------------------------------------------- fill-ahead candidates
+      a_pf_record:    assert ((pf_valid_is[1:0] == 2'b00 || pf_plain[0]) &&
+                              (pf_valid_is[3:2] == 2'b00 || pf_plain[1]));
+      a_pf_step:      assert (!pf_first_q || stb_head_ptr == pf_head_q ||
+                              stb_head_ptr == PTR_W'(pf_head_q + PTR_W'(1)));
 
       // ---------------------------------------------------------------- committed bytes
 `ifdef CRW_FORMAL_BYTES

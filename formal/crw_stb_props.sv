@@ -35,6 +35,7 @@ module crw_stb_props (
     input logic [1:0]  st_kind_is,
     input logic        st_full,
     input logic [1:0]  st_gnt_is,
+    input logic [3:0]  pf_valid_is,
     input logic [3:0]  cmt_ptr_q,
     input logic [7:0]  valid_q,
     input logic [7:0]  committed_q
@@ -301,6 +302,27 @@ module crw_stb_props (
                                  waiting[head_idx] && slot_valid_q[head_idx] &&
                                  !slot_dead_q[head_idx] && slot_dv_q[head_idx]);
 
+  // ---------------------------------------------------------------- fill-ahead candidates
+  logic [1:0] pf_plain;
+
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      logic [2:0] idx;
+      idx         = head_idx + 3'(c + 1);
+      run         = run && waiting[idx] && slot_valid_q[idx] && slot_store_q[idx] &&
+                    !slot_dead_q[idx];
+      pf_plain[c] = run;
+    end
+  end
+
+  p_pf_record:  assert property ((pf_valid_is[1:0] == 2'b00 || pf_plain[0]) &&
+                                 (pf_valid_is[3:2] == 2'b00 || pf_plain[1]));
+  p_pf_step:    assert property (pf_valid_is[1:0] != 2'b00 |=>
+                                 stb_head_ptr == $past(stb_head_ptr) ||
+                                 stb_head_ptr == 4'($past(stb_head_ptr) + 4'd1));
+
   // ---------------------------------------------------------------- committed bytes
   p_byte_kept:  assert property (stb_head_ptr == cmt_q |-> pending_q == 8'h00);
   p_byte_order: assert property ((drained & ~drain_found) == 8'h00);
@@ -340,6 +362,7 @@ bind crw_stb crw_stb_props u_stb_props (
     .st_kind_is     (st_kind_is),
     .st_full        (st_full),
     .st_gnt_is      (st_gnt_is),
+    .pf_valid_is    (pf_valid_is),
     .cmt_ptr_q      (cmt_ptr_q),
     .valid_q        (valid_q),
     .committed_q    (committed_q)

@@ -39,6 +39,7 @@ module crw_hart (
     ld_waddr_is,
     ld_gnt_is,
     ld_rdata_wb,
+    ld_rue_wb,
     st_valid_is,
     st_atom_is,
     st_dwaddr_is,
@@ -50,7 +51,11 @@ module crw_hart (
     st_gnt_is,
     st_held_is,
     sc_ok_is,
-    st_rdata_wb
+    st_rdata_wb,
+    st_rue_wb,
+    pf_valid_is,
+    pf_dwaddr_is,
+    pf_wmask_is
 );
 
   `include "crw_geometry.vh"
@@ -104,6 +109,7 @@ module crw_hart (
   output wire [2*CRW_WADDR_W-1:0]   ld_waddr_is;
   input  wire [CRW_DW_WORDS-1:0]    ld_gnt_is;
   input  wire [2*CRW_XLEN-1:0]      ld_rdata_wb;
+  input  wire [CRW_DW_WORDS-1:0]    ld_rue_wb;
 
   // ---------------------------------------------------------------- store lane
   output wire [CRW_DW_WORDS-1:0]    st_valid_is;
@@ -118,6 +124,12 @@ module crw_hart (
   input  wire                       st_held_is;
   input  wire                       sc_ok_is;
   input  wire [CRW_XLEN-1:0]        st_rdata_wb;
+  input  wire                       st_rue_wb;
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  output wire [CRW_PF_DEPTH*CRW_DW_WORDS-1:0] pf_valid_is;
+  output wire [CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr_is;
+  output wire [CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask_is;
   // verilog_format: on
 
   localparam integer IW = CRW_LDQ_IDX_W;
@@ -163,6 +175,7 @@ module crw_hart (
   wire [              IW-1:0] ldq_free_idx_wb;
   wire [    CRW_DW_WORDS-1:0] ldq_keep_we;
   wire [      2*CRW_XLEN-1:0] ldq_keep_data;
+  wire [    CRW_DW_WORDS-1:0] ldq_keep_ue;
 
   // ---------------------------------------------------------------- store buffer
   wire                        alloc_valid_is;
@@ -231,11 +244,13 @@ module crw_hart (
   wire                        wb_unsigned;
   wire [  CRW_BYTE_OFF_W-1:0] wb_off;
   wire                        wb_two;
+  wire                        wb_amo;
   wire [    CRW_DW_WORDS-1:0] wb_from_bank;
   wire [2*CRW_WORD_BYTES-1:0] wb_fwd_hit;
   wire [      2*CRW_XLEN-1:0] wb_fwd_data;
   wire                        wb_sc_ok;
   wire [      2*CRW_XLEN-1:0] wb_merged;
+  wire [    CRW_DW_WORDS-1:0] wb_merged_ue;
 
   // ==========================================================================
   // Issue
@@ -347,6 +362,7 @@ module crw_hart (
       .wb_unsigned          (wb_unsigned),
       .wb_off               (wb_off),
       .wb_two               (wb_two),
+      .wb_amo               (wb_amo),
       .wb_from_bank         (wb_from_bank),
       .wb_fwd_hit           (wb_fwd_hit),
       .wb_fwd_data          (wb_fwd_data),
@@ -397,7 +413,9 @@ module crw_hart (
       .wb_free_idx      (ldq_free_idx_wb),
       .keep_we          (ldq_keep_we),
       .keep_wdata       (wb_merged),
+      .keep_ue_wdata    (wb_merged_ue),
       .keep_data        (ldq_keep_data),
+      .keep_ue          (ldq_keep_ue),
       .stb_event        (stb_event),
       .bar_block        (bar_block),
       .sq_valid         (sq_valid),
@@ -459,7 +477,10 @@ module crw_hart (
       .st_func_is     (st_func_is),
       .st_full        (st_full),
       .st_gnt_is      (st_gnt_is),
-      .st_held_is     (st_held_is)
+      .st_held_is     (st_held_is),
+      .pf_valid_is    (pf_valid_is),
+      .pf_dwaddr_is   (pf_dwaddr_is),
+      .pf_wmask_is    (pf_wmask_is)
   );
 
   // ==========================================================================
@@ -531,14 +552,19 @@ module crw_hart (
       .wb_unsigned (wb_unsigned),
       .wb_off      (wb_off),
       .wb_two      (wb_two),
+      .wb_amo      (wb_amo),
       .wb_from_bank(wb_from_bank),
       .wb_keep_data(ldq_keep_data),
+      .wb_keep_ue  (ldq_keep_ue),
       .wb_fwd_hit  (wb_fwd_hit),
       .wb_fwd_data (wb_fwd_data),
       .wb_sc_ok    (wb_sc_ok),
       .ld_rdata_wb (ld_rdata_wb),
+      .ld_rue_wb   (ld_rue_wb),
       .st_rdata_wb (st_rdata_wb),
+      .st_rue_wb   (st_rue_wb),
       .wb_merged   (wb_merged),
+      .wb_merged_ue(wb_merged_ue),
       .rsp_valid   (rsp_valid),
       .rsp_tag     (rsp_tag),
       .rsp_data    (rsp_data),

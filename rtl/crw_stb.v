@@ -53,7 +53,10 @@ module crw_stb (
     st_func_is,
     st_full,
     st_gnt_is,
-    st_held_is
+    st_held_is,
+    pf_valid_is,
+    pf_dwaddr_is,
+    pf_wmask_is
 );
 
   `include "crw_geometry.vh"
@@ -72,12 +75,13 @@ module crw_stb (
   localparam integer LD_BITS = CRW_DW_WORDS * CRW_XLEN;
   localparam integer LD_WADDR_W = CRW_DW_WORDS * CRW_WADDR_W;
   localparam integer ROOM_W = 2;
-  localparam integer GAP_W = 3;
   localparam integer DEPTH_LESS = DEPTH - 1;
   localparam integer ONE = 1;
   localparam integer TWO = 2;
+  localparam integer PF_HALVES = CRW_PF_DEPTH * CRW_DW_WORDS;
+  localparam integer PF_DWADDR_W = CRW_PF_DEPTH * CRW_DWADDR_W;
+  localparam integer PF_MASK_W = CRW_PF_DEPTH * CRW_DW_BYTES;
 
-  localparam [GAP_W-1:0] AMO_GAP_MIN = CRW_AMO_SPACING[GAP_W-1:0];
   localparam [PTR_W-1:0] FULL_COUNT = DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] NEAR_FULL = DEPTH_LESS[PTR_W-1:0];
   localparam [PTR_W-1:0] PTR_ONE = ONE[PTR_W-1:0];
@@ -151,6 +155,11 @@ module crw_stb (
   output wire                      st_full;
   input  wire [CRW_DW_WORDS-1:0]   st_gnt_is;
   input  wire                      st_held_is;
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  output wire [PF_HALVES-1:0]      pf_valid_is;
+  output wire [PF_DWADDR_W-1:0]    pf_dwaddr_is;
+  output wire [PF_MASK_W-1:0]      pf_wmask_is;
   // verilog_format: on
 
   // ---------------------------------------------------------------- ordering bits
@@ -168,7 +177,6 @@ module crw_stb (
   reg  [               PTR_W-1:0] tail_ptr_q;
   reg  [               IDX_W-1:0] last_idx_q;
   reg                             last_valid_q;
-  reg  [               GAP_W-1:0] amo_gap_q;
   reg  [               DEPTH-1:0] event_q;
 
   // ---------------------------------------------------------------- entry control
@@ -194,7 +202,6 @@ module crw_stb (
   reg  [               PTR_W-1:0] tail_ptr_d;
   reg  [               IDX_W-1:0] last_idx_d;
   reg                             last_valid_d;
-  reg  [               GAP_W-1:0] amo_gap_d;
   reg  [               DEPTH-1:0] event_d;
   reg  [               DEPTH-1:0] valid_d;
   reg  [               DEPTH-1:0] committed_d;
@@ -276,16 +283,15 @@ module crw_stb (
   wire head_empty = head_live & empty_q[head_idx];
   wire head_store = head_live & ~empty_q[head_idx] & dv_q[head_idx] & (head_kind == CRW_KIND_STORE);
   wire head_atom = head_live & dv_q[head_idx] & (head_kind != CRW_KIND_STORE);
-  wire amo_spaced = (head_kind != CRW_KIND_AMO) | (amo_gap_q >= AMO_GAP_MIN);
   wire head_held = st_held_is & (head_kind != CRW_KIND_LR);
 
-  assign atom_req = head_atom & amo_spaced & ~head_held;
+  assign atom_req = head_atom & ~head_held;
   assign atom_tag = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
   assign atom_kind = head_kind;
 
   // The lane fields follow the head entry in every cycle, valid or not, so the
   // crossbar can find a guard hold without looking at st_valid_is.
-  assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & amo_spaced & atom_slot_is)}};
+  assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & atom_slot_is)}};
   assign st_dwaddr_is = dwaddr_q[head_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
   assign st_wdata_is = data_q[head_idx*DW_BITS+:DW_BITS];
   assign st_wmask_is = mask_q[head_idx*DW_BYTES+:DW_BYTES];
@@ -295,7 +301,7 @@ module crw_stb (
   // A ready SC or AMO stays off the lane while it is held or waits for its
   // slot. The guards must still count it as a waiting write, or an LR of the
   // guard's own hart arms again over it.
-  assign st_atom_is = head_atom & amo_spaced;
+  assign st_atom_is = head_atom;
 
   // ---------------------------------------------------------------- head release
   wire [CRW_DW_WORDS-1:0] lane_grant = st_gnt_is & st_valid_is;
@@ -325,6 +331,40 @@ module crw_stb (
       end
     end
   end
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate i is the slot head + 1 + i. The run from head + 1 must hold
+  // committed plain stores with bytes only. A merged slot ends it, because the
+  // head passes a merged slot in the same step and the crossbar moves its
+  // fill phases by one slot per head step.
+  reg [      DEPTH-1:0] ent_plain;
+  reg [  PF_HALVES-1:0] pf_valid;
+  reg [PF_DWADDR_W-1:0] pf_dwaddr;
+  reg [  PF_MASK_W-1:0] pf_wmask;
+
+  always @(*) begin : fill_ahead
+    integer             i;
+    integer             c;
+    reg     [IDX_W-1:0] slot;
+    reg                 run;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      ent_plain[i] = valid_q[i] & committed_q[i] & ~dead_q[i] & ~empty_q[i]
+                     & (kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE);
+    end
+    run = 1'b1;
+    for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+      slot = head_idx + c[IDX_W-1:0] + 1'b1;
+      run  = run & ent_plain[slot] & (c + 1 < DEPTH);
+      pf_valid[c*CRW_DW_WORDS+:CRW_DW_WORDS] = {CRW_DW_WORDS{run}}
+          & ~empty_halves(mask_q[slot*DW_BYTES+:DW_BYTES]);
+      pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
+      pf_wmask[c*CRW_DW_BYTES+:CRW_DW_BYTES] = mask_q[slot*DW_BYTES+:DW_BYTES];
+    end
+  end
+
+  assign pf_valid_is  = pf_valid;
+  assign pf_dwaddr_is = pf_dwaddr;
+  assign pf_wmask_is  = pf_wmask;
 
   // ============================================================================
   // Store data, commit and merge
@@ -435,7 +475,6 @@ module crw_stb (
     tail_ptr_d   = tail_ptr_q;
     last_idx_d   = last_idx_q;
     last_valid_d = last_valid_q;
-    amo_gap_d    = amo_gap_q;
     event_d      = {DEPTH{1'b0}};
     valid_d      = valid_q;
     committed_d  = committed_q;
@@ -505,13 +544,6 @@ module crw_stb (
       head_ptr_d  = head_ptr_q + head_step;
     end
 
-    // AMO spacing
-    if (atom_done & (head_kind == CRW_KIND_AMO)) begin
-      amo_gap_d = {{GAP_W - 1{1'b0}}, 1'b1};
-    end else if (amo_gap_q < AMO_GAP_MIN) begin
-      amo_gap_d = amo_gap_q + 1'b1;
-    end
-
     // squash
     valid_d = valid_d & ~squashed;
     event_d = event_d | squashed;
@@ -558,7 +590,6 @@ module crw_stb (
       tail_ptr_q   <= {PTR_W{1'b0}};
       last_idx_q   <= {IDX_W{1'b0}};
       last_valid_q <= 1'b0;
-      amo_gap_q    <= AMO_GAP_MIN;
       event_q      <= {DEPTH{1'b0}};
       valid_q      <= {DEPTH{1'b0}};
       committed_q  <= {DEPTH{1'b0}};
@@ -578,7 +609,6 @@ module crw_stb (
       tail_ptr_q   <= tail_ptr_d;
       last_idx_q   <= last_idx_d;
       last_valid_q <= last_valid_d;
-      amo_gap_q    <= amo_gap_d;
       event_q      <= event_d;
       valid_q      <= valid_d;
       committed_q  <= committed_d;

@@ -24,6 +24,7 @@ module crw_stb_chk (
     cmt_valid,
     cmt_tag,
     sq_valid,
+    sq_from,
     fwd_valid_bk,
     fwd_bmask_bk,
     fwd_tail_bk,
@@ -40,6 +41,9 @@ module crw_stb_chk (
     st_full,
     st_gnt_is,
     st_held_is,
+    pf_valid_is,
+    pf_dwaddr_is,
+    pf_wmask_is,
     cmt_ptr_q,
     last_idx_q,
     valid_q,
@@ -48,6 +52,7 @@ module crw_stb_chk (
     dead_q,
     empty_q,
     done_q,
+    dwaddr_q,
     mask_q,
     tag_q,
     kind_q,
@@ -61,6 +66,7 @@ module crw_stb_chk (
   localparam int IDX_W = CRW_STB_IDX_W;
   localparam int PTR_W = CRW_STB_PTR_W;
   localparam int HALF  = CRW_DW_BYTES / 2;
+  localparam int PF    = CRW_PF_DEPTH;
 
   input logic                              clk;
   input logic                              rst_ni;
@@ -85,6 +91,7 @@ module crw_stb_chk (
   input logic                              cmt_valid;
   input logic [CRW_TAG_W-1:0]              cmt_tag;
   input logic                              sq_valid;
+  input logic [CRW_TAG_W-1:0]              sq_from;
   input logic                              fwd_valid_bk;
   input logic [2*CRW_WORD_BYTES-1:0]       fwd_bmask_bk;
   input logic [PTR_W-1:0]                  fwd_tail_bk;
@@ -101,6 +108,9 @@ module crw_stb_chk (
   input logic                              st_full;
   input logic [1:0]                        st_gnt_is;
   input logic                              st_held_is;
+  input logic [PF*2-1:0]                   pf_valid_is;
+  input logic [PF*CRW_DWADDR_W-1:0]        pf_dwaddr_is;
+  input logic [PF*CRW_DW_BYTES-1:0]        pf_wmask_is;
 
   // ---------------------------------------------------------------- internal state
   input logic [PTR_W-1:0]                  cmt_ptr_q;
@@ -111,6 +121,7 @@ module crw_stb_chk (
   input logic [DEPTH-1:0]                  dead_q;
   input logic [DEPTH-1:0]                  empty_q;
   input logic [2*DEPTH-1:0]                done_q;
+  input logic [DEPTH*CRW_DWADDR_W-1:0]     dwaddr_q;
   input logic [DEPTH*CRW_DW_BYTES-1:0]     mask_q;
   input logic [DEPTH*CRW_TAG_W-1:0]        tag_q;
   input logic [DEPTH*CRW_KIND_W-1:0]       kind_q;
@@ -150,19 +161,6 @@ module crw_stb_chk (
   assign head_done       = done_q[head_idx*2+:2];
   assign lane_store      = st_kind_is == CRW_KIND_STORE;
   assign lane_busy       = |st_valid_is;
-
-  // Cycles since this hart's last AMO grant, saturating past the spacing.
-  int unsigned amo_age;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      amo_age <= CRW_AMO_SPACING;
-    end else if (|(st_gnt_is & st_valid_is) && st_kind_is == CRW_KIND_AMO) begin
-      amo_age <= 1;
-    end else if (amo_age < CRW_AMO_SPACING) begin
-      amo_age <= amo_age + 1;
-    end
-  end
 
   // ---------------------------------------------------------------- split stores
   // Stores over a 64-bit boundary, by the slot of their upper write: the
@@ -324,6 +322,28 @@ module crw_stb_chk (
       sq_valid |=> used >= committed_count)
     else $error("squash removed a committed slot");
 
+  // The squashed-from tag may belong to an LR or AMO that is committed and has
+  // already answered and left, so the squash is checked slot by slot.
+  function automatic logic at_or_after(input logic [CRW_TAG_W-1:0] tag,
+                                       input logic [CRW_TAG_W-1:0] from);
+    logic [CRW_TAG_W-1:0] distance;
+    distance = tag - from;
+    return ~distance[CRW_TAG_W-1];
+  endfunction
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_squash
+    a_squash_removes: assert property (
+        sq_valid |=> !(valid_q[i] && !committed_q[i]
+                       && at_or_after(tag_q[i*CRW_TAG_W+:CRW_TAG_W], $past(sq_from))))
+      else $error("slot %0d at or after the squashed tag survived the squash", i);
+
+    a_squash_spares_older: assert property (
+        sq_valid && valid_q[i] && !committed_q[i]
+        && !at_or_after(tag_q[i*CRW_TAG_W+:CRW_TAG_W], sq_from)
+        |=> valid_q[i])
+      else $error("squash removed slot %0d, which is older than the squashed tag", i);
+  end
+
   // ---------------------------------------------------------------- store lane
   a_grant_presented: assert property (
       (st_gnt_is & ~st_valid_is) == '0)
@@ -343,10 +363,6 @@ module crw_stb_chk (
   a_slot_needs_req: assert property (
       atom_slot_is |-> atom_req)
     else $error("atomic slot given without a request");
-
-  a_amo_spacing: assert property (
-      lane_busy && st_kind_is == CRW_KIND_AMO |-> amo_age >= CRW_AMO_SPACING)
-    else $error("AMO offered inside the spacing window");
 
   for (genvar e = 0; e < 2; e++) begin : g_half
     a_half_once: assert property (
@@ -402,6 +418,75 @@ module crw_stb_chk (
       |-> lane_busy)
     else $error("committed store at the head not presented");
 
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate c is the slot head + 1 + c. It may be offered only when every
+  // slot from head + 1 up to it is a committed plain store with bytes, and
+  // then it must be offered in every half that has bytes.
+  logic [IDX_W-1:0] pf_slot [PF];
+  logic [PF-1:0]    pf_run;
+  logic [PF-1:0]    pf_any;
+
+  always_comb begin
+    logic run;
+    run = 1'b1;
+    for (int c = 0; c < PF; c++) begin
+      pf_slot[c] = head_idx + IDX_W'(c + 1);
+      run        = run && valid_q[pf_slot[c]] && committed_q[pf_slot[c]] && !dead_q[pf_slot[c]]
+                   && !empty_q[pf_slot[c]]
+                   && kind_q[pf_slot[c]*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
+      pf_run[c]  = run;
+      pf_any[c]  = |pf_valid_is[c*2+:2];
+    end
+  end
+
+  for (genvar c = 0; c < PF; c++) begin : g_pf
+    a_pf_plain: assert property (
+        pf_any[c]
+        |-> pf_run[c]
+         && (pf_valid_is[c*2+:2] & ~halves(mask_q[pf_slot[c]*CRW_DW_BYTES+:CRW_DW_BYTES])) == '0)
+      else $error("candidate %0d offers a half that is not a committed plain store half with bytes", c);
+
+    a_pf_offered: assert property (
+        pf_run[c] |-> pf_valid_is[c*2+:2] == halves(mask_q[pf_slot[c]*CRW_DW_BYTES+:CRW_DW_BYTES]))
+      else $error("candidate %0d not offered in every half with bytes", c);
+
+    a_pf_slot: assert property (
+        pf_any[c]
+        |-> pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W]
+            == dwaddr_q[pf_slot[c]*CRW_DWADDR_W+:CRW_DWADDR_W]
+         && pf_wmask_is[c*CRW_DW_BYTES+:CRW_DW_BYTES]
+            == mask_q[pf_slot[c]*CRW_DW_BYTES+:CRW_DW_BYTES]
+         && (c == 0 || pf_any[c-1]))
+      else $error("candidate %0d is not slot head + %0d or follows a gap", c, c + 1);
+
+    // The crossbar keeps a fill phase per candidate, so a candidate must keep
+    // its word and halves until the head moves.
+    a_pf_stays: assert property (
+        pf_any[c] |=> stb_head_ptr != $past(stb_head_ptr)
+                   || (pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W]
+                       == $past(pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W])
+                       && ($past(pf_valid_is[c*2+:2]) & ~pf_valid_is[c*2+:2]) == '0))
+      else $error("candidate %0d changed word or dropped a half while the head stayed", c);
+
+    // When the head leaves, it leaves by one slot, and every candidate moves
+    // down by one: candidate 0 to the head, candidate c to candidate c - 1.
+    if (c == 0) begin : g_head
+      a_pf_next_head: assert property (
+          pf_any[0] |=> stb_head_ptr == $past(stb_head_ptr)
+                     || (stb_head_ptr == PTR_W'($past(stb_head_ptr) + 1)
+                         && st_dwaddr_is == $past(pf_dwaddr_is[0+:CRW_DWADDR_W])
+                         && ($past(pf_valid_is[0+:2]) & ~st_valid_is) == '0))
+        else $error("head left, but candidate 0 did not become the head");
+    end else begin : g_shift
+      a_pf_shift: assert property (
+          pf_any[c] |=> stb_head_ptr == $past(stb_head_ptr)
+                     || (pf_dwaddr_is[(c-1)*CRW_DWADDR_W+:CRW_DWADDR_W]
+                         == $past(pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W])
+                         && ($past(pf_valid_is[c*2+:2]) & ~pf_valid_is[(c-1)*2+:2]) == '0))
+        else $error("head left, but candidate %0d did not become candidate %0d", c, c - 1);
+    end
+  end
+
   // ---------------------------------------------------------------- forwarding
   a_fwd_range: assert property (
       fwd_valid_bk
@@ -437,6 +522,20 @@ module crw_stb_chk (
 
   c_fwd_wait: cover property (
       fwd_wait_bk);
+
+  // Without AMO spacing an AMO may follow the grant of the previous one at once.
+  c_pf_all: cover property (
+      &pf_any);
+
+  c_pf_head_leaves: cover property (
+      pf_any[0] ##1 stb_head_ptr != $past(stb_head_ptr));
+
+  c_pf_after_atomic: cover property (
+      pf_any[0] && kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W] != CRW_KIND_STORE);
+
+  c_amo_follows_amo: cover property (
+      lane_busy && !lane_store && st_kind_is == CRW_KIND_AMO && (st_gnt_is & st_valid_is) != 2'b00
+      ##[1:2] lane_busy && st_kind_is == CRW_KIND_AMO);
 
 endmodule
 

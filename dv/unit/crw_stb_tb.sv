@@ -11,7 +11,6 @@ module crw_stb_tb;
   localparam logic [1:0] K_LR    = 2'd1;
   localparam logic [1:0] K_SC    = 2'd2;
   localparam logic [1:0] K_AMO   = 2'd3;
-  localparam int         SPACING = 6;
 
   // ---------------------------------------------------------------- clock and reset
   logic clk = 1'b0;
@@ -78,6 +77,9 @@ module crw_stb_tb;
   logic        st_full;
   logic [1:0]  st_gnt_is;
   logic        st_held_is;
+  logic [3:0]  pf_valid_is;
+  logic [27:0] pf_dwaddr_is;
+  logic [15:0] pf_wmask_is;
 
   crw_stb dut (
       .clk            (clk),
@@ -130,7 +132,10 @@ module crw_stb_tb;
       .st_func_is     (st_func_is),
       .st_full        (st_full),
       .st_gnt_is      (st_gnt_is),
-      .st_held_is     (st_held_is)
+      .st_held_is     (st_held_is),
+      .pf_valid_is    (pf_valid_is),
+      .pf_dwaddr_is   (pf_dwaddr_is),
+      .pf_wmask_is    (pf_wmask_is)
   );
 
   // ================================================================ entry model
@@ -155,7 +160,6 @@ module crw_stb_tb;
   entry_t m_ent[8];
   int     m_head;
   int     m_tail;
-  longint m_last_amo_gnt = -100;
   bit [7:0] m_events;
   string    m_cause[8];
   string    due_cause[8];
@@ -199,12 +203,11 @@ module crw_stb_tb;
     return occupancy() != 0 && e.valid && e.committed && !e.dead && e.kind != K_STORE;
   endfunction
 
-  function automatic bit expect_atom_req(bit held, longint now);
+  function automatic bit expect_atom_req(bit held);
     entry_t e = m_ent[m_head&7];
     if (!head_is_atomic()) return 0;
     if (e.kind != K_LR && !e.data_valid) return 0;
     if (e.kind != K_LR && held) return 0;
-    if (e.kind == K_AMO && now < m_last_amo_gnt + SPACING) return 0;
     return 1;
   endfunction
 
@@ -309,6 +312,56 @@ module crw_stb_tb;
     end
   endtask
 
+  // ---------------------------------------------------------------- fill-ahead model
+  // Candidate c is the entry head + 1 + c, offered in every half with bytes
+  // when it and every entry after the head before it are committed plain
+  // stores. A merged entry ends the run, since the head skips it.
+  int       pf_cases[string];
+  bit [1:0] pf_last_want;
+  int       pf_last_head;
+  bit [7:0] pf_last_mask;
+  bit       pf_last_valid;
+
+  function automatic bit plain_store(int p);
+    entry_t e = m_ent[p&7];
+    return ((p - m_head) & 15) < occupancy() && e.valid && e.committed && !e.dead && !e.empty &&
+           e.kind == K_STORE;
+  endfunction
+
+  task automatic check_candidates();
+    bit run = 1;
+    for (int c = 0; c < 2; c++) begin
+      int       p = (m_head + 1 + c) & 15;
+      entry_t   e = m_ent[p&7];
+      bit [1:0] want;
+      run  = run && plain_store(p);
+      want = run ? half_bits(e.mask) : 2'b00;
+      if (pf_valid_is[c*2+:2] !== want) begin
+        fail($sformatf("pf_valid_is[%0d]=%b, expected %b (head %0d, entry %0d)", c,
+                       pf_valid_is[c*2+:2], want, m_head, p & 7));
+      end else if (want != 0 && (pf_dwaddr_is[c*14+:14] !== e.dwaddr ||
+                                 pf_wmask_is[c*8+:8] !== e.mask)) begin
+        fail($sformatf("candidate %0d dwaddr/mask=%h/%b, expected %h/%b", c,
+                       pf_dwaddr_is[c*14+:14], pf_wmask_is[c*8+:8], e.dwaddr, e.mask));
+      end
+      if (want != 0) begin
+        pf_cases[$sformatf("candidate %0d", c)]++;
+        if (want == 2'b11) pf_cases["both halves"]++;
+        if (head_is_atomic()) pf_cases["behind an atomic"]++;
+      end
+      if (c == 0) begin
+        if (pf_last_valid && m_head == pf_last_head && want != 0 && e.mask != pf_last_mask)
+          pf_cases["grown by a merge"]++;
+        if (pf_last_valid && m_head != pf_last_head) pf_cases["moved to the head"]++;
+        pf_last_valid = want != 0;
+        pf_last_head  = m_head;
+        pf_last_mask  = e.mask;
+      end else if (!run && m_ent[(m_head+1)&7].empty && plain_store(p)) begin
+        pf_cases["run ended by a merged entry"]++;
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------- output checks
   bit [7:0] event_due;
   int       lane_cases[string];
@@ -335,7 +388,7 @@ module crw_stb_tb;
                        i, due_cause[i]));
 
     // atomic request and store lane
-    want_req = expect_atom_req(st_held_is, cycle);
+    want_req = expect_atom_req(st_held_is);
     if (atom_req !== want_req)
       fail($sformatf("atom_req=%b, expected %b (head %0d kind %0d)", atom_req, want_req, m_head,
                      m_ent[m_head&7].kind));
@@ -344,8 +397,8 @@ module crw_stb_tb;
                      m_ent[m_head&7].tag, m_ent[m_head&7].kind));
 
     // a ready atomic counts for the guards also while held or without its slot
-    if (st_atom_is !== expect_atom_req(1'b0, cycle))
-      fail($sformatf("st_atom_is=%b, expected %b (head %0d)", st_atom_is, expect_atom_req(1'b0, cycle), m_head));
+    if (st_atom_is !== expect_atom_req(1'b0))
+      fail($sformatf("st_atom_is=%b, expected %b (head %0d)", st_atom_is, expect_atom_req(1'b0), m_head));
     else if (st_atom_is && st_held_is && m_ent[m_head&7].kind != K_LR)
       lane_cases["held atomic"]++;
 
@@ -372,6 +425,7 @@ module crw_stb_tb;
       if (l.valid == 2'b11) lane_cases["both halves"]++;
     end
 
+    check_candidates();
     if (fwd_valid_bk) check_forward();
   endtask
 
@@ -412,7 +466,6 @@ module crw_stb_tb;
           frees++;
         end
       end else begin
-        if (h.kind == K_AMO) m_last_amo_gnt = cycle;
         m_ent[m_head&7].valid = 0;
         m_head = (m_head + 1) & 15;
         frees++;
@@ -727,7 +780,7 @@ module crw_stb_tb;
     if ((head_is_drain() || (head_is_atomic() && m_ent[m_head&7].kind != K_LR)) &&
         $urandom_range(99) < held_pct)
       held = 1;
-    slot = expect_atom_req(held, cycle + 1) && $urandom_range(99) < slot_pct;
+    slot = expect_atom_req(held) && $urandom_range(99) < slot_pct;
     st_held_is   <= held;
     atom_slot_is <= slot;
     l = expect_lane(slot);
@@ -761,8 +814,8 @@ module crw_stb_tb;
     foreach (m_ent[i]) m_ent[i].valid = 0;
     m_head         = 0;
     m_tail         = 0;
-    m_last_amo_gnt = -100;
     event_due      = 0;
+    pf_last_valid  = 0;
     ops.delete();
     lane_mem.delete();
     ref_mem.delete();
@@ -829,8 +882,12 @@ module crw_stb_tb;
              n_squash, sq_with_cmt, sq_same_tag, n_kill);
     foreach (fwd_cases[s]) $display("crw_stb_tb: forward %s: %0d", s, fwd_cases[s]);
     foreach (lane_cases[s]) $display("crw_stb_tb: lane %s: %0d", s, lane_cases[s]);
+    foreach (pf_cases[s]) $display("crw_stb_tb: fill-ahead %s: %0d", s, pf_cases[s]);
     if (merges == 0 || sq_with_cmt == 0 || sq_same_tag == 0 || n_kill == 0 || !fwd_cases.exists("several entries") ||
-        !fwd_cases.exists("wait") || !lane_cases.exists("atomic") || !lane_cases.exists("held atomic"))
+        !fwd_cases.exists("wait") || !lane_cases.exists("atomic") || !lane_cases.exists("held atomic") ||
+        !pf_cases.exists("candidate 1") || !pf_cases.exists("moved to the head") ||
+        !pf_cases.exists("grown by a merge") || !pf_cases.exists("behind an atomic") ||
+        !pf_cases.exists("run ended by a merged entry"))
       fail("a required case was never exercised");
     if (errors == 0) begin
       $display("crw_stb_tb: PASS");

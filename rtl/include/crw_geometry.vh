@@ -36,6 +36,7 @@ localparam integer        CRW_LDQ_IDX_W    = 3;
 localparam integer        CRW_STB_DEPTH    = 8;
 localparam integer        CRW_STB_IDX_W    = 3;
 localparam integer        CRW_STB_PTR_W    = 4;
+localparam integer        CRW_PF_DEPTH     = 2;
 
 // ---------------------------------------------------------------- PMP
 localparam integer        CRW_PMP_ENTRIES  = 16;
@@ -44,4 +45,3 @@ localparam integer        CRW_PMP_IDX_W    = 4;
 // ---------------------------------------------------------------- atomics
 localparam integer        CRW_GUARD_CYCLES = 64;
 localparam integer        CRW_GUARD_CNT_W  = 7;
-localparam integer        CRW_AMO_SPACING  = 6;
