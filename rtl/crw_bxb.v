@@ -10,6 +10,7 @@ module crw_bxb (
     ld_gnt,
     ld_rvalid,
     ld_rdata,
+    ld_rue,
     st_valid,
     st_atom,
     st_dwaddr,
@@ -18,95 +19,127 @@ module crw_bxb (
     st_kind,
     st_func,
     st_full,
+    pf_valid,
+    pf_dwaddr,
+    pf_wmask,
     st_gnt,
     st_held,
     st_rvalid,
     st_rdata,
+    st_rue,
     dma_valid,
     dma_we,
     dma_dwaddr,
     dma_wdata,
     dma_wstrb,
     dma_gnt,
+    dma_poison,
     dma_rvalid,
     dma_rdata,
+    dma_rue,
     sc_ok,
     guard_valid,
     guard_dwaddr,
     lr_gnt,
     sc_gnt,
+    lr_ue,
     wr_valid,
     wr_dwaddr,
     wr_gnt,
     wr_last,
+    init_busy,
+    inj_armed,
+    inj_used,
     bank_req,
-    bank_we,
-    bank_rmw,
+    bank_op,
+    bank_lane,
+    bank_agent,
     bank_row,
     bank_wdata,
     bank_wmask,
     bank_func,
-    bank_rdata
+    bank_inj,
+    bank_rdata,
+    bank_rue,
+    bank_fill_ue
 );
 
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
+  `include "crw_ecc.vh"
 
   // verilog_format: off
-  input  wire                                    clk;
-  input  wire                                    rst_ni;
+  input  wire                                       clk;
+  input  wire                                       rst_ni;
 
   // ---------------------------------------------------------------- hart load lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]              ld_valid;
-  input  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0]  ld_waddr;
-  output wire [CRW_NUM_HARTS*2-1:0]              ld_gnt;
-  output wire [CRW_NUM_HARTS*2-1:0]              ld_rvalid;
-  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]     ld_rdata;
+  input  wire [CRW_NUM_HARTS*2-1:0]                 ld_valid;
+  input  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0]     ld_waddr;
+  output wire [CRW_NUM_HARTS*2-1:0]                 ld_gnt;
+  output wire [CRW_NUM_HARTS*2-1:0]                 ld_rvalid;
+  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]        ld_rdata;
+  output wire [CRW_NUM_HARTS*2-1:0]                 ld_rue;
 
   // ---------------------------------------------------------------- hart store lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]              st_valid;
-  input  wire [CRW_NUM_HARTS-1:0]                st_atom;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   st_dwaddr;
-  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]     st_wdata;
-  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]   st_wmask;
-  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]     st_kind;
-  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]   st_func;
-  input  wire [CRW_NUM_HARTS-1:0]                st_full;
-  output wire [CRW_NUM_HARTS*2-1:0]              st_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                st_held;
-  output wire [CRW_NUM_HARTS-1:0]                st_rvalid;
-  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]       st_rdata;
+  input  wire [CRW_NUM_HARTS*2-1:0]                 st_valid;
+  input  wire [CRW_NUM_HARTS-1:0]                   st_atom;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]      st_dwaddr;
+  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]        st_wdata;
+  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]      st_wmask;
+  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]        st_kind;
+  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]      st_func;
+  input  wire [CRW_NUM_HARTS-1:0]                   st_full;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0]    pf_valid;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
+  output wire [CRW_NUM_HARTS*2-1:0]                 st_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                   st_held;
+  output wire [CRW_NUM_HARTS-1:0]                   st_rvalid;
+  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]          st_rdata;
+  output wire [CRW_NUM_HARTS-1:0]                   st_rue;
 
   // ---------------------------------------------------------------- DMA lane
-  input  wire [CRW_DW_WORDS-1:0]                 dma_valid;
-  input  wire                                    dma_we;
-  input  wire [CRW_DWADDR_W-1:0]                 dma_dwaddr;
-  input  wire [2*CRW_XLEN-1:0]                   dma_wdata;
-  input  wire [CRW_DW_BYTES-1:0]                 dma_wstrb;
-  output wire [CRW_DW_WORDS-1:0]                 dma_gnt;
-  output wire [CRW_DW_WORDS-1:0]                 dma_rvalid;
-  output wire [2*CRW_XLEN-1:0]                   dma_rdata;
+  input  wire [CRW_DW_WORDS-1:0]                    dma_valid;
+  input  wire                                       dma_we;
+  input  wire [CRW_DWADDR_W-1:0]                    dma_dwaddr;
+  input  wire [2*CRW_XLEN-1:0]                      dma_wdata;
+  input  wire [CRW_DW_BYTES-1:0]                    dma_wstrb;
+  output wire [CRW_DW_WORDS-1:0]                    dma_gnt;
+  output wire [CRW_DW_WORDS-1:0]                    dma_poison;
+  output wire [CRW_DW_WORDS-1:0]                    dma_rvalid;
+  output wire [2*CRW_XLEN-1:0]                      dma_rdata;
+  output wire [CRW_DW_WORDS-1:0]                    dma_rue;
 
   // ---------------------------------------------------------------- reservations and guards
-  input  wire [CRW_NUM_HARTS-1:0]                sc_ok;
-  input  wire [CRW_NUM_HARTS-1:0]                guard_valid;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]   guard_dwaddr;
-  output wire [CRW_NUM_HARTS-1:0]                lr_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                sc_gnt;
-  output wire [CRW_NUM_AGENTS-1:0]               wr_valid;
-  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]  wr_dwaddr;
-  output wire [CRW_NUM_AGENTS-1:0]               wr_gnt;
-  output wire [CRW_NUM_AGENTS-1:0]               wr_last;
+  input  wire [CRW_NUM_HARTS-1:0]                   sc_ok;
+  input  wire [CRW_NUM_HARTS-1:0]                   guard_valid;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]      guard_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0]                   lr_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                   sc_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                   lr_ue;
+  output wire [CRW_NUM_AGENTS-1:0]                  wr_valid;
+  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]     wr_dwaddr;
+  output wire [CRW_NUM_AGENTS-1:0]                  wr_gnt;
+  output wire [CRW_NUM_AGENTS-1:0]                  wr_last;
+
+  // ---------------------------------------------------------------- initialization and injection
+  input  wire                                       init_busy;
+  input  wire [CRW_NUM_HARTS-1:0]                   inj_armed;
+  output wire [CRW_NUM_HARTS-1:0]                   inj_used;
 
   // ---------------------------------------------------------------- banks
-  output wire [CRW_NUM_BANKS-1:0]                bank_req;
-  output wire [CRW_NUM_BANKS-1:0]                bank_we;
-  output wire [CRW_NUM_BANKS-1:0]                bank_rmw;
-  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]      bank_row;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_wdata;
-  output wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]   bank_func;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]       bank_rdata;
+  output wire [CRW_NUM_BANKS-1:0]                   bank_req;
+  output wire [CRW_NUM_BANKS*CRW_BOP_W-1:0]         bank_op;
+  output wire [CRW_NUM_BANKS*CRW_LANE_W-1:0]        bank_lane;
+  output wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0]   bank_agent;
+  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]         bank_row;
+  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]          bank_wdata;
+  output wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0]    bank_wmask;
+  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]      bank_func;
+  output wire [CRW_NUM_BANKS-1:0]                   bank_inj;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]          bank_rdata;
+  input  wire [CRW_NUM_BANKS-1:0]                   bank_rue;
+  input  wire [CRW_NUM_BANKS*CRW_NUM_LANES-1:0]     bank_fill_ue;
   // verilog_format: on
 
   // ---------------------------------------------------------------- return codes
@@ -118,6 +151,10 @@ module crw_bxb (
   localparam integer HALF_BYTES = CRW_WORD_BYTES;
   localparam integer AGENT_W = 2;
   localparam [AGENT_W-1:0] LAST_AGENT = 2'd2;
+
+  // Writing halves: index lane*2 + parity, lanes 0 and 1 the harts, 2 the DMA port.
+  localparam integer NUM_HALVES = CRW_NUM_LANES * CRW_DW_WORDS;
+  localparam integer PAIR_W = CRW_BANK_W - 1;
 
   // ---------------------------------------------------------------- store-lane kind decode
   reg [CRW_NUM_HARTS-1:0] st_write;
@@ -157,28 +194,162 @@ module crw_bxb (
   // it whether to offer its atomic at all.
   assign st_held = st_hold;
 
+  // ---------------------------------------------------------------- writing halves
+  // A partial half and every AMO take a FILL grant first and their writing
+  // grant from two cycles later. The phase stays through holds and cycles
+  // without an offer, because the lane keeps the same half until its writing
+  // grant.
+  reg [          NUM_HALVES-1:0] fill_done_q;
+  reg [          NUM_HALVES-1:0] fill_ripe_q;
+
+  reg [          NUM_HALVES-1:0] half_valid;
+  reg [          NUM_HALVES-1:0] half_ready;
+  reg [   NUM_HALVES*PAIR_W-1:0] half_pair;
+  reg [NUM_HALVES*CRW_BOP_W-1:0] half_op;
+  reg [          NUM_HALVES-1:0] half_fill_ue;
+  reg [          NUM_HALVES-1:0] half_need;
+
+  always @* begin : p_half
+    integer                 i;
+    integer                 l;
+    integer                 e;
+    reg                     write;
+    reg                     whole;
+    reg                     fill;
+    reg                     amo;
+    reg                     ue;
+    reg     [   PAIR_W-1:0] pair;
+    reg     [CRW_BOP_W-1:0] op;
+    for (i = 0; i < NUM_HALVES; i = i + 1) begin
+      l = i / 2;
+      e = i % 2;
+      if (l < CRW_NUM_HARTS) begin
+        half_valid[i] = st_valid[l*2+e] & ~st_hold[l];
+        pair          = st_dwaddr[l*CRW_DWADDR_W+:PAIR_W];
+        write         = st_write[l];
+        amo           = st_amo[l];
+        whole         = st_sc[l] | (&st_wmask[l*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES]);
+      end else begin
+        half_valid[i] = dma_valid[e] & ~dma_hold;
+        pair          = dma_dwaddr[PAIR_W-1:0];
+        write         = dma_we;
+        amo           = 1'b0;
+        whole         = &dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
+      end
+      fill = write & (amo | ~whole);
+      ue   = bank_fill_ue[{pair, e[0]}*CRW_NUM_LANES+l];
+
+      // A filled half is always written as a MERGE, so that its fill register
+      // is freed, also when a later store merged at commit made it whole.
+      if (fill_done_q[i]) begin
+        op = amo ? CRW_BOP_AMO : CRW_BOP_MERGE;
+      end else if (fill) begin
+        op = CRW_BOP_FILL;
+      end else if (write) begin
+        op = CRW_BOP_WRITE;
+      end else begin
+        op = CRW_BOP_READ;
+      end
+
+      half_ready[i]                   = ~fill_done_q[i] | fill_ripe_q[i];
+      half_pair[i*PAIR_W+:PAIR_W]     = pair;
+      half_op[i*CRW_BOP_W+:CRW_BOP_W] = op;
+      half_fill_ue[i]                 = ue;
+      half_need[i]                    = fill;
+    end
+  end
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate c of hart h is the store-buffer entry c + 1 places behind the
+  // head, index (h*CRW_PF_DEPTH + c)*2 + parity. A partial half of a
+  // candidate may take its FILL while older entries drain, as the lowest
+  // request of its hart at that bank. A lane's fill register at a bank
+  // belongs to the oldest of head and candidates that has an unwritten half
+  // there needing it, so a fill is never overwritten before its write.
+  localparam integer PF_HALVES = CRW_NUM_HARTS * CRW_PF_DEPTH * CRW_DW_WORDS;
+
+  reg [      PF_HALVES-1:0] pf_done_q;
+
+  reg [CRW_NUM_HARTS*2-1:0] head_claim;
+  reg [      PF_HALVES-1:0] pf_claim;
+  reg [      PF_HALVES-1:0] pf_req;
+  reg [PF_HALVES*PAIR_W-1:0] pf_pair;
+
+  always @* begin : p_fill_ahead
+    integer              h;
+    integer              c;
+    integer              k;
+    integer              e;
+    integer              j;
+    reg                  partial;
+    reg                  free;
+    reg     [PAIR_W-1:0] pair;
+    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        head_claim[h*2+e] = fill_done_q[h*2+e] | (st_valid[h*2+e] & half_need[h*2+e]);
+      end
+      for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+        for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+          j       = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + e;
+          pair    = pf_dwaddr[(h*CRW_PF_DEPTH+c)*CRW_DWADDR_W+:PAIR_W];
+          partial = ~&pf_wmask[(h*CRW_PF_DEPTH+c)*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
+
+          // ownership of the fill register
+          free = ~(head_claim[h*2+e] & (st_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == pair));
+          for (k = 0; k < c; k = k + 1) begin
+            free = free & ~(pf_claim[(h*CRW_PF_DEPTH+k)*CRW_DW_WORDS+e] &
+                            (pf_pair[((h*CRW_PF_DEPTH+k)*CRW_DW_WORDS+e)*PAIR_W+:PAIR_W] == pair));
+          end
+
+          // An atomic head off the lane has no known bank, so candidates wait
+          // until the head is presented.
+          pf_pair[j*PAIR_W+:PAIR_W] = pair;
+          pf_claim[j] = pf_valid[j] & (pf_done_q[j] | partial);
+          pf_req[j]   = pf_valid[j] & partial & ~pf_done_q[j] & free & (|st_valid[h*2+:2]);
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- offers per bank
   // At most one request per agent and bank. A hart offers its load word ahead
   // of its own store-lane half, unless the store buffer is full or that half
-  // has already given way once at this bank.
-  reg [ CRW_NUM_BANKS-1:0] ld_hit     [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] ld_word    [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] st_hit     [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] st_first   [0:CRW_NUM_HARTS-1];
+  // has already given way once at this bank. Neither exception applies while
+  // own_turn is set, which marks a store-half grant of the hart at this bank
+  // during the current wait of its load, so a drain takes one turn per wait.
+  reg [ CRW_NUM_BANKS-1:0] ld_hit    [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_word   [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_hit    [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_first  [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] pf_hit    [0:CRW_NUM_HARTS-1];
+  reg [     CRW_ROW_W-1:0] pf_row    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
   reg [ CRW_NUM_BANKS-1:0] dma_hit;
-  reg [ CRW_NUM_BANKS-1:0] gave_way_q [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] rmw_busy_q;
-  reg [CRW_NUM_AGENTS-1:0] agent_req  [0:CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] gave_way_q[0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] own_turn_q[0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_AGENTS-1:0] agent_req [0:CRW_NUM_BANKS-1];
 
   always @* begin : p_offer
     integer h;
     integer b;
     integer w;
+    integer i;
+    integer c;
+    integer j;
     for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
       ld_hit[h]  = {CRW_NUM_BANKS{1'b0}};
       ld_word[h] = {CRW_NUM_BANKS{1'b0}};
       st_hit[h]  = {CRW_NUM_BANKS{1'b0}};
+      pf_hit[h]  = {CRW_NUM_BANKS{1'b0}};
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+        pf_row[h*CRW_NUM_BANKS+b] = {CRW_ROW_W{1'b0}};
+        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+          j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + b % 2;
+          if (pf_req[j] && pf_pair[j*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) begin
+            pf_hit[h][b] = 1'b1;
+            pf_row[h*CRW_NUM_BANKS+b] =
+                pf_dwaddr[(h*CRW_PF_DEPTH+c)*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
+          end
+        end
         for (w = 1; w >= 0; w = w - 1) begin
           if (ld_valid[h*2+w] &&
               ld_waddr[(h*2+w)*CRW_WADDR_W+:CRW_BANK_W] == b[CRW_BANK_W-1:0]) begin
@@ -186,18 +357,22 @@ module crw_bxb (
             ld_word[h][b] = w[0];
           end
         end
-        st_hit[h][b] = st_valid[h*2+b%2] & ~st_hold[h] &
-                       (st_dwaddr[h*CRW_DWADDR_W+:CRW_BANK_W-1] == b[CRW_BANK_W-1:1]);
-        st_first[h][b] = st_hit[h][b] & (~ld_hit[h][b] | st_full[h] | gave_way_q[h][b]);
+        i = h * 2 + b % 2;
+        st_hit[h][b] = half_valid[i] & half_ready[i] &
+                       (half_pair[i*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]);
+        st_first[h][b] = st_hit[h][b] &
+                         (~ld_hit[h][b] | ((st_full[h] | gave_way_q[h][b]) & ~own_turn_q[h][b]));
       end
     end
 
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-      dma_hit[b] = dma_valid[b%2] & ~dma_hold & (dma_dwaddr[CRW_BANK_W-2:0] == b[CRW_BANK_W-1:1]);
+      i = CRW_NUM_HARTS * 2 + b % 2;
+      dma_hit[b] = half_valid[i] & half_ready[i] &
+                   (half_pair[i*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]);
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-        agent_req[b][h] = (ld_hit[h][b] | st_hit[h][b]) & ~rmw_busy_q[b];
+        agent_req[b][h] = (ld_hit[h][b] | st_hit[h][b] | pf_hit[h][b]) & ~init_busy;
       end
-      agent_req[b][CRW_AGENT_DMA] = dma_hit[b] & ~rmw_busy_q[b];
+      agent_req[b][CRW_AGENT_DMA] = dma_hit[b] & ~init_busy;
     end
   end
 
@@ -229,93 +404,175 @@ module crw_bxb (
   end
 
   // ---------------------------------------------------------------- lane grants
-  reg [  CRW_NUM_BANKS-1:0] ld_won    [0:CRW_NUM_HARTS-1];
-  reg [  CRW_NUM_BANKS-1:0] st_won    [0:CRW_NUM_HARTS-1];
+  // A FILL grant is not reported on the lane, so the store buffer and the AXI
+  // slave see one grant per half, its writing grant.
+  reg [  CRW_NUM_BANKS-1:0] ld_won        [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] st_won        [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] pf_won        [0:CRW_NUM_HARTS-1];
+  reg [      PF_HALVES-1:0] pf_fill_gnt;
   reg [  CRW_NUM_BANKS-1:0] dma_won;
+  reg [     NUM_HALVES-1:0] half_gnt;
+  reg [     NUM_HALVES-1:0] half_fill_gnt;
+  reg [     NUM_HALVES-1:0] half_done_gnt;
   reg [CRW_NUM_HARTS*2-1:0] ld_gnt_d;
-  reg [CRW_NUM_HARTS*2-1:0] st_gnt_d;
-  reg [   CRW_DW_WORDS-1:0] dma_gnt_d;
 
   always @* begin : p_lane_grant
     integer h;
     integer b;
-    ld_gnt_d  = {CRW_NUM_HARTS * 2{1'b0}};
-    st_gnt_d  = {CRW_NUM_HARTS * 2{1'b0}};
-    dma_gnt_d = 2'b00;
+    integer i;
+    integer c;
+    integer j;
+    ld_gnt_d    = {CRW_NUM_HARTS * 2{1'b0}};
+    half_gnt    = {NUM_HALVES{1'b0}};
+    pf_fill_gnt = {PF_HALVES{1'b0}};
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
         st_won[h][b] = bank_gnt[b][h] & st_first[h][b];
-        ld_won[h][b] = bank_gnt[b][h] & ~st_first[h][b];
+        ld_won[h][b] = bank_gnt[b][h] & ~st_first[h][b] & ld_hit[h][b];
+        pf_won[h][b] = bank_gnt[b][h] & ~st_first[h][b] & ~ld_hit[h][b];
+        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+          j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + b % 2;
+          if (pf_won[h][b] && pf_req[j] && pf_pair[j*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) begin
+            pf_fill_gnt[j] = 1'b1;
+          end
+        end
         if (ld_won[h][b]) begin
           ld_gnt_d[h*2+ld_word[h][b]] = 1'b1;
         end
         if (st_won[h][b]) begin
-          st_gnt_d[h*2+b%2] = 1'b1;
+          half_gnt[h*2+b%2] = 1'b1;
         end
       end
       dma_won[b] = bank_gnt[b][CRW_AGENT_DMA];
       if (dma_won[b]) begin
-        dma_gnt_d[b%2] = 1'b1;
+        half_gnt[CRW_NUM_HARTS*2+b%2] = 1'b1;
       end
+    end
+    for (i = 0; i < NUM_HALVES; i = i + 1) begin
+      half_fill_gnt[i] = half_gnt[i] & (half_op[i*CRW_BOP_W+:CRW_BOP_W] == CRW_BOP_FILL);
+      half_done_gnt[i] = half_gnt[i] & ~half_fill_gnt[i];
     end
   end
 
-  assign ld_gnt = ld_gnt_d;
-  assign st_gnt = st_gnt_d;
+  wire [CRW_NUM_HARTS*2-1:0] st_gnt_d = half_done_gnt[CRW_NUM_HARTS*2-1:0];
+  wire [   CRW_DW_WORDS-1:0] dma_gnt_d = half_done_gnt[NUM_HALVES-1:CRW_NUM_HARTS*2];
+
+  assign ld_gnt  = ld_gnt_d;
+  assign st_gnt  = st_gnt_d;
   assign dma_gnt = dma_gnt_d;
+
+  // ---------------------------------------------------------------- DMA poison
+  reg [CRW_DW_WORDS-1:0] dma_poison_d;
+
+  always @* begin : p_dma_poison
+    integer e;
+    integer i;
+    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+      i = CRW_NUM_HARTS * 2 + e;
+      dma_poison_d[e] = dma_gnt_d[e] & half_fill_ue[i] & ~(&dma_wstrb[e*HALF_BYTES+:HALF_BYTES]) &
+                        (half_op[i*CRW_BOP_W+:CRW_BOP_W] == CRW_BOP_MERGE);
+    end
+  end
+
+  assign dma_poison  = dma_poison_d;
 
   // ---------------------------------------------------------------- reservation interface
   // A failed SC writes nothing, so its grant is not reported as a write.
-  assign lr_gnt[0] = (|st_gnt_d[1:0]) & st_lr[0];
-  assign lr_gnt[1] = (|st_gnt_d[3:2]) & st_lr[1];
-  assign sc_gnt[0] = (|st_gnt_d[1:0]) & st_sc[0];
-  assign sc_gnt[1] = (|st_gnt_d[3:2]) & st_sc[1];
+  assign lr_gnt[0]   = (|st_gnt_d[1:0]) & st_lr[0];
+  assign lr_gnt[1]   = (|st_gnt_d[3:2]) & st_lr[1];
+  assign sc_gnt[0]   = (|st_gnt_d[1:0]) & st_sc[0];
+  assign sc_gnt[1]   = (|st_gnt_d[3:2]) & st_sc[1];
 
   // A ready SC or AMO off the lane, held or waiting for its slot, is still a
   // write for the guards.
   assign wr_valid[0] = (|st_valid[1:0] | st_atom[0]) & st_write[0];
   assign wr_valid[1] = (|st_valid[3:2] | st_atom[1]) & st_write[1];
   assign wr_valid[2] = (|dma_valid) & dma_we;
-  assign wr_dwaddr = {dma_dwaddr, st_dwaddr};
-  assign wr_gnt[0] = (|st_gnt_d[1:0]) & st_write[0] & (~st_sc[0] | sc_ok[0]);
-  assign wr_gnt[1] = (|st_gnt_d[3:2]) & st_write[1] & (~st_sc[1] | sc_ok[1]);
-  assign wr_gnt[2] = (|dma_gnt_d) & dma_we;
+  assign wr_dwaddr   = {dma_dwaddr, st_dwaddr};
+  assign wr_gnt[0]   = (|st_gnt_d[1:0]) & st_write[0] & (~st_sc[0] | sc_ok[0]);
+  assign wr_gnt[1]   = (|st_gnt_d[3:2]) & st_write[1] & (~st_sc[1] | sc_ok[1]);
+  assign wr_gnt[2]   = (|dma_gnt_d) & dma_we;
 
   // A write ends with the grant of the last word it still offers, a failed SC
   // with the grant of its slot.
-  assign wr_last[0] = (|st_gnt_d[1:0]) & (st_gnt_d[1:0] == st_valid[1:0]) & st_write[0];
-  assign wr_last[1] = (|st_gnt_d[3:2]) & (st_gnt_d[3:2] == st_valid[3:2]) & st_write[1];
-  assign wr_last[2] = (|dma_gnt_d) & (dma_gnt_d == dma_valid) & dma_we;
+  assign wr_last[0]  = (|st_gnt_d[1:0]) & (st_gnt_d[1:0] == st_valid[1:0]) & st_write[0];
+  assign wr_last[1]  = (|st_gnt_d[3:2]) & (st_gnt_d[3:2] == st_valid[3:2]) & st_write[1];
+  assign wr_last[2]  = (|dma_gnt_d) & (dma_gnt_d == dma_valid) & dma_we;
+
+  // ---------------------------------------------------------------- injection
+  // The armed flip goes to the first writing grant of the hart's store lane
+  // that writes a fresh codeword, the even half when both halves qualify.
+  // MERGE and AMO over a fill with a UE do not qualify, since they write
+  // poison or nothing.
+  reg [CRW_NUM_HARTS*2-1:0] inj_half;
+  reg [  CRW_NUM_HARTS-1:0] inj_used_d;
+
+  always @* begin : p_injection
+    integer                 h;
+    integer                 e;
+    integer                 i;
+    reg     [CRW_BOP_W-1:0] op;
+    reg     [          1:0] fresh;
+    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        i = h * 2 + e;
+        op = half_op[i*CRW_BOP_W+:CRW_BOP_W];
+        fresh[e] = st_gnt_d[i] & st_write[h] & (~st_sc[h] | sc_ok[h]) &
+                   ~(half_fill_ue[i] & (op == CRW_BOP_AMO ||
+                                        (op == CRW_BOP_MERGE &
+                                         ~(&st_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES]))));
+      end
+      inj_half[h*2]   = inj_armed[h] & fresh[0];
+      inj_half[h*2+1] = inj_armed[h] & fresh[1] & ~fresh[0];
+      inj_used_d[h]   = inj_half[h*2] | inj_half[h*2+1];
+    end
+  end
+
+  assign inj_used = inj_used_d;
 
   // ---------------------------------------------------------------- bank requests
-  reg [               CRW_NUM_BANKS-1:0] bank_req_d;
-  reg [               CRW_NUM_BANKS-1:0] bank_we_d;
-  reg [               CRW_NUM_BANKS-1:0] bank_rmw_d;
-  reg [     CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row_d;
-  reg [      CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata_d;
-  reg [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask_d;
-  reg [  CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func_d;
-  reg [               CRW_NUM_BANKS-1:0] ret_valid_d;
-  reg [         CRW_NUM_BANKS*RET_W-1:0] ret_code_d;
+  reg [                CRW_NUM_BANKS-1:0] bank_req_d;
+  reg [      CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op_d;
+  reg [     CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane_d;
+  reg [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent_d;
+  reg [      CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row_d;
+  reg [       CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata_d;
+  reg [ CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask_d;
+  reg [   CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func_d;
+  reg [                CRW_NUM_BANKS-1:0] bank_inj_d;
+  reg [                CRW_NUM_BANKS-1:0] ret_valid_d;
+  reg [          CRW_NUM_BANKS*RET_W-1:0] ret_code_d;
+  reg [                CRW_NUM_BANKS-1:0] ret_lr_d;
 
   always @* begin : p_bank_request
-    integer h;
-    integer b;
+    integer                 h;
+    integer                 b;
+    integer                 i;
+    reg     [CRW_BOP_W-1:0] op;
     bank_req_d   = {CRW_NUM_BANKS{1'b0}};
-    bank_we_d    = {CRW_NUM_BANKS{1'b0}};
-    bank_rmw_d   = {CRW_NUM_BANKS{1'b0}};
-    bank_row_d   = {CRW_NUM_BANKS*CRW_ROW_W{1'b0}};
-    bank_wdata_d = {CRW_NUM_BANKS*CRW_XLEN{1'b0}};
-    bank_wmask_d = {CRW_NUM_BANKS*CRW_WORD_BYTES{1'b0}};
-    bank_func_d  = {CRW_NUM_BANKS*CRW_AMO_FN_W{1'b0}};
+    bank_op_d    = {CRW_NUM_BANKS * CRW_BOP_W{1'b0}};
+    bank_lane_d  = {CRW_NUM_BANKS * CRW_LANE_W{1'b0}};
+    bank_agent_d = {CRW_NUM_BANKS * CRW_ERR_AGENT_W{1'b0}};
+    bank_row_d   = {CRW_NUM_BANKS * CRW_ROW_W{1'b0}};
+    bank_wdata_d = {CRW_NUM_BANKS * CRW_XLEN{1'b0}};
+    bank_wmask_d = {CRW_NUM_BANKS * CRW_WORD_BYTES{1'b0}};
+    bank_func_d  = {CRW_NUM_BANKS * CRW_AMO_FN_W{1'b0}};
+    bank_inj_d   = {CRW_NUM_BANKS{1'b0}};
     ret_valid_d  = {CRW_NUM_BANKS{1'b0}};
-    ret_code_d   = {CRW_NUM_BANKS*RET_W{1'b0}};
+    ret_code_d   = {CRW_NUM_BANKS * RET_W{1'b0}};
+    ret_lr_d     = {CRW_NUM_BANKS{1'b0}};
 
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+        i  = h * 2 + b % 2;
+        op = half_op[i*CRW_BOP_W+:CRW_BOP_W];
+
         // hart load word
         if (ld_won[h][b]) begin
           bank_req_d[b] = 1'b1;
+          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = CRW_BOP_READ;
+          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
+          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
           bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = ld_word[h][b] ?
               ld_waddr[(h*2+1)*CRW_WADDR_W+CRW_BANK_W+:CRW_ROW_W] :
               ld_waddr[(h*2)*CRW_WADDR_W+CRW_BANK_W+:CRW_ROW_W];
@@ -323,41 +580,101 @@ module crw_bxb (
           ret_code_d[b*RET_W+:RET_W] = RET_LD + {h[1:0], ld_word[h][b]};
         end
 
+        // candidate fill
+        if (pf_won[h][b]) begin
+          bank_req_d[b] = 1'b1;
+          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = CRW_BOP_FILL;
+          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
+          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
+          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = pf_row[h*CRW_NUM_BANKS+b];
+        end
+
         // hart store-lane half
         if (st_won[h][b]) begin
           bank_req_d[b] = ~st_sc[h] | sc_ok[h];
-          bank_we_d[b] = ~st_lr[h] & ~st_amo[h];
-          bank_rmw_d[b] = st_amo[h];
-          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+CRW_BANK_W-1+:CRW_ROW_W];
-          bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = st_wdata[(h*2+b%2)*CRW_XLEN+:CRW_XLEN];
+          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = op;
+          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
+          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
+          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
+          bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = st_wdata[i*CRW_XLEN+:CRW_XLEN];
           bank_wmask_d[b*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
               st_wmask[h*CRW_DW_BYTES+(b%2)*HALF_BYTES+:HALF_BYTES];
           bank_func_d[b*CRW_AMO_FN_W+:CRW_AMO_FN_W] = st_func[h*CRW_AMO_FN_W+:CRW_AMO_FN_W];
-          ret_valid_d[b] = st_lr[h] | st_amo[h];
+          bank_inj_d[b] = inj_half[i];
+          ret_valid_d[b] = op == CRW_BOP_READ || op == CRW_BOP_AMO;
           ret_code_d[b*RET_W+:RET_W] = RET_ST + h[RET_W-1:0];
+          ret_lr_d[b] = st_lr[h];
         end
       end
 
       // DMA half
+      i  = CRW_NUM_HARTS * 2 + b % 2;
+      op = half_op[i*CRW_BOP_W+:CRW_BOP_W];
       if (dma_won[b]) begin
         bank_req_d[b] = 1'b1;
-        bank_we_d[b] = dma_we;
-        bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = dma_dwaddr[CRW_BANK_W-1+:CRW_ROW_W];
+        bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = op;
+        bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = CRW_AGENT_DMA[CRW_LANE_W-1:0];
+        bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = CRW_ERR_DMA;
+        bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = dma_dwaddr[PAIR_W+:CRW_ROW_W];
         bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = dma_wdata[(b%2)*CRW_XLEN+:CRW_XLEN];
         bank_wmask_d[b*CRW_WORD_BYTES+:CRW_WORD_BYTES] = dma_wstrb[(b%2)*HALF_BYTES+:HALF_BYTES];
-        ret_valid_d[b] = ~dma_we;
+        ret_valid_d[b] = op == CRW_BOP_READ;
         ret_code_d[b*RET_W+:RET_W] = RET_DMA + {2'b00, b[0]};
       end
     end
   end
 
   assign bank_req   = bank_req_d;
-  assign bank_we    = bank_we_d;
-  assign bank_rmw   = bank_rmw_d;
+  assign bank_op    = bank_op_d;
+  assign bank_lane  = bank_lane_d;
+  assign bank_agent = bank_agent_d;
   assign bank_row   = bank_row_d;
   assign bank_wdata = bank_wdata_d;
   assign bank_wmask = bank_wmask_d;
   assign bank_func  = bank_func_d;
+  assign bank_inj   = bank_inj_d;
+
+  // ---------------------------------------------------------------- fill phases
+  // The head leaves when its remaining halves are all granted, whatever its
+  // kind. Its successor then takes the phases of candidate 0, and each later
+  // candidate those of the one behind it. A candidate keeps one bit, because
+  // a fill it was granted before this cycle is ready by the time it is the
+  // head. A candidate that is no longer presented drops its phase.
+  reg [  CRW_NUM_HARTS-1:0] head_leaves;
+  reg [     NUM_HALVES-1:0] fill_done_d;
+  reg [     NUM_HALVES-1:0] fill_ripe_d;
+  reg [      PF_HALVES-1:0] pf_done_d;
+
+  always @* begin : p_fill_phase
+    integer                     h;
+    integer                     c;
+    integer                     j;
+    reg     [CRW_DW_WORDS-1:0] granted;
+    reg     [   PF_HALVES-1:0] pf_done;
+    reg     [   PF_HALVES-1:0] pf_ripe;
+    fill_done_d = (fill_done_q | half_fill_gnt) & ~half_done_gnt;
+    fill_ripe_d = fill_done_q & ~half_done_gnt;
+    pf_done     = (pf_done_q | pf_fill_gnt) & pf_valid;
+    pf_ripe     = pf_done_q & pf_valid;
+    pf_done_d   = pf_done;
+    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+      granted        = st_gnt_d[h*2+:2];
+      head_leaves[h] = (|granted) & ((granted & st_valid[h*2+:2]) == st_valid[h*2+:2]);
+      j              = h * CRW_PF_DEPTH * CRW_DW_WORDS;
+      if (head_leaves[h]) begin
+        fill_done_d[h*2+:2] = pf_done[j+:CRW_DW_WORDS];
+        fill_ripe_d[h*2+:2] = pf_ripe[j+:CRW_DW_WORDS];
+        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+          j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS;
+          if (c + 1 < CRW_PF_DEPTH) begin
+            pf_done_d[j+:CRW_DW_WORDS] = pf_done[j+CRW_DW_WORDS+:CRW_DW_WORDS];
+          end else begin
+            pf_done_d[j+:CRW_DW_WORDS] = {CRW_DW_WORDS{1'b0}};
+          end
+        end
+      end
+    end
+  end
 
   // ---------------------------------------------------------------- arbitration state
   always @(posedge clk or negedge rst_ni) begin : p_arbitration_state
@@ -369,16 +686,22 @@ module crw_bxb (
       end
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
         gave_way_q[h] <= {CRW_NUM_BANKS{1'b0}};
+        own_turn_q[h] <= {CRW_NUM_BANKS{1'b0}};
       end
-      rmw_busy_q <= {CRW_NUM_BANKS{1'b0}};
+      fill_done_q <= {NUM_HALVES{1'b0}};
+      fill_ripe_q <= {NUM_HALVES{1'b0}};
+      pf_done_q   <= {PF_HALVES{1'b0}};
     end else begin
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
         rr_ptr_q[b] <= rr_ptr_d[b];
       end
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
         gave_way_q[h] <= (gave_way_q[h] | (ld_won[h] & st_hit[h])) & ~st_won[h];
+        own_turn_q[h] <= ld_hit[h] & ~ld_won[h] & (own_turn_q[h] | st_won[h]);
       end
-      rmw_busy_q <= bank_rmw_d;
+      fill_done_q <= fill_done_d;
+      fill_ripe_q <= fill_ripe_d;
+      pf_done_q   <= pf_done_d;
     end
   end
 
@@ -387,6 +710,7 @@ module crw_bxb (
   // record lines up with crw_bank.rdata two cycles after the grant.
   reg [      CRW_NUM_BANKS-1:0] ret_valid_q[0:1];
   reg [CRW_NUM_BANKS*RET_W-1:0] ret_code_q [0:1];
+  reg [      CRW_NUM_BANKS-1:0] ret_lr_q   [0:1];
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,51 +718,71 @@ module crw_bxb (
       ret_valid_q[1] <= {CRW_NUM_BANKS{1'b0}};
       ret_code_q[0]  <= {CRW_NUM_BANKS * RET_W{1'b0}};
       ret_code_q[1]  <= {CRW_NUM_BANKS * RET_W{1'b0}};
+      ret_lr_q[0]    <= {CRW_NUM_BANKS{1'b0}};
+      ret_lr_q[1]    <= {CRW_NUM_BANKS{1'b0}};
     end else begin
       ret_valid_q[0] <= ret_valid_d;
       ret_valid_q[1] <= ret_valid_q[0];
       ret_code_q[0]  <= ret_code_d;
       ret_code_q[1]  <= ret_code_q[0];
+      ret_lr_q[0]    <= ret_lr_d;
+      ret_lr_q[1]    <= ret_lr_q[0];
     end
   end
 
   // ---------------------------------------------------------------- return select
   reg [         CRW_NUM_HARTS*2-1:0] ld_rvalid_d;
   reg [CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata_d;
+  reg [         CRW_NUM_HARTS*2-1:0] ld_rue_d;
   reg [           CRW_NUM_HARTS-1:0] st_rvalid_d;
   reg [  CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata_d;
+  reg [           CRW_NUM_HARTS-1:0] st_rue_d;
+  reg [           CRW_NUM_HARTS-1:0] lr_ue_d;
   reg [            CRW_DW_WORDS-1:0] dma_rvalid_d;
   reg [              2*CRW_XLEN-1:0] dma_rdata_d;
+  reg [            CRW_DW_WORDS-1:0] dma_rue_d;
 
   always @* begin : p_return_select
     integer b;
     integer d;
+    reg     hit;
     ld_rvalid_d  = {CRW_NUM_HARTS * 2{1'b0}};
     ld_rdata_d   = {CRW_NUM_HARTS * 2 * CRW_XLEN{1'b0}};
+    ld_rue_d     = {CRW_NUM_HARTS * 2{1'b0}};
     st_rvalid_d  = {CRW_NUM_HARTS{1'b0}};
     st_rdata_d   = {CRW_NUM_HARTS * CRW_XLEN{1'b0}};
+    st_rue_d     = {CRW_NUM_HARTS{1'b0}};
+    lr_ue_d      = {CRW_NUM_HARTS{1'b0}};
     dma_rvalid_d = 2'b00;
     dma_rdata_d  = {2 * CRW_XLEN{1'b0}};
+    dma_rue_d    = 2'b00;
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       for (d = 0; d < CRW_NUM_HARTS * 2; d = d + 1) begin
-        if (ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_LD + d[RET_W-1:0]) begin
+        hit = ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_LD + d[RET_W-1:0];
+        if (hit) begin
           ld_rvalid_d[d] = 1'b1;
           ld_rdata_d[d*CRW_XLEN+:CRW_XLEN] = ld_rdata_d[d*CRW_XLEN+:CRW_XLEN] |
                                              bank_rdata[b*CRW_XLEN+:CRW_XLEN];
+          ld_rue_d[d] = ld_rue_d[d] | bank_rue[b];
         end
       end
       for (d = 0; d < CRW_NUM_HARTS; d = d + 1) begin
-        if (ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_ST + d[RET_W-1:0]) begin
+        hit = ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_ST + d[RET_W-1:0];
+        if (hit) begin
           st_rvalid_d[d] = 1'b1;
           st_rdata_d[d*CRW_XLEN+:CRW_XLEN] = st_rdata_d[d*CRW_XLEN+:CRW_XLEN] |
                                              bank_rdata[b*CRW_XLEN+:CRW_XLEN];
+          st_rue_d[d] = st_rue_d[d] | bank_rue[b];
+          lr_ue_d[d] = lr_ue_d[d] | (bank_rue[b] & ret_lr_q[1][b]);
         end
       end
       for (d = 0; d < 2; d = d + 1) begin
-        if (ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_DMA + d[RET_W-1:0]) begin
+        hit = ret_valid_q[1][b] && ret_code_q[1][b*RET_W+:RET_W] == RET_DMA + d[RET_W-1:0];
+        if (hit) begin
           dma_rvalid_d[d] = 1'b1;
           dma_rdata_d[d*CRW_XLEN+:CRW_XLEN] = dma_rdata_d[d*CRW_XLEN+:CRW_XLEN] |
                                               bank_rdata[b*CRW_XLEN+:CRW_XLEN];
+          dma_rue_d[d] = dma_rue_d[d] | bank_rue[b];
         end
       end
     end
@@ -446,9 +790,13 @@ module crw_bxb (
 
   assign ld_rvalid  = ld_rvalid_d;
   assign ld_rdata   = ld_rdata_d;
+  assign ld_rue     = ld_rue_d;
   assign st_rvalid  = st_rvalid_d;
   assign st_rdata   = st_rdata_d;
+  assign st_rue     = st_rue_d;
+  assign lr_ue      = lr_ue_d;
   assign dma_rvalid = dma_rvalid_d;
   assign dma_rdata  = dma_rdata_d;
+  assign dma_rue    = dma_rue_d;
 
 endmodule

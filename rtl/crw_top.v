@@ -99,13 +99,15 @@ module crw_top (
     s_axi_rresp,
     s_axi_rlast,
     s_axi_rvalid,
-    s_axi_rready
+    s_axi_rready,
+    ecc_irq
 );
 
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
   `include "crw_axi.vh"
   `include "crw_csr.vh"
+  `include "crw_ecc.vh"
 
   parameter integer AXI_ID_W = 4;
 
@@ -233,6 +235,9 @@ module crw_top (
   output wire                       s_axi_rlast;
   output wire                       s_axi_rvalid;
   input  wire                       s_axi_rready;
+
+  // ---------------------------------------------------------------- ECC interrupt
+  output wire                       ecc_irq;
   // verilog_format: on
 
   // ---------------------------------------------------------------- reset
@@ -271,6 +276,13 @@ module crw_top (
   wire [             CRW_NUM_HARTS*2-1:0] st_gnt;
   wire [               CRW_NUM_HARTS-1:0] st_held;
   wire [      CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
+  wire [             CRW_NUM_HARTS*2-1:0] ld_rue;
+  wire [               CRW_NUM_HARTS-1:0] st_rue;
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  wire [  CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_valid;
+  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
+  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
 
   // The harts pipeline their own grants, so the return valids of the load and
   // store lanes feed only the bound checkers.
@@ -288,6 +300,8 @@ module crw_top (
   wire [                CRW_DW_WORDS-1:0] dma_gnt;
   wire [                CRW_DW_WORDS-1:0] dma_rvalid;
   wire [                  2*CRW_XLEN-1:0] dma_rdata;
+  wire [                CRW_DW_WORDS-1:0] dma_rue;
+  wire [                CRW_DW_WORDS-1:0] dma_poison;
 
   // ---------------------------------------------------------------- reservations and guards
   wire [               CRW_NUM_HARTS-1:0] sc_ok;
@@ -299,21 +313,39 @@ module crw_top (
   wire [ CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
   wire [              CRW_NUM_AGENTS-1:0] wr_gnt;
   wire [              CRW_NUM_AGENTS-1:0] wr_last;
+  wire [               CRW_NUM_HARTS-1:0] lr_ue;
 
   // ---------------------------------------------------------------- bank ports
-  wire [               CRW_NUM_BANKS-1:0] bank_req;
-  wire [               CRW_NUM_BANKS-1:0] bank_we;
-  wire [               CRW_NUM_BANKS-1:0] bank_rmw;
-  wire [     CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
-  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
-  wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  wire [  CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
-  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
-  wire [               CRW_NUM_BANKS-1:0] rmw_active;
-  wire [  CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] rmw_func;
-  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_operand;
-  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] ram_rdata;
-  wire [      CRW_NUM_BANKS*CRW_XLEN-1:0] rmw_result;
+  wire [                CRW_NUM_BANKS-1:0] bank_req;
+  wire [      CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op;
+  wire [     CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane;
+  wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent;
+  wire [      CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
+  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
+  wire [ CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
+  wire [   CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
+  wire [                CRW_NUM_BANKS-1:0] bank_inj;
+  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
+  wire [                CRW_NUM_BANKS-1:0] bank_rue;
+  wire [  CRW_NUM_BANKS*CRW_NUM_LANES-1:0] bank_fill_ue;
+  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] amo_old;
+  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] amo_result;
+
+  // ---------------------------------------------------------------- error correction
+  wire [                CRW_NUM_BANKS-1:0] err_ce;
+  wire [                CRW_NUM_BANKS-1:0] err_ue;
+  wire [     CRW_NUM_BANKS*CRW_SYND_W-1:0] err_syndrome;
+  wire [      CRW_NUM_BANKS*CRW_ROW_W-1:0] err_row;
+  wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] err_agent;
+  wire [                CRW_NUM_BANKS-1:0] scrub_req;
+  wire [      CRW_NUM_BANKS*CRW_ROW_W-1:0] scrub_row;
+  wire [                CRW_NUM_BANKS-1:0] scrub_ack;
+  wire                                     init_busy;
+  wire [                    CRW_ROW_W-1:0] init_row;
+  wire [                CRW_NUM_HARTS-1:0] inj_armed;
+  wire [       CRW_NUM_HARTS*CRW_CW_W-1:0] inj_flip;
+  wire [                CRW_NUM_HARTS-1:0] inj_double;
+  wire [                CRW_NUM_HARTS-1:0] inj_used;
 
   // ---------------------------------------------------------------- unit ready and valid
   wire                                    hart0_req_ready;
@@ -329,6 +361,25 @@ module crw_top (
   wire                                    axs_bvalid;
   wire                                    axs_arready;
   wire                                    axs_rvalid;
+
+  // ---------------------------------------------------------------- CSR split
+  // Numbers in the ECC block go to crw_ecc, every other number to the hart's
+  // PMP. Each side answers only its own requests, one cycle later.
+  wire                                    hart0_csr_ecc;
+  wire                                    hart1_csr_ecc;
+  wire [                  CRW_XLEN-1:0]   hart0_csr_rsp_rdata;
+  wire [                  CRW_XLEN-1:0]   hart1_csr_rsp_rdata;
+  wire                                    hart0_csr_rsp_error;
+  wire                                    hart1_csr_rsp_error;
+  wire                                    ecc0_rsp_valid;
+  wire                                    ecc1_rsp_valid;
+  wire [                  CRW_XLEN-1:0]   ecc0_rsp_rdata;
+  wire [                  CRW_XLEN-1:0]   ecc1_rsp_rdata;
+  wire                                    ecc0_rsp_error;
+  wire                                    ecc1_rsp_error;
+
+  assign hart0_csr_ecc = h0_csr_req_addr[CRW_CSR_ADDR_W-1-:CRW_CSR_BLOCK_W] == CRW_CSR_ECC_BLOCK;
+  assign hart1_csr_ecc = h1_csr_req_addr[CRW_CSR_ADDR_W-1-:CRW_CSR_BLOCK_W] == CRW_CSR_ECC_BLOCK;
 
   // ---------------------------------------------------------------- harts
   crw_hart u_hart0 (
@@ -356,18 +407,19 @@ module crw_top (
       .rsp_data     (h0_rsp_data),
       .rsp_fault    (h0_rsp_fault),
       .rsp_cause    (h0_rsp_cause),
-      .csr_req_valid(h0_csr_req_valid & port_open),
+      .csr_req_valid(h0_csr_req_valid & port_open & ~hart0_csr_ecc),
       .csr_req_ready(hart0_csr_req_ready),
       .csr_req_write(h0_csr_req_write),
       .csr_req_addr (h0_csr_req_addr),
       .csr_req_wdata(h0_csr_req_wdata),
       .csr_rsp_valid(hart0_csr_rsp_valid),
-      .csr_rsp_rdata(h0_csr_rsp_rdata),
-      .csr_rsp_error(h0_csr_rsp_error),
+      .csr_rsp_rdata(hart0_csr_rsp_rdata),
+      .csr_rsp_error(hart0_csr_rsp_error),
       .ld_valid_is  (ld_valid[0*2+:2]),
       .ld_waddr_is  (ld_waddr[0*2*CRW_WADDR_W+:2*CRW_WADDR_W]),
       .ld_gnt_is    (ld_gnt[0*2+:2]),
       .ld_rdata_wb  (ld_rdata[0*2*CRW_XLEN+:2*CRW_XLEN]),
+      .ld_rue_wb    (ld_rue[0*2+:2]),
       .st_valid_is  (st_valid[0*2+:2]),
       .st_atom_is   (st_atom[0]),
       .st_dwaddr_is (st_dwaddr[0*CRW_DWADDR_W+:CRW_DWADDR_W]),
@@ -379,7 +431,11 @@ module crw_top (
       .st_gnt_is    (st_gnt[0*2+:2]),
       .st_held_is   (st_held[0]),
       .sc_ok_is     (sc_ok[0]),
-      .st_rdata_wb  (st_rdata[0*CRW_XLEN+:CRW_XLEN])
+      .st_rdata_wb  (st_rdata[0*CRW_XLEN+:CRW_XLEN]),
+      .st_rue_wb    (st_rue[0]),
+      .pf_valid_is  (pf_valid[0*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2]),
+      .pf_dwaddr_is (pf_dwaddr[0*CRW_PF_DEPTH*CRW_DWADDR_W+:CRW_PF_DEPTH*CRW_DWADDR_W]),
+      .pf_wmask_is  (pf_wmask[0*CRW_PF_DEPTH*CRW_DW_BYTES+:CRW_PF_DEPTH*CRW_DW_BYTES])
   );
 
   crw_hart u_hart1 (
@@ -407,18 +463,19 @@ module crw_top (
       .rsp_data     (h1_rsp_data),
       .rsp_fault    (h1_rsp_fault),
       .rsp_cause    (h1_rsp_cause),
-      .csr_req_valid(h1_csr_req_valid & port_open),
+      .csr_req_valid(h1_csr_req_valid & port_open & ~hart1_csr_ecc),
       .csr_req_ready(hart1_csr_req_ready),
       .csr_req_write(h1_csr_req_write),
       .csr_req_addr (h1_csr_req_addr),
       .csr_req_wdata(h1_csr_req_wdata),
       .csr_rsp_valid(hart1_csr_rsp_valid),
-      .csr_rsp_rdata(h1_csr_rsp_rdata),
-      .csr_rsp_error(h1_csr_rsp_error),
+      .csr_rsp_rdata(hart1_csr_rsp_rdata),
+      .csr_rsp_error(hart1_csr_rsp_error),
       .ld_valid_is  (ld_valid[1*2+:2]),
       .ld_waddr_is  (ld_waddr[1*2*CRW_WADDR_W+:2*CRW_WADDR_W]),
       .ld_gnt_is    (ld_gnt[1*2+:2]),
       .ld_rdata_wb  (ld_rdata[1*2*CRW_XLEN+:2*CRW_XLEN]),
+      .ld_rue_wb    (ld_rue[1*2+:2]),
       .st_valid_is  (st_valid[1*2+:2]),
       .st_atom_is   (st_atom[1]),
       .st_dwaddr_is (st_dwaddr[1*CRW_DWADDR_W+:CRW_DWADDR_W]),
@@ -430,7 +487,11 @@ module crw_top (
       .st_gnt_is    (st_gnt[1*2+:2]),
       .st_held_is   (st_held[1]),
       .sc_ok_is     (sc_ok[1]),
-      .st_rdata_wb  (st_rdata[1*CRW_XLEN+:CRW_XLEN])
+      .st_rdata_wb  (st_rdata[1*CRW_XLEN+:CRW_XLEN]),
+      .st_rue_wb    (st_rue[1]),
+      .pf_valid_is  (pf_valid[1*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2]),
+      .pf_dwaddr_is (pf_dwaddr[1*CRW_PF_DEPTH*CRW_DWADDR_W+:CRW_PF_DEPTH*CRW_DWADDR_W]),
+      .pf_wmask_is  (pf_wmask[1*CRW_PF_DEPTH*CRW_DW_BYTES+:CRW_PF_DEPTH*CRW_DW_BYTES])
   );
 
   // ---------------------------------------------------------------- crossbar
@@ -450,6 +511,9 @@ module crw_top (
       .st_kind     (st_kind),
       .st_func     (st_func),
       .st_full     (st_full),
+      .pf_valid    (pf_valid),
+      .pf_dwaddr   (pf_dwaddr),
+      .pf_wmask    (pf_wmask),
       .st_gnt      (st_gnt),
       .st_held     (st_held),
       .st_rvalid   (st_rvalid),
@@ -471,14 +535,26 @@ module crw_top (
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
       .wr_last     (wr_last),
+      .lr_ue       (lr_ue),
+      .ld_rue      (ld_rue),
+      .st_rue      (st_rue),
+      .dma_rue     (dma_rue),
+      .dma_poison  (dma_poison),
+      .init_busy   (init_busy),
+      .inj_armed   (inj_armed),
+      .inj_used    (inj_used),
       .bank_req    (bank_req),
-      .bank_we     (bank_we),
-      .bank_rmw    (bank_rmw),
+      .bank_op     (bank_op),
+      .bank_lane   (bank_lane),
+      .bank_agent  (bank_agent),
       .bank_row    (bank_row),
       .bank_wdata  (bank_wdata),
       .bank_wmask  (bank_wmask),
       .bank_func   (bank_func),
-      .bank_rdata  (bank_rdata)
+      .bank_inj    (bank_inj),
+      .bank_rdata  (bank_rdata),
+      .bank_rue    (bank_rue),
+      .bank_fill_ue(bank_fill_ue)
   );
 
   // ---------------------------------------------------------------- banks
@@ -486,21 +562,34 @@ module crw_top (
   generate
     for (bank = 0; bank < CRW_NUM_BANKS; bank = bank + 1) begin : g_bank
       crw_bank u_bank (
-          .clk        (clk),
-          .rst_ni     (rst_sync_n),
-          .req        (bank_req[bank]),
-          .we         (bank_we[bank]),
-          .rmw        (bank_rmw[bank]),
-          .row        (bank_row[bank*CRW_ROW_W+:CRW_ROW_W]),
-          .wdata      (bank_wdata[bank*CRW_XLEN+:CRW_XLEN]),
-          .wmask      (bank_wmask[bank*CRW_WORD_BYTES+:CRW_WORD_BYTES]),
-          .func       (bank_func[bank*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
-          .rdata      (bank_rdata[bank*CRW_XLEN+:CRW_XLEN]),
-          .rmw_active (rmw_active[bank]),
-          .rmw_func   (rmw_func[bank*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
-          .rmw_operand(rmw_operand[bank*CRW_XLEN+:CRW_XLEN]),
-          .ram_rdata  (ram_rdata[bank*CRW_XLEN+:CRW_XLEN]),
-          .rmw_result (rmw_result[bank*CRW_XLEN+:CRW_XLEN])
+          .clk         (clk),
+          .rst_ni      (rst_sync_n),
+          .req         (bank_req[bank]),
+          .op          (bank_op[bank*CRW_BOP_W+:CRW_BOP_W]),
+          .lane        (bank_lane[bank*CRW_LANE_W+:CRW_LANE_W]),
+          .agent       (bank_agent[bank*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W]),
+          .row         (bank_row[bank*CRW_ROW_W+:CRW_ROW_W]),
+          .wdata       (bank_wdata[bank*CRW_XLEN+:CRW_XLEN]),
+          .wmask       (bank_wmask[bank*CRW_WORD_BYTES+:CRW_WORD_BYTES]),
+          .func        (bank_func[bank*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+          .inj         (bank_inj[bank]),
+          .inj_flip    (inj_flip),
+          .inj_double  (inj_double),
+          .amo_old     (amo_old[bank*CRW_XLEN+:CRW_XLEN]),
+          .amo_result  (amo_result[bank*CRW_XLEN+:CRW_XLEN]),
+          .rdata       (bank_rdata[bank*CRW_XLEN+:CRW_XLEN]),
+          .rue         (bank_rue[bank]),
+          .fill_ue     (bank_fill_ue[bank*CRW_NUM_LANES+:CRW_NUM_LANES]),
+          .scrub_req   (scrub_req[bank]),
+          .scrub_row   (scrub_row[bank*CRW_ROW_W+:CRW_ROW_W]),
+          .scrub_ack   (scrub_ack[bank]),
+          .init_valid  (init_busy),
+          .init_row    (init_row),
+          .err_ce      (err_ce[bank]),
+          .err_ue      (err_ue[bank]),
+          .err_syndrome(err_syndrome[bank*CRW_SYND_W+:CRW_SYND_W]),
+          .err_row     (err_row[bank*CRW_ROW_W+:CRW_ROW_W]),
+          .err_agent   (err_agent[bank*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W])
       );
     end
   endgenerate
@@ -509,11 +598,10 @@ module crw_top (
   crw_amo u_amo (
       .clk         (clk),
       .rst_ni      (rst_sync_n),
-      .rmw_active  (rmw_active),
-      .rmw_func    (rmw_func),
-      .rmw_operand (rmw_operand),
-      .ram_rdata   (ram_rdata),
-      .rmw_result  (rmw_result),
+      .amo_old     (amo_old),
+      .amo_operand (bank_wdata),
+      .amo_func    (bank_func),
+      .amo_result  (amo_result),
       .st_valid    (st_valid),
       .st_kind     (st_kind),
       .st_dwaddr   (st_dwaddr),
@@ -524,6 +612,7 @@ module crw_top (
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
       .wr_last     (wr_last),
+      .lr_ue       (lr_ue),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr)
   );
@@ -576,7 +665,44 @@ module crw_top (
       .dma_wstrb    (dma_wstrb),
       .dma_gnt      (dma_gnt),
       .dma_rvalid   (dma_rvalid),
-      .dma_rdata    (dma_rdata)
+      .dma_rdata    (dma_rdata),
+      .dma_rue      (dma_rue),
+      .dma_poison   (dma_poison)
+  );
+
+  // ---------------------------------------------------------------- ECC registers, scrubber, initialization
+  crw_ecc u_ecc (
+      .clk           (clk),
+      .rst_ni        (rst_sync_n),
+      .csr0_req_valid(h0_csr_req_valid & port_open & hart0_csr_ecc),
+      .csr0_req_write(h0_csr_req_write),
+      .csr0_req_addr (h0_csr_req_addr),
+      .csr0_req_wdata(h0_csr_req_wdata),
+      .csr0_rsp_valid(ecc0_rsp_valid),
+      .csr0_rsp_rdata(ecc0_rsp_rdata),
+      .csr0_rsp_error(ecc0_rsp_error),
+      .csr1_req_valid(h1_csr_req_valid & port_open & hart1_csr_ecc),
+      .csr1_req_write(h1_csr_req_write),
+      .csr1_req_addr (h1_csr_req_addr),
+      .csr1_req_wdata(h1_csr_req_wdata),
+      .csr1_rsp_valid(ecc1_rsp_valid),
+      .csr1_rsp_rdata(ecc1_rsp_rdata),
+      .csr1_rsp_error(ecc1_rsp_error),
+      .err_ce        (err_ce),
+      .err_ue        (err_ue),
+      .err_syndrome  (err_syndrome),
+      .err_row       (err_row),
+      .err_agent     (err_agent),
+      .scrub_req     (scrub_req),
+      .scrub_row     (scrub_row),
+      .scrub_ack     (scrub_ack),
+      .init_busy     (init_busy),
+      .init_row      (init_row),
+      .inj_armed     (inj_armed),
+      .inj_flip      (inj_flip),
+      .inj_double    (inj_double),
+      .inj_used      (inj_used),
+      .ecc_irq       (ecc_irq)
   );
 
   // ---------------------------------------------------------------- handshake outputs
@@ -584,15 +710,21 @@ module crw_top (
   assign h0_req_ready     = hart0_req_ready & port_open;
   assign h0_rsp_valid     = hart0_rsp_valid & port_open;
   assign h0_csr_req_ready = hart0_csr_req_ready & port_open;
-  assign h0_csr_rsp_valid = hart0_csr_rsp_valid & port_open;
+  assign h0_csr_rsp_valid = (hart0_csr_rsp_valid | ecc0_rsp_valid) & port_open;
   assign h1_req_ready     = hart1_req_ready & port_open;
   assign h1_rsp_valid     = hart1_rsp_valid & port_open;
   assign h1_csr_req_ready = hart1_csr_req_ready & port_open;
-  assign h1_csr_rsp_valid = hart1_csr_rsp_valid & port_open;
+  assign h1_csr_rsp_valid = (hart1_csr_rsp_valid | ecc1_rsp_valid) & port_open;
   assign s_axi_awready    = axs_awready & port_open;
   assign s_axi_wready     = axs_wready & port_open;
   assign s_axi_bvalid     = axs_bvalid & port_open;
   assign s_axi_arready    = axs_arready & port_open;
   assign s_axi_rvalid     = axs_rvalid & port_open;
+
+  // ---------------------------------------------------------------- CSR responses
+  assign h0_csr_rsp_rdata = ecc0_rsp_valid ? ecc0_rsp_rdata : hart0_csr_rsp_rdata;
+  assign h0_csr_rsp_error = ecc0_rsp_valid ? ecc0_rsp_error : hart0_csr_rsp_error;
+  assign h1_csr_rsp_rdata = ecc1_rsp_valid ? ecc1_rsp_rdata : hart1_csr_rsp_rdata;
+  assign h1_csr_rsp_error = ecc1_rsp_valid ? ecc1_rsp_error : hart1_csr_rsp_error;
 
 endmodule
