@@ -12,6 +12,8 @@ class crw_dma_agent extends crw_axi_observer;
   longint        reads_done;
   longint        beats_checked;
   longint        beats_cut;
+  longint        poisoned;
+  longint        ue_beats;
 
   function new(crw_axi_master master, crw_ref_model model);
     this.master = master;
@@ -94,14 +96,40 @@ class crw_dma_agent extends crw_axi_observer;
     made_beat.delete(b.serial);
   endfunction
 
+  // A beat half of one to three bytes over an uncorrectable word is written
+  // poisoned, and the burst answers SLVERR
+  function void poison_check(crw_axi_burst b, output bit may, output bit must);
+    may  = 0;
+    must = 0;
+    if (!made.exists(b.serial)) return;
+    foreach (made[b.serial][i]) begin
+      crw_write  w = made[b.serial][i];
+      crw_synset set;
+      bit        exact;
+      if (w.mask == 4'hf || !model.ecc.dirty(w.waddr)) continue;
+      set = model.ecc.state(w.waddr, w.tmin, crw_log::now, exact);
+      if (crw_ecc_model::has_kind(set, CRW_ECC_UE)) may = 1;
+      if (crw_ecc_model::only_kind(set, CRW_ECC_UE)) must = 1;
+    end
+  endfunction
+
   virtual function void write_done(crw_axi_burst b);
     bit [1:0] expected;
+    bit       may;
+    bit       must;
     if (b.aborted) begin
       write_cut(b);
       return;
     end
     writes_done++;
     expected = expected_bresp(b);
+    if (expected != CRW_AXI_SLVERR) begin
+      poison_check(b, may, must);
+      if (must || (may && b.resp === CRW_AXI_SLVERR)) begin
+        expected = CRW_AXI_SLVERR;
+        poisoned++;
+      end
+    end
     crw_log::checks++;
     if (b.resp !== expected)
       crw_log::fail("DMA write response", CRW_DMA, b.id, "axi-write", b.addr,
@@ -124,7 +152,10 @@ class crw_dma_agent extends crw_axi_observer;
 
   virtual function void read_done(crw_axi_burst b);
     longint rmin;
-    if (b.aborted) return;
+    if (b.aborted) begin
+      read_start.delete(b.serial);
+      return;
+    end
     reads_done++;
     rmin = read_start.exists(b.serial) ? read_start[b.serial] : 0;
     read_start.delete(b.serial);
@@ -135,6 +166,15 @@ class crw_dma_agent extends crw_axi_observer;
       string     s;
       beat_lanes(b, n, a, l);
       expected = burst_error(b) ? CRW_AXI_SLVERR : (beat_outside(a) ? CRW_AXI_DECERR : CRW_AXI_OKAY);
+      if (expected == CRW_AXI_OKAY) begin
+        bit may;
+        bit must;
+        beat_ecc(a, l, rmin, crw_log::now, may, must);
+        if (must || (may && b.rresp[n] === CRW_AXI_SLVERR)) begin
+          expected = CRW_AXI_SLVERR;
+          ue_beats++;
+        end
+      end
       crw_log::checks++;
       if (b.rresp[n] !== expected)
         crw_log::fail("DMA read response", CRW_DMA, b.id, "axi-read", a,
@@ -147,6 +187,25 @@ class crw_dma_agent extends crw_axi_observer;
         if (!model.dma_read_check(a, l, b.data[n], rmin, crw_log::now, s))
           crw_log::fail("DMA read data", CRW_DMA, b.id, "axi-read", a, s, $sformatf("0x%016h", b.data[n]));
       end
+    end
+  endfunction
+
+  // A read beat answers SLVERR when a word holding one of its lanes is
+  // uncorrectable. The other half of the 64-bit word is not read.
+  function void beat_ecc(bit [31:0] addr, bit [7:0] lanes, longint rmin, longint rmax, output bit may,
+                         output bit must);
+    bit [31:0] base = {addr[31:3], 3'b000};
+    may  = 0;
+    must = 0;
+    for (int h = 0; h < 2; h++) begin
+      bit [31:0] w = base + 4 * h;
+      crw_synset set;
+      bit        exact;
+      if (lanes[4*h +: 4] == 0 || w >= CRW_TCM_BASE + CRW_TCM_SIZE || !model.ecc.dirty(w)) continue;
+      set = model.ecc.state(w, rmin, rmax, exact);
+      if (crw_ecc_model::has_kind(set, CRW_ECC_UE)) may = 1;
+      if (crw_ecc_model::only_kind(set, CRW_ECC_UE)) must = 1;
+      if (set != crw_synset'(1)) void'(model.ecc.add_find(CRW_DMA, w, set, rmin, rmax, 1));
     end
   endfunction
 
@@ -208,6 +267,13 @@ class crw_dma_agent extends crw_axi_observer;
       master.start_read(addr, len, size, kind);
     end
   endtask
+
+  // 1 while a read burst accepted before cycle t has not returned, so the
+  // errors its reads found are not yet known to the model
+  function bit reads_before(longint t);
+    foreach (read_start[k]) if (read_start[k] < t) return 1;
+    return 0;
+  endfunction
 
   function int pending();
     return master.aw_queue.size() + master.ar_queue.size() + master.b_queue.size() + master.r_queue.size();

@@ -35,6 +35,7 @@ class crw_hart_agent;
   int                 drv_sq_idx;
   bit                 drv_sq_self;
   longint             last_progress;
+  longint             last_csr_cycle = -1;
   longint             reset_leave = -1;
   longint             first_accept_wait = -1;
 
@@ -159,7 +160,8 @@ class crw_hart_agent;
     if (drv_sq_idx >= 0) apply_squash(drv_sq_idx, now);
 
     retire(now);
-    if (inflight.size() == 0 || now - last_progress < 0) last_progress = now;
+    // accepted requests wait while the TCM is initialized
+    if (inflight.size() == 0 || now - last_progress < 0 || model.ecc.init_running(now)) last_progress = now;
     if (inflight.size() != 0 && now - last_progress > hang_limit) begin
       crw_log::fail("no progress", hart, inflight[0].tag, inflight[0].name(), inflight[0].addr,
                     "response or retirement", $sformatf("none for %0d cycles", hang_limit));
@@ -435,10 +437,21 @@ class crw_hart_agent;
   endfunction
 
   // ------------------------------------------------------------- CSR port
+  function bit is_ecc_csr(bit [11:0] addr);
+    return addr[11:4] == CRW_CSR_ECC_BLOCK;
+  endfunction
+
+  function bit ecc_csr_exists(bit [11:0] addr);
+    return addr >= CRW_CSR_ECCCTL && addr <= CRW_CSR_ECCINJ;
+  endfunction
+
+  // Raw access. A PMP write checks the old value it returns and updates the
+  // PMP model.
   task automatic csr_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                             output bit error);
-    int waited = 0;
-    int accepted_at;
+    int     waited = 0;
+    int     accepted_at;
+    longint t_req;
     @(vif.cb);
     #1;
     vif.csr_req_valid = 1'b1;
@@ -451,6 +464,7 @@ class crw_hart_agent;
     end while (vif.cb.csr_req_ready !== 1'b1 && waited < 100);
     #1;
     vif.csr_req_valid = 1'b0;
+    t_req       = crw_log::now;
     accepted_at = waited;
     do begin
       @(vif.cb);
@@ -468,6 +482,9 @@ class crw_hart_agent;
     end
     rdata = vif.cb.csr_rsp_rdata;
     error = vif.cb.csr_rsp_error;
+    last_csr_cycle = t_req;
+    // ECC registers are checked by the port monitor of the environment
+    if (is_ecc_csr(addr)) return;
     if (write && !error) begin
       crw_log::checks++;
       if (rdata !== model.pmp[hart].csr_read(addr))
@@ -489,6 +506,7 @@ class crw_hart_agent;
     bit [31:0] expected;
     bit        error;
     csr_access(0, addr, 0, rdata, error);
+    if (is_ecc_csr(addr)) return;
     expected = model.pmp[hart].csr_read(addr);
     if (error || rdata !== expected)
       crw_log::fail("CSR read", hart, 0, "csrr", {20'd0, addr}, $sformatf("0x%08h", expected),

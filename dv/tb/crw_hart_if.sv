@@ -1,5 +1,5 @@
 // ============================================================================
-// crw_hart_if.sv : hart request, response and CSR port signals
+// crw_hart_if.sv : hart port and ECC interrupt signals
 // ============================================================================
 
 `timescale 1ns / 1ps
@@ -56,7 +56,8 @@ interface crw_hart_if (
     input req_valid, req_ready, req_tag, req_op, req_addr;
     input sd_valid, sd_tag, cmt_valid, cmt_tag, sq_valid, sq_from;
     input rsp_valid, rsp_tag, rsp_data, rsp_fault, rsp_cause;
-    input csr_req_valid, csr_req_ready, csr_rsp_valid, csr_rsp_rdata, csr_rsp_error;
+    input csr_req_valid, csr_req_ready, csr_req_write, csr_req_addr, csr_req_wdata;
+    input csr_rsp_valid, csr_rsp_rdata, csr_rsp_error;
   endclocking
 
   task automatic idle();
@@ -81,5 +82,19 @@ interface crw_hart_if (
     csr_req_addr  = '0;
     csr_req_wdata = '0;
   endtask
+
+endinterface
+
+// ---------------------------------------------------------------- ECC interrupt
+interface crw_ecc_if (
+    input logic clk
+);
+
+  logic ecc_irq;
+
+  clocking cb @(posedge clk);
+    default input #1step;
+    input ecc_irq;
+  endclocking
 
 endinterface

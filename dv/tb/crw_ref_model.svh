@@ -16,6 +16,12 @@ class crw_write;
   longint    tmax;
   bit        maybe;
   bit        any;
+  bit        gone;
+
+  // ECC: kind of write, syndromes an injection may leave, joined the state
+  int        ecc_what = -1;
+  crw_synset inj = crw_synset'(1);
+  bit        ecc_noted;
 
   // values an AMO cut by reset may have written, one per old word it may
   // have read
@@ -88,6 +94,7 @@ class crw_ref_model;
   localparam int AMO_WHY = 6;
 
   crw_pmp_model pmp[2];
+  crw_ecc_model ecc;
 
   crw_write     hist[bit [31:0]][$];
   crw_write     by_agent[3][$];
@@ -101,6 +108,8 @@ class crw_ref_model;
   crw_obs       unretired[2][bit [31:0]][$];
   longint       retired_seq[2] = '{-1, -1};
   crw_write     init_rec;
+  int           init_data_done[bit [31:0]];
+  crw_write     resv_kills[$];
 
   bit           resv_valid[2];
   bit [31:0]    resv_granule[2];
@@ -149,6 +158,7 @@ class crw_ref_model;
   function new();
     pmp[0]   = new();
     pmp[1]   = new();
+    ecc      = new();
     init_rec = new();
     init_rec.agent = 3;
     init_rec.any   = 1;
@@ -215,6 +225,7 @@ class crw_ref_model;
   endfunction
 
   function void remove_write(crw_write w);
+    w.gone = 1;
     for (int b = 0; b < 4; b++) begin
       if (w.mask[b]) begin
         bit [31:0] a = w.waddr + b;
@@ -362,6 +373,7 @@ class crw_ref_model;
     longint   latest[3];
 
     own = null;
+    init_materialize({addr[31:2], 2'b00});
     if (hist.exists(addr)) q = hist[addr];
     q.push_back(init_rec);
     latest = '{-1, -1, -1};
@@ -497,6 +509,7 @@ class crw_ref_model;
     case (w.agent)
       0, 1:    who = $sformatf("h%0d seq", w.agent);
       CRW_DMA: who = "dma beat";
+      3:       who = "backdoor or initialization";
       default: who = "cut write";
     endcase
     return $sformatf("%s %0d 0x%08h/%b", who, w.aseq, w.data, w.mask);
@@ -512,9 +525,10 @@ class crw_ref_model;
     endcase
   endfunction
 
-  // An AMO's write directly follows the write it read, because its bank
-  // grants nothing between its read and its write. The two are one place in
-  // the order, so the search steps between them freely.
+  // An AMO's write directly follows the write it read, because its write
+  // grant works on the word as every earlier write left it, also one
+  // granted after its fill. The two are one place in the order, so the
+  // search steps between them freely.
   function bit reaches(crw_write from, crw_write to);
     crw_write frontier[$];
     stamp++;
@@ -707,12 +721,14 @@ class crw_ref_model;
   function void note_write(int agent, crw_write rec, longint key, longint start, longint stop);
     crw_write last;
     if (rec.maybe) return;
+    // A write that reset may have dropped is no step in the agent's order
     if (last_write[agent].exists(rec.waddr)) begin
       last = last_write[agent][rec.waddr];
-      if (last.aseq < rec.aseq) order(last, rec, 3 + agent);
+      if (last.maybe) ;
+      else if (last.aseq < rec.aseq) order(last, rec, 3 + agent);
       else order(rec, last, 3 + agent);
     end
-    if (last == null || last.aseq < rec.aseq) last_write[agent][rec.waddr] = rec;
+    if (last == null || last.maybe || last.aseq < rec.aseq) last_write[agent][rec.waddr] = rec;
     for (int b = 0; b < 4; b++) begin
       if (!rec.mask[b]) continue;
       if (agent == CRW_DMA) see_dma(rec.waddr + b, rec, rec, start, stop);
@@ -770,6 +786,8 @@ class crw_ref_model;
       for (int i = 0; i < pending[hart][o.seq].size(); i++) begin
         pending[hart][o.seq][i].tmin = t;
         note_write(hart, pending[hart][o.seq][i], 2 * o.seq + 1, 0, 0);
+        ecc_note_write(pending[hart][o.seq][i], (pending[hart][o.seq][i].mask == 4'hf) ? CRW_EV_WHOLE : CRW_EV_PART,
+                       hart);
       end
       pending[hart].delete(o.seq);
     end
@@ -850,6 +868,7 @@ class crw_ref_model;
 
   // Returns 0 with a reason when the response is wrong
   function bit on_response(int hart, crw_op o, longint t, output string expected, output string seen);
+    bit    ecc_fault;
     string why;
     longint rmin;
     longint rmax = t - 2;
@@ -858,6 +877,27 @@ class crw_ref_model;
     seen = $sformatf("data 0x%08h fault %0d cause %0d", o.rsp_data, o.rsp_fault, o.rsp_cause);
     for (int i = atomics[hart].size() - 1; i >= 0; i--) if (atomics[hart][i] == o) atomics[hart].delete(i);
 
+    // bank errors of the words read
+    if (!o.exp_fault && crw_reads_mem(o.op)) begin
+      bit       may;
+      bit       must;
+      bit [3:0] cause = crw_is_amo(o.op) ? CRW_CAUSE_ST_ACC : CRW_CAUSE_LD_ACC;
+      if (crw_is_load(o.op)) rmin = read_floor(hart, o, why);
+      else if (o.op == CRW_OP_LR) rmin = rmax;
+      else rmin = o.t_commit + 1;
+      ecc_read(hart, o, rmin, rmax, t, may, must);
+      if (may && o.rsp_fault === 1'b1 && o.rsp_cause === cause) begin
+        o.exp_fault = 1;
+        o.exp_cause = cause;
+        ecc_fault   = 1;
+        ecc.faults_seen++;
+      end else if (must && o.rsp_fault !== 1'b1) begin
+        expected = $sformatf("fault cause %0d (uncorrectable word)", cause);
+        return 0;
+      end
+      if (must) ecc.faults_required++;
+    end
+
     if (o.rsp_fault !== o.exp_fault || (o.exp_fault && o.rsp_cause !== o.exp_cause)) begin
       expected = o.exp_fault ? $sformatf("fault cause %0d", o.exp_cause) : "no fault";
       return 0;
@@ -865,6 +905,19 @@ class crw_ref_model;
     if (o.exp_fault) begin
       expected = "fault data 0";
       if (o.rsp_data !== 0) return 0;
+
+      // The reservation of an LR with a bank error ends at once, and an AMO
+      // over one writes nothing but still clears the other reservation.
+      if (ecc_fault && o.op == CRW_OP_LR) resv_valid[hart] = 0;
+      if (ecc_fault && crw_is_amo(o.op)) begin
+        crw_write k = new();
+        k.agent = hart;
+        k.waddr = {o.addr[31:2], 2'b00};
+        k.tmin  = o.t_commit;
+        k.tmax  = t - 2;
+        resv_kills.push_back(k);
+        if (resv_kills.size() > 64) void'(resv_kills.pop_front());
+      end
       if (pending[hart].exists(o.seq)) begin
         for (int k = 0; k < pending[hart][o.seq].size(); k++) remove_write(pending[hart][o.seq][k]);
         pending[hart].delete(o.seq);
@@ -935,6 +988,13 @@ class crw_ref_model;
             if (w.maybe && w.tmin <= rmax) may_fail = 1;
           end
         end
+        foreach (resv_kills[k]) begin
+          crw_write w = resv_kills[k];
+          if (w.agent != hart && w.waddr[31:3] == o.addr[31:3]) begin
+            if (w.tmin > resv_rmax[hart] && w.tmax < rmin) must_fail = 1;
+            if (w.tmin <= rmax && w.tmax >= resv_rmin[hart]) may_fail = 1;
+          end
+        end
       end
       resv_valid[hart] = 0;
       if (o.rsp_data !== 0 && o.rsp_data !== 1) begin
@@ -952,6 +1012,7 @@ class crw_ref_model;
       end
       if (o.rsp_data === 0) begin
         add_range(hart, o.seq, o.addr, 4, o.sdata, o.t_commit, t - 1, made);
+        foreach (made[i]) ecc_note_write(made[i], CRW_EV_WHOLE, hart);
         set_context(hart, o);
         foreach (made[i]) note_write(hart, made[i], 2 * o.seq + 1, 0, 0);
       end
@@ -967,6 +1028,7 @@ class crw_ref_model;
       loads_checked++;
       ok = check_bytes(hart, o.seq, o.addr, 4, o.rsp_data, rmin, rmax, expected, rd);
       add_range(hart, o.seq, o.addr, 4, crw_amo_apply(o.op, o.rsp_data, o.sdata), o.t_commit, t - 1, made);
+      foreach (made[i]) ecc_note_write(made[i], CRW_EV_WHOLE, hart);
       foreach (made[m])
         foreach (rd.addr[i]) if (rd.low[i] != null && rd.low[i] == rd.high[i]) made[m].read_src[rd.addr[i][1:0]] = rd.low[i];
       set_context(hart, o);
@@ -982,13 +1044,177 @@ class crw_ref_model;
     return 1;
   endfunction
 
+  // ------------------------------------------------------------- bank errors
+  // A write joins the ECC state of its word when the word may hold an error
+  // or the write may carry an injected flip.
+  function void ecc_note_write(crw_write rec, int what, int hart);
+    bit poison = 0;
+    rec.ecc_what = what;
+    if (what != CRW_EV_WHOLE && ecc.dirty(rec.waddr)) begin
+      bit exact;
+      poison = crw_ecc_model::has_kind(ecc.state(rec.waddr, rec.tmin, CRW_NEVER, exact), CRW_ECC_UE);
+    end
+    if (hart >= 0) rec.inj = ecc.offer(hart, rec, poison);
+    if (rec.inj != crw_synset'(1) || ecc.dirty(rec.waddr)) ecc_event(rec);
+    if (what == CRW_EV_PART && ecc.dirty(rec.waddr)) ecc.add_fill((rec.agent > 2) ? CRW_DMA : rec.agent, rec);
+  endfunction
+
+  function void ecc_event(crw_write rec);
+    if (rec.ecc_noted) return;
+    rec.ecc_noted = 1;
+    ecc.add_write(rec, rec.ecc_what);
+  endfunction
+
+  // Before a word first takes a backdoor change, the writes that may still
+  // land on it join its ECC state.
+  function void ecc_touch(bit [31:0] word, longint t);
+    bit done[int];
+    word = {word[31:2], 2'b00};
+    if (ecc.dirty(word)) return;
+    for (int b = 0; b < 4; b++) begin
+      crw_write q[$];
+      if (!hist.exists(word + b)) continue;
+      q = hist[word + b];
+      foreach (q[k]) begin
+        crw_write w = q[k];
+        if (done.exists(w.id) || w.gone || w.tmin >= CRW_NEVER || w.agent == 3) continue;
+        if (!w.maybe && w.tmax < t - 2) continue;
+        done[w.id] = 1;
+        ecc_event(w);
+        if (w.ecc_what == CRW_EV_PART) ecc.add_fill((w.agent > 2) ? CRW_DMA : w.agent, w);
+      end
+    end
+  endfunction
+
+  // Backdoor changes take effect between the edges that end cycles t and
+  // t + 1, after every write granted in t.
+  function void bd_write(bit [31:0] word, bit [38:0] cw, longint t);
+    crw_write w;
+    bit [6:0] syn = crw_ecc_code::syndrome(cw);
+    word = {word[31:2], 2'b00};
+    init_materialize(word);
+    ecc_touch(word, t);
+    w = add_write(3, 0, word, 4'hf, crw_ecc_code::correct(cw), t, t);
+    if (crw_ecc_code::kind(syn) == CRW_ECC_UE) w.any = 1;
+    ecc.on_set(word, syn, t);
+  endfunction
+
+  function void bd_flip(bit [31:0] word, int index, longint t);
+    ecc_touch(word, t);
+    ecc.on_flip(word, index, t);
+  endfunction
+
+  // Zero codeword of an initialization in every word, made when the word is
+  // first looked at
+  function void init_materialize(bit [31:0] word);
+    int done = init_data_done.exists(word) ? init_data_done[word] : 0;
+    if (done == ecc.init_start.size()) return;
+    for (int k = done; k < ecc.init_start.size(); k++) begin
+      bit       maybe;
+      longint   t = ecc.init_row_time(k, word, maybe);
+      crw_write w;
+      if (t > crw_log::now) break;
+      init_data_done[word] = k + 1;
+      if (t < 0) continue;
+      w = add_write(3, 0, word, 4'hf, 32'h0, t, t);
+      if (maybe) begin
+        w.maybe = 1;
+        w.agent = 4;
+      end
+    end
+  endfunction
+
+  // Own write a byte of a load may be forwarded from, else null
+  function crw_write own_write(int hart, longint seq, bit [31:0] addr);
+    crw_write own = null;
+    crw_write q[$];
+    if (!hist.exists(addr)) return null;
+    q = hist[addr];
+    foreach (q[k]) begin
+      crw_write w = q[k];
+      if (w.agent == hart && w.aseq < seq && !w.maybe && (own == null || w.aseq > own.aseq)) own = w;
+    end
+    return own;
+  endfunction
+
+  // Whether a load, LR or AMO may or must fault for an uncorrectable word,
+  // and the errors its reads found. A byte forwarded from the hart's own
+  // buffered store does not come from the bank.
+  function void ecc_read(int hart, crw_op o, longint rmin, longint rmax, longint t, output bit may, output bit must);
+    int        size = crw_size(o.op);
+    bit        sure_word[bit [31:0]];
+    bit        any_word[bit [31:0]];
+    crw_synset sets[bit [31:0]];
+    may  = 0;
+    must = 0;
+    for (int i = 0; i < size; i++) begin
+      bit [31:0] a = o.addr + i;
+      bit [31:0] w = {a[31:2], 2'b00};
+      crw_write  own = crw_is_load(o.op) ? own_write(hart, o.seq, a) : null;
+      bit        sure_tcm = (own == null) || (!own.maybe && own.tmax < rmin);
+      bit        may_tcm  = (own == null) || own.maybe || own.tmin < rmax;
+      if (!sets.exists(w)) begin
+        bit exact;
+        sets[w] = ecc.dirty(w) ? ecc.state(w, rmin, rmax, exact) : crw_synset'(1);
+        sure_word[w] = 0;
+        any_word[w]  = 0;
+      end
+      if (may_tcm && crw_ecc_model::has_kind(sets[w], CRW_ECC_UE)) may = 1;
+      if (sure_tcm && crw_ecc_model::only_kind(sets[w], CRW_ECC_UE)) must = 1;
+      if (sure_tcm) sure_word[w] = 1;
+      if (may_tcm) any_word[w] = 1;
+    end
+
+    // One read per word when the load answered in C2, else up to one per
+    // cycle it waited, also for bytes taken from the store buffer. An AMO
+    // reads its word in its fill, two or more cycles before its write.
+    foreach (sets[w]) begin
+      crw_ecc_find f;
+      longint      lo = rmin;
+      longint      hi = rmax;
+      int          nmax = 1;
+      if (sets[w] == crw_synset'(1)) continue;
+      if (crw_is_amo(o.op)) hi = rmax - 2;
+      else if (crw_is_load(o.op) && t - o.t_issue > 2) nmax = int'(rmax - rmin + 1);
+      f = ecc.add_find(hart, w, sets[w], lo, hi, 1, 1, nmax);
+    end
+  endfunction
+
+  // An initialization that a test started outside the CSR monitor, rows 0
+  // to 4095 in cycles first to last
+  function void ecc_init(longint first, longint last);
+    foreach (ecc.init_start[k]) if (ecc.init_start[k] == first) return;
+    ecc.init_start.push_back(first);
+    ecc.init_last_row.push_back(int'(last - first));
+  endfunction
+
+  // An armed injection may go to a committed write not yet granted
+  function void ecc_csr_write(int hart, bit [11:0] addr, bit [31:0] data, longint t);
+    ecc.csr_write(hart, addr, data, t);
+    if (addr != CRW_CSR_ECCINJ || !data[CRW_ECCINJ_ARM]) return;
+    foreach (by_agent[hart][i]) begin
+      crw_write w = by_agent[hart][i];
+      bit       poison = 0;
+      if (w.gone || w.maybe || w.tmin >= CRW_NEVER || w.ecc_what < 0) continue;
+      if (w.tmax < CRW_NEVER && w.tmax <= t) continue;
+      if (w.ecc_what != CRW_EV_WHOLE && ecc.dirty(w.waddr)) begin
+        bit exact;
+        poison = crw_ecc_model::has_kind(ecc.state(w.waddr, w.tmin, CRW_NEVER, exact), CRW_ECC_UE);
+      end
+      w.inj = ecc.offer(hart, w, poison);
+      if (w.inj != crw_synset'(1)) ecc_event(w);
+    end
+  endfunction
+
   // ------------------------------------------------------------- DMA
   function void dma_write(bit [31:0] addr, bit [7:0] strb, bit [63:0] data, longint t, ref crw_write made[$]);
     bit [31:0] base = {addr[31:3], 3'b000};
     for (int h = 0; h < 2; h++) begin
       bit [3:0] m = strb[4*h +: 4];
-      if (m != 0 && base + 4 * h < CRW_TCM_SIZE)
+      if (m != 0 && base + 4 * h < CRW_TCM_SIZE) begin
         made.push_back(add_write(CRW_DMA, dma_beat, base + 4 * h, m, data[32*h +: 32], t, CRW_NEVER));
+        ecc_note_write(made[$], (m == 4'hf) ? CRW_EV_WHOLE : CRW_EV_PART, -1);
+      end
     end
     dma_beat++;
   endfunction
@@ -1032,6 +1258,7 @@ class crw_ref_model;
   // or may not have reached its bank.
   function void on_reset(longint t);
     resolve_cuts();
+    ecc.on_reset(t);
     for (int h = 0; h < 2; h++) begin
       longint drop[$];
       longint s;
@@ -1097,6 +1324,7 @@ class crw_ref_model;
       remove_from_agent(made[i]);
       made[i].maybe = 1;
       made[i].agent = 4;
+      ecc_note_write(made[i], (o.op == CRW_OP_SC) ? CRW_EV_WHOLE : CRW_EV_AMO, -1);
       if (o.op != CRW_OP_SC && o.op != CRW_OP_AMOSWAP) begin
         made[i].cut_op   = o;
         made[i].cut_hart = hart;

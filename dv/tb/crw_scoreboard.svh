@@ -64,7 +64,9 @@ class crw_scoreboard;
     if (o.rsp_fault === 1'b1) faults++;
     // A load or LR that faults answers when its data would have come, which
     // is later than C2 when its bank was busy.
-    if (((o.rsp_fault === 1'b1 && !crw_is_load(o.op) && o.op != CRW_OP_LR)
+    // A committed AMO over an uncorrectable word answers its fault after
+    // the commit, as any AMO answers.
+    if (((o.rsp_fault === 1'b1 && !crw_is_load(o.op) && o.op != CRW_OP_LR && !(crw_is_amo(o.op) && o.committed && !o.exp_fault))
          || crw_is_store(o.op) || crw_is_fence(o.op)) && lat != 2)
       crw_log::fail("response not in WB cycle", hart, o.tag, o.name(), o.addr, "issue + 2",
                     $sformatf("issue + %0d", lat));

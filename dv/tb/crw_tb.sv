@@ -30,6 +30,7 @@ module crw_tb;
       .clk   (clk),
       .rst_ni(rst_ni)
   );
+  crw_ecc_if ecc (.clk(clk));
 
   crw_top dut (
       .clk              (clk),
@@ -128,8 +129,56 @@ module crw_tb;
       .s_axi_rresp      (axi.s_axi_rresp),
       .s_axi_rlast      (axi.s_axi_rlast),
       .s_axi_rvalid     (axi.s_axi_rvalid),
-      .s_axi_rready     (axi.s_axi_rready)
+      .s_axi_rready     (axi.s_axi_rready),
+      .ecc_irq          (ecc.ecc_irq)
   );
+
+  // ---------------------------------------------------------------- backdoor
+  // The RAM of bank b is reached by a constant generate index only, hence
+  // one arm per bank. A netlist has no such tree, so its build leaves the
+  // backdoor out and the environment runs without one.
+`ifdef CRW_TB_BACKDOOR
+  class crw_tb_backdoor extends crw_backdoor;
+    virtual function bit [38:0] read_row(int bank, int row);
+      case (bank)
+        0:       return dut.g_bank[0].u_bank.u_ram.bd_read(row[11:0]);
+        1:       return dut.g_bank[1].u_bank.u_ram.bd_read(row[11:0]);
+        2:       return dut.g_bank[2].u_bank.u_ram.bd_read(row[11:0]);
+        3:       return dut.g_bank[3].u_bank.u_ram.bd_read(row[11:0]);
+        4:       return dut.g_bank[4].u_bank.u_ram.bd_read(row[11:0]);
+        5:       return dut.g_bank[5].u_bank.u_ram.bd_read(row[11:0]);
+        6:       return dut.g_bank[6].u_bank.u_ram.bd_read(row[11:0]);
+        default: return dut.g_bank[7].u_bank.u_ram.bd_read(row[11:0]);
+      endcase
+    endfunction
+
+    virtual task write_row(int bank, int row, bit [38:0] cw);
+      case (bank)
+        0:       dut.g_bank[0].u_bank.u_ram.bd_write(row[11:0], cw);
+        1:       dut.g_bank[1].u_bank.u_ram.bd_write(row[11:0], cw);
+        2:       dut.g_bank[2].u_bank.u_ram.bd_write(row[11:0], cw);
+        3:       dut.g_bank[3].u_bank.u_ram.bd_write(row[11:0], cw);
+        4:       dut.g_bank[4].u_bank.u_ram.bd_write(row[11:0], cw);
+        5:       dut.g_bank[5].u_bank.u_ram.bd_write(row[11:0], cw);
+        6:       dut.g_bank[6].u_bank.u_ram.bd_write(row[11:0], cw);
+        default: dut.g_bank[7].u_bank.u_ram.bd_write(row[11:0], cw);
+      endcase
+    endtask
+
+    virtual task flip_row(int bank, int row, int index);
+      case (bank)
+        0:       dut.g_bank[0].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        1:       dut.g_bank[1].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        2:       dut.g_bank[2].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        3:       dut.g_bank[3].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        4:       dut.g_bank[4].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        5:       dut.g_bank[5].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        6:       dut.g_bank[6].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+        default: dut.g_bank[7].u_bank.u_ram.bd_flip(row[11:0], index[5:0]);
+      endcase
+    endtask
+  endclass
+`endif
 
   // ---------------------------------------------------------------- reset
   // Assertion falls at a random point inside a cycle; release comes just
@@ -206,12 +255,23 @@ module crw_tb;
     void'($value$plusargs("TEST=%s", test_name));
     crw_log::trace = $test$plusargs("TRACE");
     crw_log::test_name = test_name;
-    env  = new(h0, h1, axi);
+    env  = new(h0, h1, axi, ecc);
+`ifdef CRW_TB_BACKDOOR
+    begin
+      crw_tb_backdoor bd;
+      bd     = new();
+      env.bd = bd;
+    end
+`endif
     test = crw_make_test(test_name, env);
     if (test == null) begin
       crw_log::fail("unknown test", -1, 0, "-", 0, "a listed test", test_name);
       end_test();
     end
+
+    // The RAM model fills its rows at time 0, so the preload comes after.
+    #1;
+    env.powerup(test.powerup_random);
     env.run();
     wait (rst_ni === 1'b1);
     repeat (2) @(posedge clk);

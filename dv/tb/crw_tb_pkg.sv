@@ -10,6 +10,7 @@ package crw_tb_pkg;
   `include "crw_ops.vh"
   `include "crw_axi.vh"
   `include "crw_csr.vh"
+  `include "crw_ecc.vh"
 
   // ---------------------------------------------------------------- reset requests from tests
   class crw_reset_ctl;
@@ -19,6 +20,8 @@ package crw_tb_pkg;
 
   `include "crw_tb_common.svh"
   `include "crw_pmp_model.svh"
+  `include "crw_ecc_code.svh"
+  `include "crw_ecc_model.svh"
   `include "crw_ref_model.svh"
   `include "crw_scoreboard.svh"
   `include "crw_hart_agent.svh"
@@ -37,6 +40,7 @@ package crw_tb_pkg;
   `include "crw_tests_guard.svh"
   `include "crw_tests_progress.svh"
   `include "crw_tests_rules.svh"
+  `include "crw_tests_ecc.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -91,6 +95,7 @@ package crw_tb_pkg;
         if (t == null) t = crw_make_test_guard(name, env);
         if (t == null) t = crw_make_test_progress(name, env);
         if (t == null) t = crw_make_test_rules(name, env);
+        if (t == null) t = crw_make_test_ecc(name, env);
         return t;
       end
     endcase

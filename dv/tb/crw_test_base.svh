@@ -9,6 +9,7 @@ class crw_test;
   crw_dma_agent  dma;
   bit            skip_readback;
   int            readback_words;
+  bit            powerup_random;
 
   function new(crw_env env);
     this.env   = env;
@@ -114,6 +115,14 @@ class crw_test;
       crw_log::note($sformatf("model: %0d AMOs cut by reset, %0d with every value they may have written, %0d left open",
                               model.cuts_exact + model.cuts_open, model.cuts_exact, model.cuts_open));
     crw_log::note(model.order_summary());
+    env.ecc_resolve(1);
+    if (model.ecc.queries + model.ecc.finds.size() + model.ecc.faults_seen > 0)
+      crw_log::note($sformatf({"ecc: %0d state queries, %0d uncertain, %0d open, %0d words given up, ",
+                               "%0d bank-error faults (%0d required), %0d ECC CSR responses, record checks %0d exact ",
+                               "%0d loose, ecc_irq %0d cycles high, %0d unchecked"},
+                              model.ecc.queries, model.ecc.uncertain, model.ecc.open_sets, model.ecc.words_opened,
+                              model.ecc.faults_seen, model.ecc.faults_required, env.ecc_csr_checked,
+                              model.ecc.rec_exact, model.ecc.rec_loose, env.irq_high_cycles, env.irq_unchecked));
   endtask
 
   // ------------------------------------------------------------- random traffic

@@ -634,10 +634,10 @@ endclass
 // load that waited for store data given in cycle d replays in d + 2 and is
 // answered in d + 4, and only d + 2 is refused. A committed LR, SC or AMO at
 // a free bank takes the slot from its first offer, the cycle after its
-// commit or for an AMO the fourth cycle after the previous AMO's response,
-// and is answered two cycles later. Every presented cycle between its
-// commit and its response is refused inside that span and accepted
-// outside it.
+// commit, up to its grant, for an AMO its write grant two cycles after its
+// fill, and is answered two cycles after that grant. Every presented cycle
+// between its commit and its response is refused inside that span and
+// accepted outside it.
 class crw_test_slot_busy extends crw_test_gaps;
   localparam int BANK = 3;
 
@@ -730,30 +730,26 @@ class crw_test_slot_busy extends crw_test_gaps;
     crw_log::note($sformatf("%0d replays met a presented request", checked));
   endtask
 
-  // The slot cycles of a committed atomic start at its first offer, which
-  // for an AMO is also the sixth cycle after the grant of the previous one.
-  function longint first_offer(crw_op o, crw_op last_amo);
+  // A committed atomic with nothing older left to write is first offered in
+  // the cycle after its commit and keeps the slot up to its grant, for an
+  // AMO its write grant. At a free bank an LR or SC is granted at once, and
+  // an AMO has its fill granted at once and its write two cycles later.
+  function void judge_atomic(crw_op o, ref int shown);
     longint first = o.t_commit + 1;
-    if (crw_is_amo(o.op) && last_amo != null && last_amo.t_rsp + 4 > first) first = last_amo.t_rsp + 4;
-    return first;
-  endfunction
-
-  function void judge_atomic(crw_op o, crw_op last_amo, ref int shown);
-    longint first = first_offer(o, last_amo);
-    check_op("atomic at a free bank not granted in its first offer", o, o.t_rsp == first + 2,
-             $sformatf("response in cycle %0d", first + 2), $sformatf("cycle %0d", o.t_rsp));
+    longint rsp   = first + (crw_is_amo(o.op) ? 4 : 2);
+    check_op("atomic at a free bank not granted in its first offer", o, o.t_rsp == rsp,
+             $sformatf("response in cycle %0d", rsp), $sformatf("cycle %0d", o.t_rsp));
     if (presented[0].exists(first)) shown++;
     judge_slot("an atomic", o, o.t_commit, o.t_rsp - 1, first, o.t_rsp - 2);
   endfunction
 
-  // Single atomics, then AMO pairs whose second is committed before the
-  // sixth cycle after the first one's grant, so ready is high again
-  // between its commit and its first offer.
+  // Single atomics, then AMO pairs whose second is committed within six
+  // cycles of the first one's write grant. No spacing between the AMOs of
+  // a hart applies, so the second is offered in the cycle after its commit.
   task automatic atomics();
     bit [4:0] kinds[4] = '{CRW_OP_AMOADD, CRW_OP_LR, CRW_OP_SC, CRW_OP_AMOSWAP};
-    crw_op    last_amo;
     int       shown = 0;
-    int       gaps  = 0;
+    int       close = 0;
     for (int n = 0; n < 40; n++) begin
       bit [31:0] a = CRW_TB_PRIV0 + 32'hc00 + 32 * (n / 4) + 4 * 5;
       crw_op     o = mk(kinds[n % 4], a, $urandom());
@@ -761,8 +757,7 @@ class crw_test_slot_busy extends crw_test_gaps;
       h[0].push(o);
       for (int i = 0; i < 30; i++) h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 32 * $urandom_range(0, 31) + 4 * (i % 4)));
       h[0].wait_quiet();
-      judge_atomic(o, last_amo, shown);
-      if (crw_is_amo(o.op)) last_amo = o;
+      judge_atomic(o, shown);
     end
 
     for (int n = 0; n < 20; n++) begin
@@ -775,17 +770,16 @@ class crw_test_slot_busy extends crw_test_gaps;
       h[0].push(second);
       for (int i = 0; i < 30; i++) h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 32 * $urandom_range(0, 31) + 4 * (i % 4)));
       h[0].wait_quiet();
-      judge_atomic(first, last_amo, shown);
-      judge_atomic(second, first, shown);
-      for (longint e = second.t_commit + 1; e < first.t_rsp + 4; e++) gaps += accepted_at(0, e);
-      last_amo = second;
+      judge_atomic(first, shown);
+      judge_atomic(second, shown);
+      if (second.t_commit + 1 < first.t_rsp - 2 + 6) close++;
     end
     expect_true(shown == 80, "request not presented in the first slot cycle of an atomic", 0, 0, "80 atomics",
                 $sformatf("%0d", shown));
-    expect_true(gaps > 10, "too few requests accepted between an AMO's commit and its first offer", 0, 0, "over 10",
-                $sformatf("%0d", gaps));
-    crw_log::note($sformatf("%0d atomics met a request in their first slot cycle, %0d requests accepted before an AMO's first offer",
-                            shown, gaps));
+    expect_true(close > 10, "too few AMOs committed within six cycles of the previous AMO's write grant", 0, 0,
+                "over 10", $sformatf("%0d", close));
+    crw_log::note($sformatf("%0d atomics met a request in their first slot cycle, %0d AMOs offered within six cycles of the previous one's write grant",
+                            shown, close));
   endtask
 
   virtual task body();
@@ -921,16 +915,18 @@ endclass
 // write or LR, which ends the guard long before its 64 cycles, or a load,
 // which lets the guard run out in L + 62. The guard ends in E, which is
 // R - 2 for an AMO or LR answered in R, and for a plain store committed in
-// t lies from t + 1 to the earlier of t + 7 and L + 62. The held write is
-// granted from E + 1 to E + 5 for a DMA beat and E + 7 for a store. Hart
+// t lies from t + 1 to the earlier of t + 6 and L + 62, or from t + 3 to the
+// earlier of t + 13 and L + 62 for a store of a partial word, whose write
+// grant ends the guard. The held write writes whole words and is granted
+// from E + 1 to E + 3 for a DMA beat and E + 6 for a store. Hart
 // 1's store is seen through its FENCE W, accepted in the cycle after the
 // grant, DMA's through B, presented in the cycle after the grant. Hart 0's
 // SC to the granule then fails, because the other agent's write cleared
 // the reservation. The agent that is not the held writer loads from or
 // writes to the held write's bank meanwhile.
 class crw_test_guard_own_write extends crw_test_gaps;
-  localparam int DMA_BOUND   = 5;
-  localparam int STORE_BOUND = 7;
+  localparam int DMA_BOUND   = 3;
+  localparam int STORE_BOUND = 6;
   localparam int RUN_OUT     = 62;
 
   bit stop;
@@ -1003,8 +999,9 @@ class crw_test_guard_own_write extends crw_test_gaps;
 
     // guard end, then the held write's grant is done_at - 1
     if (crw_is_store(own.op)) begin
-      end_min = own.t_commit + 1;
-      end_max = own.t_commit + 7;
+      bit partial = crw_size(own.op) < 4;
+      end_min = own.t_commit + (partial ? 3 : 1);
+      end_max = own.t_commit + (partial ? 13 : 6);
       if (lr.t_rsp + RUN_OUT < end_max) end_max = lr.t_rsp + RUN_OUT;
     end else if (crw_is_atomic(own.op)) begin
       end_min = own.t_rsp - 2;
@@ -1048,13 +1045,14 @@ endclass
 // free banks come after them in their own order, and a store that is not
 // yet committed is no write at all. All of these must be dropped. Writes
 // whose response came before reset (an AMO, an SC and a DMA burst, each with
-// reset asserted in the cycle after) must be in the TCM. So must a store
-// committed six or more cycles before the first reset cycle r with nothing
-// older left, and stores followed by a FENCE W,W accepted in r - 1, both at
-// a bank that hart 1 and DMA keep busy. An AMO granted in r must be carried
-// out and one granted in r + 1 must leave its word unchanged, and an AMO at
-// a busy bank cut at any point leaves one of the two whole values. Each word
-// is read by both harts and DMA and compared exactly.
+// reset asserted in the cycle after) must be in the TCM. So must a store of
+// a whole word committed five or more cycles before the first reset cycle r
+// with nothing older left, and stores followed by a FENCE W,W accepted in
+// r - 1, both at a bank that hart 1 and DMA keep busy. An AMO whose write is
+// granted in r or r + 1 must be carried out, one with only its fill granted
+// by r + 1 must leave its word unchanged, and an AMO at a busy bank cut at
+// any point leaves one of the two whole values. Each word is read by both
+// harts and DMA and compared exactly.
 class crw_test_reset_exact extends crw_test_gaps;
   localparam bit [31:0] BASE = CRW_TB_SHARED + 32'h1800;
 
@@ -1203,8 +1201,8 @@ class crw_test_reset_exact extends crw_test_gaps;
   endfunction
 
   // ------------------------------------------------------------ committed writes kept
-  // A lone store committed in t, at a bank kept busy by hart 1 and DMA, with
-  // r from t + 6 to t + 8
+  // A lone store of a whole word committed in t, at a bank kept busy by hart
+  // 1 and DMA, with r from t + 5 to t + 7
   task automatic store_round(int n);
     bit [31:0] word = BASE + 32'ha00 + 32 * n + 4 * (n % 8);
     crw_op     s    = mk(CRW_OP_SW, word, changed(word));
@@ -1216,9 +1214,9 @@ class crw_test_reset_exact extends crw_test_gaps;
     s.commit_delay = 0;
     h[0].push(s);
     while (!s.committed) step();
-    reset_at(s.t_commit + 6 + n % 3);
+    reset_at(s.t_commit + 5 + n % 3);
     known[word] = s.sdata;
-    check_word_everywhere("store committed by r - 6 lost at reset", word, s.sdata);
+    check_word_everywhere("store committed by r - 5 lost at reset", word, s.sdata);
   endtask
 
   // Stores at a busy bank followed by a FENCE W,W, with reset asserted
@@ -1262,18 +1260,21 @@ class crw_test_reset_exact extends crw_test_gaps;
 
   // ------------------------------------------------------------ AMO cut by reset
   // A second AMO committed in the cycle after the first one's response R1 is
-  // first offered in R1 + 4, six cycles after the first one's grant, and at
-  // a free bank it is granted then. With r = R1 + 4 it is granted in r and
-  // must be carried out, with r = R1 + 3 it is granted in r + 1 and must
-  // leave its word unchanged.
+  // first offered in R1 + 2, and at a free bank its fill is granted then and
+  // its write in R1 + 4. With r = R1 + 4 or R1 + 3 its write is granted in r
+  // or r + 1 and it must be carried out. With r = R1 + 2 only its fill is
+  // granted by r + 1, so it must leave its word unchanged.
   task automatic amo_pair_round(int n);
-    bit [4:0]  ops[3]       = '{CRW_OP_AMOSWAP, CRW_OP_AMOADD, CRW_OP_AMOXOR};
-    bit [31:0] a1           = BASE + 32'hc00 + 32 * n + 4 * 1;
-    bit [31:0] a2           = BASE + 32'hc00 + 32 * n + 4 * 6;
-    bit        granted_in_r = n % 2;
-    crw_op     first        = mk(CRW_OP_AMOADD, a1, operand(CRW_OP_AMOADD, known[a1]));
-    crw_op     second       = mk(ops[n % 3], a2, operand(ops[n % 3], known[a2]));
+    bit [4:0]  ops[3]  = '{CRW_OP_AMOSWAP, CRW_OP_AMOADD, CRW_OP_AMOXOR};
+    bit [4:0]  op      = ops[(n / 3) % 3];
+    bit [31:0] a1      = BASE + 32'hc00 + 32 * n + 4 * 1;
+    bit [31:0] a2      = BASE + 32'hc00 + 32 * n + 4 * 6;
+    int        shift   = 2 + n % 3;
+    bit        carried = shift >= 3;
+    crw_op     first   = mk(CRW_OP_AMOADD, a1, operand(CRW_OP_AMOADD, known[a1]));
+    crw_op     second  = mk(op, a2, operand(op, known[a2]));
     bit [31:0] expected;
+    string     what;
     longint    r;
     drain(0);
     env.cycles(8);
@@ -1282,7 +1283,7 @@ class crw_test_reset_exact extends crw_test_gaps;
     h[0].push(first);
     h[0].push(second);
     while (!first.answered) step();
-    r = first.t_rsp + (granted_in_r ? 4 : 3);
+    r = first.t_rsp + shift;
     reset_at(r);
     check_op("second AMO not committed before reset", second, second.committed && second.t_commit < r,
              $sformatf("commit before cycle %0d", r),
@@ -1290,9 +1291,13 @@ class crw_test_reset_exact extends crw_test_gaps;
 
     known[a1] = crw_amo_apply(first.op, known[a1], first.sdata);
     check_word_everywhere("AMO answered before reset lost", a1, known[a1]);
-    expected = granted_in_r ? crw_amo_apply(second.op, known[a2], second.sdata) : known[a2];
-    check_word_everywhere(granted_in_r ? "AMO granted in r not carried out" : "AMO granted in r + 1 not dropped whole",
-                          a2, expected);
+    expected = carried ? crw_amo_apply(second.op, known[a2], second.sdata) : known[a2];
+    case (shift)
+      4:       what = "AMO with its write granted in r not carried out";
+      3:       what = "AMO with its write granted in r + 1 not carried out";
+      default: what = "AMO with only its fill granted by r + 1 not dropped whole";
+    endcase
+    check_word_everywhere(what, a2, expected);
     known[a2] = expected;
   endtask
 
@@ -1355,10 +1360,11 @@ endclass
 // presented in r - 1 is taken. Hart 0 presents the commit of a store, an
 // AMO or an SC (after its own LR) either in r or in r - 1, at a bank no
 // other agent uses, with nothing older left to write. Committed in r - 1,
-// the op is first offered in r and granted there, so it is carried out.
-// Committed in r, it leaves its word unchanged. The cycle of the commit is
-// read at the port. Each word is read by both harts and DMA and compared
-// exactly.
+// the op is first offered in r and granted there, so a store or SC is
+// carried out. An AMO has only its fill granted in r, and its write grant,
+// two cycles later, falls after r + 1, so it leaves its word unchanged, as
+// does every op committed in r. The cycle of the commit is read at the
+// port. Each word is read by both harts and DMA and compared exactly.
 class crw_test_reset_commit extends crw_test_reset_exact;
   localparam bit [31:0] AREA       = BASE + 32'he00;
   localparam int        HOLD_COMMIT = 8;
@@ -1424,6 +1430,9 @@ class crw_test_reset_commit extends crw_test_reset_exact;
     if (in_r) begin
       check_op("commit in the first reset cycle taken by the testbench", o, !o.committed, "not committed", "committed");
       check_word_everywhere($sformatf("%s committed in r performed", o.name()), word, known[word]);
+    end else if (crw_is_amo(o.op)) begin
+      check_word_everywhere($sformatf("%s committed in r - 1, with its write grant after r + 1, performed", o.name()),
+                            word, known[word]);
     end else begin
       known[word] = result;
       check_word_everywhere($sformatf("%s committed in r - 1 not performed", o.name()), word, result);

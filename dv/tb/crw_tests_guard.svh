@@ -7,8 +7,9 @@
 // word of the granule is held by it. Hart 0 ends the guard with a second LR
 // to the granule. The held op is still waiting, so that LR must arm no guard,
 // and the held op is offered in the cycle after the guard ends. Nothing else
-// uses its bank, so it is granted there and answers one cycle after the
-// second LR. Hart 0's SC comes well after that and fails when the held op
+// uses its bank, so an SC is granted there and answers one cycle after the
+// second LR, and an AMO has its fill granted there and its write two cycles
+// later, so it answers three cycles after the second LR. Hart 0's SC comes well after that and fails when the held op
 // wrote the granule. The SC of hart 1 succeeds in the rounds in which hart 1
 // took a reservation before hart 0's first LR, and fails in the others.
 class crw_test_held_atomic_guard extends crw_test_gaps;
@@ -55,8 +56,11 @@ class crw_test_held_atomic_guard extends crw_test_gaps;
     h[0].exec(sc);
     h[1].wait_done(held);
 
-    check_op("held op not granted in the cycle after the guard ended", held, held.t_rsp == second.t_rsp + 1,
-             $sformatf("response in cycle %0d", second.t_rsp + 1), $sformatf("cycle %0d", held.t_rsp));
+    begin
+      longint rsp = second.t_rsp + (crw_is_amo(held.op) ? 3 : 1);
+      check_op("held op not granted in the cycle after the guard ended", held, held.t_rsp == rsp,
+               $sformatf("response in cycle %0d", rsp), $sformatf("cycle %0d", held.t_rsp));
+    end
     if (kind != 0) check_value("SC of hart 1 held by the guard", 1, held, held_writes ? 0 : 1, held.rdata);
     check_value("SC of hart 0 after the held op", 0, sc, held_writes ? 1 : 0, sc.rdata);
     crw_log::note($sformatf("round %0d: %s of hart 1 answered %0d cycles after the second LR, SC of hart 0 answered %0d",
@@ -85,18 +89,19 @@ endclass
 // priority there in E + 1, and the worst-case traffic of the write timing
 // table is offered from E + 1. Against a held DMA beat, hart 1's AMO to the
 // word (held too) and hart 0's AMO to another row, committed in E, each
-// take two cycles. Against a held store of hart 1, hart 0's AMO committed
-// in E, the DMA beat held with the store, a load of hart 1 presented in
-// E + 1, a load of hart 0 presented in E + 2 and a second DMA beat queued
-// behind the first one each take their turn. The held write must be
-// granted after E and by E + 5 for the DMA beat and E + 7 for the store.
+// take a fill and a write grant. Against a held store of hart 1, hart 0's
+// AMO committed in E, the DMA beat held with the store, a load of hart 1
+// presented in E + 1, a load of hart 0 presented in E + 2 and a second DMA
+// beat queued behind the first one each take their turn. The held write,
+// whole words in both cases, must be granted after E and by E + 3 for the
+// DMA beat and E + 6 for the store.
 // The store's grant is seen through hart 1's FENCE W, accepted in the cycle
 // after it, and the DMA grant through B, presented in the cycle after it.
 class crw_test_guard_held_worst extends crw_test_gaps;
   localparam bit [31:0] AREA        = 32'h0000_c000;
   localparam int        RUN_OUT     = 62;
-  localparam int        DMA_BOUND   = 5;
-  localparam int        STORE_BOUND = 7;
+  localparam int        DMA_BOUND   = 3;
+  localparam int        STORE_BOUND = 6;
   localparam int        NO_COMMIT   = 1000;
 
   int worst[2];
@@ -265,16 +270,18 @@ endclass
 // as waiting only once a guard holds it, so an LR of hart 0 granted after
 // the atomic's grant arms a guard, and that guard holds the store when the
 // store is granted after that LR. It is then granted after the guard ends
-// in E and by E + 7, and the SC that ends the guard answers 0. A store that
-// no guard holds is granted by F + 6. Either way it is granted by F + 76.
+// in E and by E + 6, and the SC that ends the guard answers 0. A store that
+// no guard holds is granted by F + 5. Either way it is granted by F + 74:
+// an LR granted in F + 4 at the latest holds it, its guard runs out in
+// L + 62 = F + 68, and the store is granted six cycles later.
 // The loops vary the SC's distance from its LR, the pause before the next
 // LR, the cycle of hart 1's atomic and the word of the store.
 class crw_test_guard_next_write extends crw_test_gaps;
   localparam bit [31:0] AREA        = 32'h0000_e000;
   localparam int        RUN_OUT     = 62;
-  localparam int        STORE_BOUND = 7;
-  localparam int        FREE_BOUND  = 6;
-  localparam int        OFFER_BOUND = 76;
+  localparam int        STORE_BOUND = 6;
+  localparam int        FREE_BOUND  = 5;
+  localparam int        OFFER_BOUND = 74;
 
   int    pairs = 4;
   crw_op lrs[$];
@@ -390,7 +397,7 @@ class crw_test_guard_next_write extends crw_test_gaps;
 
   // Hart 0's second LR ends the guard while the atomic is held, so its
   // response L2 comes no later than Ra and it arms no guard. The store is
-  // then held by nothing, is granted by F + 6 and makes the SC fail.
+  // then held by nothing, is granted by F + 5 and makes the SC fail.
   task automatic second_lr_round(int n, int kind, bit same_word);
     bit [31:0] granule = AREA + 32'h40 * n;
     bit [4:0]  ops[3]  = '{CRW_OP_AMOADD, CRW_OP_AMOSWAP, CRW_OP_SC};
@@ -460,18 +467,20 @@ endclass
 // boundary, which the guard of hart 0's first LR holds until it runs out in
 // E0 = L + 62. Behind it hart 1 has a stream of such stores, committed one a
 // cycle from E0 + 1, so each write is offered in the cycle after the grant
-// of the one before. Only the first of them may count as waiting without
-// being held, and it is granted by E0 + 14, so every later LR of hart 0
-// arms a guard that holds the stream until its SC, and the SC succeeds.
+// of the one before. Each store writes a partial word in both words. Only
+// the first of them may count as waiting without being held, and it is
+// granted by E0 + 26 (13 cycles for the held store and 13 for it), so every
+// later LR of hart 0 arms a guard that holds the stream until its SC, and
+// the SC succeeds.
 // After each such guard the next write may count again, which can cost one
-// LR its guard. Two SCs in a row that fail, of LRs granted after E0 + 14
+// LR its guard. Two SCs in a row that fail, of LRs granted after E0 + 26
 // and while the stream lasts, break the rule. The end of the stream is seen
 // through hart 1's FENCE W.
 class crw_test_guard_write_chain extends crw_test_guard_next_write;
   localparam int STREAM    = 48;
   localparam int HOLD      = 6;
   localparam int FIRST     = 76;
-  localparam int SETTLED   = 14;
+  localparam int SETTLED   = 26;
   localparam int NO_COMMIT = 1000;
 
   function new(crw_env env);

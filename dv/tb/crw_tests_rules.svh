@@ -216,11 +216,12 @@ endclass
 // Hart 1 arms a guard with an LR, and hart 0 issues an AMO or an SC to the
 // granule, which the guard holds, then a FENCE with R in its successor set
 // and a load of a word X in another bank. Hart 1 then ends the guard with an
-// AMOSWAP of a new value to X, granted in E, which writes X at the end of
-// E + 1. Hart 0's atomic is offered from E + 1 and granted there in G,
-// unless a load of X holds the slot after losing X's bank to the AMOSWAP. A
-// FENCE with W in its predecessor set is accepted in G + 1, when the
-// atomic's slot is free. In some rounds a load of the atomic's word sits
+// AMOSWAP of a new value to X, whose write is granted in E. Hart 0's atomic
+// is offered from E + 1, unless a load of X holds the slot in E + 1 after
+// losing X's bank to the AMOSWAP. Its grant G is its first offer for an SC
+// and two cycles later for an AMO, whose fill is granted in the first
+// offer. A FENCE with W in its predecessor set is accepted in G + 1, when
+// the atomic's slot is free. In some rounds a load of the atomic's word sits
 // between the atomic and the FENCE. It waits for the atomic and answers in
 // L, and with R in the predecessor set it keeps the barrier pending longer.
 //
@@ -305,11 +306,13 @@ class crw_test_fence_after_atomic extends crw_test_rules;
     if (middle && r_pred && mid.t_rsp > latest) latest = mid.t_rsp;
     ends = latest + 2;
 
-    // A load of X accepted in E has lost X's bank to the AMOSWAP, which would
-    // otherwise have been granted later. The bank grants nothing in E + 1,
-    // so the load holds the slot through E + 2.
+    // A load of X accepted in E has lost X's bank to the AMOSWAP's write
+    // grant and is granted in E + 1, so it holds the slot in E + 1. A held
+    // AMO is offered for its fill first and is granted its write two
+    // cycles after the fill.
     guard_end = swap.t_rsp - 2;
-    offered   = (ld.t_issue == guard_end) ? guard_end + 3 : guard_end + 1;
+    offered   = (ld.t_issue == guard_end) ? guard_end + 2 : guard_end + 1;
+    if (crw_is_amo(held.op)) offered += 2;
     check_op("held atomic not granted in the first cycle it could take the slot after the guard ended", held,
              grant == offered, $sformatf("cycle %0d (E %s)", offered, offset(offered - guard_end)),
              $sformatf("cycle %0d (E %s)", grant, offset(grant - guard_end)));
@@ -378,13 +381,13 @@ endclass
 // that cycle E. Granted before E it finds the guard active and arms none.
 // Granted in E or later it arms its own guard, which must hold a DMA beat
 // to the granule, started after that LR's response, until hart 0's SC is
-// granted in E0 and then grant it by E0 + 5, and the SC succeeds. An
+// granted in E0 and then grant it by E0 + 3, and the SC succeeds. An
 // unguarded beat is granted before the SC, which then fails, and so does
 // any SC of hart 0 whose LR came before hart 1's SC wrote the granule.
 class crw_test_guard_end_lr extends crw_test_rules;
   localparam int ROUNDS    = 30;
   localparam int RUN_OUT   = 62;
-  localparam int DMA_BOUND = 5;
+  localparam int DMA_BOUND = 3;
   localparam int SC_GAP    = 20;
   localparam int MIN_SAME  = 2;
 

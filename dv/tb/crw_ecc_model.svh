@@ -1,0 +1,840 @@
+// ============================================================================
+// crw_ecc_model.svh : ECC state of the TCM words and the ECC registers
+// ============================================================================
+
+// The state of a word is its syndrome, kept as the set of syndromes it may
+// have (one bit per value). Writes, backdoor changes, write-backs and
+// initializations are events with the window of cycles in which they may
+// take effect. A read sees the set its window allows.
+
+typedef class crw_write;
+
+localparam int CRW_EV_WHOLE = 0;
+localparam int CRW_EV_PART  = 1;
+localparam int CRW_EV_AMO   = 2;
+localparam int CRW_EV_XOR   = 3;
+localparam int CRW_EV_SET   = 4;
+
+localparam int CRW_ECC_BLOCK_MAX = 5;
+localparam int CRW_ECC_EVENTS_MAX = 64;
+localparam int CRW_ECC_FINDS_MAX  = 2000;
+
+// ---------------------------------------------------------------- events
+class crw_ecc_ev;
+  int        id;
+  int        what;
+  crw_write  rec;
+  longint    t_lo;
+  longint    t_hi;
+  bit        maybe;
+  bit [6:0]  syn;
+  crw_synset inj = crw_synset'(1);
+
+  function longint lo();
+    return (rec != null) ? rec.tmin : t_lo;
+  endfunction
+
+  function longint hi();
+    if (rec != null) return rec.maybe ? CRW_NEVER : rec.tmax;
+    return t_hi;
+  endfunction
+
+  function bit may_skip();
+    return maybe || (rec != null && rec.maybe);
+  endfunction
+
+  function bit gone();
+    return rec != null && rec.gone;
+  endfunction
+endclass
+
+// One read that may have found an error: the window of its grant, the agent
+// and word, the syndromes it may have seen and how many reads it made.
+class crw_ecc_find;
+  longint    lo;
+  longint    hi;
+  int        agent;
+  bit [31:0] word;
+  crw_synset syn;
+  bit        sure;
+  int        nmin = 1;
+  int        nmax = 1;
+  crw_write  rec;
+  int        lead;
+  bit        settled;
+
+  function longint t_lo();
+    return (rec != null) ? rec.tmin : lo;
+  endfunction
+
+  function longint t_hi();
+    if (rec != null) return (rec.maybe || rec.tmax >= CRW_NEVER) ? CRW_NEVER : rec.tmax - lead;
+    return hi;
+  endfunction
+endclass
+
+class crw_ecc_csrw;
+  longint    t;
+  int        hart;
+  bit [11:0] addr;
+  bit [31:0] data;
+endclass
+
+// One armed injection of a hart and the writes it may have gone to
+class crw_ecc_inj;
+  longint    t_arm;
+  bit [6:0]  syn;
+  crw_write  targets[$];
+  bit        sure_target;
+  bit        disarmed;
+  longint    t_disarm;
+endclass
+
+// ---------------------------------------------------------------- model
+class crw_ecc_model;
+  crw_synset   base[bit [31:0]];
+  crw_ecc_ev   evs[bit [31:0]][$];
+  bit          filled = 1;
+  int          next_id;
+
+  // initializations: start cycle (first row) and the last row written
+  longint      init_start[$];
+  int          init_last_row[$];
+  int          init_done[bit [31:0]];
+
+  // registers
+  crw_ecc_csrw csr_log[$];
+  crw_ecc_find finds[$];
+  crw_ecc_inj  inj[2][$];
+  longint      scrub_on[$];
+  longint      scrub_off[$];
+  longint      epoch;
+  longint      reset_t = -1;
+
+  // statistics
+  int          queries;
+  int          uncertain;
+  int          open_sets;
+  int          faults_seen;
+  int          faults_required;
+  int          rec_exact;
+  int          rec_loose;
+  int          irq_open;
+  bit          rec_open;
+  bit          finds_dropped;
+  int          words_opened;
+
+  // ------------------------------------------------------------- sets
+  static function crw_synset one(bit [6:0] s);
+    crw_synset r = 0;
+    r[s] = 1'b1;
+    return r;
+  endfunction
+
+  static function bit has_kind(crw_synset set, int k);
+    for (int s = 0; s < 128; s++) if (set[s] && crw_ecc_code::kind(7'(s)) == k) return 1;
+    return 0;
+  endfunction
+
+  static function bit only_kind(crw_synset set, int k);
+    if (set == 0) return 0;
+    for (int s = 0; s < 128; s++) if (set[s] && crw_ecc_code::kind(7'(s)) != k) return 0;
+    return 1;
+  endfunction
+
+  static function string set_name(crw_synset set);
+    string text = "";
+    int    n = 0;
+    if (set == '1) return "any syndrome";
+    for (int s = 0; s < 128; s++) begin
+      if (!set[s]) continue;
+      if (n == 6) begin
+        text = {text, "|..."};
+        break;
+      end
+      text = {text, (n > 0) ? "|" : "", $sformatf("%02h", s)};
+      n++;
+    end
+    return {"syndrome ", text};
+  endfunction
+
+  function crw_synset apply(crw_ecc_ev e, crw_synset set);
+    crw_synset r = 0;
+    crw_synset inj = (e.rec != null) ? e.rec.inj : e.inj;
+    case (e.what)
+      CRW_EV_WHOLE: return inj;
+      CRW_EV_SET:   return one(e.syn);
+      CRW_EV_XOR: begin
+        for (int s = 0; s < 128; s++) if (set[s]) r[7'(s) ^ e.syn] = 1'b1;
+        return r;
+      end
+      default: begin
+        for (int s = 0; s < 128; s++) begin
+          if (!set[s]) continue;
+          if (crw_ecc_code::kind(7'(s)) == CRW_ECC_UE) begin
+            if (e.what == CRW_EV_PART) r[CRW_POISON_SYND] = 1'b1;
+            else r[s] = 1'b1;
+          end else begin
+            r |= inj;
+          end
+        end
+        return r;
+      end
+    endcase
+  endfunction
+
+  // ------------------------------------------------------------- events
+  function bit dirty(bit [31:0] word);
+    return !filled || base.exists(word) || evs.exists(word) || init_start.size() > 0;
+  endfunction
+
+  function crw_synset base_of(bit [31:0] word);
+    if (base.exists(word)) return base[word];
+    return filled ? crw_synset'(1) : '1;
+  endfunction
+
+  // A word with more open events than the model can order is given up:
+  // every syndrome becomes possible for it, and the case is counted.
+  function void add_event(bit [31:0] word, crw_ecc_ev e);
+    e.id = next_id++;
+    if (!evs.exists(word)) evs[word] = {};
+    evs[word].push_back(e);
+    if (evs[word].size() > 16) fold(word, crw_log::now - 2000);
+    if (evs[word].size() > CRW_ECC_EVENTS_MAX) begin
+      base[word] = '1;
+      evs[word].delete();
+      words_opened++;
+    end
+  endfunction
+
+  // A write-back still pending covers every later one of the same word
+  function bit writeback_open(bit [31:0] word);
+    crw_ecc_ev q[$];
+    if (!evs.exists(word)) return 0;
+    q = evs[word];
+    foreach (q[i]) if (q[i].what == CRW_EV_SET && q[i].syn == 0 && q[i].maybe && q[i].t_hi >= CRW_NEVER) return 1;
+    return 0;
+  endfunction
+
+  function void add_write(crw_write rec, int what);
+    crw_ecc_ev e = new();
+    e.what = what;
+    e.rec  = rec;
+    add_event(rec.waddr, e);
+  endfunction
+
+  function void add_fixed(bit [31:0] word, int what, bit [6:0] syn, longint lo, longint hi, bit maybe = 0);
+    crw_ecc_ev e = new();
+    e.what  = what;
+    e.syn   = syn;
+    e.t_lo  = lo;
+    e.t_hi  = hi;
+    e.maybe = maybe;
+    add_event(word, e);
+  endfunction
+
+  // Events settled long ago go into the base set of the word
+  function void fold(bit [31:0] word, longint horizon);
+    crw_ecc_ev q[$];
+    crw_synset set = base_of(word);
+    bit        folded = 0;
+    q = evs[word];
+    q = q.find(x) with (!x.gone());
+    q.sort(x) with (x.lo());
+    while (q.size() > 1 && q[0].hi() < horizon && !q[0].may_skip() && q[1].lo() > q[0].hi()) begin
+      set = apply(q[0], set);
+      void'(q.pop_front());
+      folded = 1;
+    end
+    if (folded) base[word] = set;
+    evs[word] = q;
+  endfunction
+
+  // Every order of the events in one block, each possibly left out when it
+  // may come after the read
+  function crw_synset run_block(crw_ecc_ev blk[$], crw_synset set, longint rmin);
+    crw_synset r = 0;
+    if (blk.size() == 0) return set;
+    foreach (blk[i]) begin
+      crw_ecc_ev rest[$] = blk;
+      rest.delete(i);
+      r |= run_block(rest, apply(blk[i], set), rmin);
+      if (blk[i].hi() >= rmin || blk[i].may_skip()) r |= run_block(rest, set, rmin);
+    end
+    return r;
+  endfunction
+
+  // Syndromes a read granted somewhere in [rmin, rmax] may see
+  function crw_synset state(bit [31:0] word, longint rmin, longint rmax, output bit exact);
+    crw_ecc_ev q[$];
+    crw_synset set;
+    word  = {word[31:2], 2'b00};
+    exact = 1;
+    queries++;
+    materialize(word);
+    set = base_of(word);
+    if (!evs.exists(word)) return set;
+    q = evs[word].find(x) with (!x.gone() && x.lo() <= rmax);
+    q.sort(x) with (x.lo());
+    // Locals of a loop body are cleared by hand, because Verilator keeps
+    // them from one pass to the next.
+    while (q.size() > 0) begin
+      crw_ecc_ev blk[$];
+      longint    top;
+      blk.delete();
+      blk.push_back(q.pop_front());
+      top = blk[0].hi();
+      while (q.size() > 0 && q[0].lo() <= top) begin
+        if (q[0].hi() > top) top = q[0].hi();
+        blk.push_back(q.pop_front());
+      end
+      if (blk.size() == 1 && blk[0].hi() < rmin && !blk[0].may_skip()) begin
+        set = apply(blk[0], set);
+      end else if (blk.size() > CRW_ECC_BLOCK_MAX) begin
+        exact = 0;
+        open_sets++;
+        return '1;
+      end else begin
+        crw_synset r = run_block(blk, set, rmin);
+        if (r != apply_all(blk, set)) exact = 0;
+        set = r;
+      end
+    end
+    if (!exact) uncertain++;
+    return set;
+  endfunction
+
+  function crw_synset apply_all(crw_ecc_ev blk[$], crw_synset set);
+    foreach (blk[i]) set = apply(blk[i], set);
+    return set;
+  endfunction
+
+  // An initialization writes the zero codeword to row k of every bank in
+  // its start cycle plus k. A reset in cycle r lets it write up to r + 1.
+  function longint init_row_time(int k, bit [31:0] word, output bit maybe);
+    int row = word[16:5];
+    maybe = 0;
+    if (row > init_last_row[k]) return -1;
+    return init_start[k] + row;
+  endfunction
+
+  function void materialize(bit [31:0] word);
+    int done = init_done.exists(word) ? init_done[word] : 0;
+    // a row not yet reached may still be cut by a reset
+    for (int k = done; k < init_start.size(); k++) begin
+      bit     maybe;
+      longint t = init_row_time(k, word, maybe);
+      if (t > crw_log::now) break;
+      if (t >= 0) add_fixed(word, CRW_EV_SET, 7'h00, t, t, maybe);
+      init_done[word] = k + 1;
+    end
+  endfunction
+
+  // ------------------------------------------------------------- backdoor
+  function void on_flip(bit [31:0] word, int index, longint t);
+    if (index < 0 || index >= CRW_CW_BITS) return;
+    add_fixed({word[31:2], 2'b00}, CRW_EV_XOR, crw_ecc_code::column(index), t, t);
+  endfunction
+
+  function void on_set(bit [31:0] word, bit [6:0] syn, longint t);
+    add_fixed({word[31:2], 2'b00}, CRW_EV_SET, syn, t, t);
+  endfunction
+
+  function void on_powerup(bit [31:0] word, bit [6:0] syn);
+    if (syn == 0 && filled) base.delete(word);
+    else base[word] = one(syn);
+  endfunction
+
+  // ------------------------------------------------------------- errors found
+  function crw_ecc_find add_find(int agent, bit [31:0] word, crw_synset syn, longint lo, longint hi,
+                                 bit sure, int nmin = 1, int nmax = 1);
+    crw_ecc_find f = new();
+    f.agent = agent;
+    f.word  = {word[31:2], 2'b00};
+    f.syn   = syn;
+    f.lo    = lo;
+    f.hi    = hi;
+    f.sure  = sure;
+    f.nmin  = nmin;
+    f.nmax  = nmax;
+    if (syn != crw_synset'(1)) keep_find(f);
+
+    // A corrected word may be written back from the second cycle after the
+    // read, when the write-back register was free
+    if (has_kind(syn, CRW_ECC_CE) && !writeback_open(f.word)) add_fixed(f.word, CRW_EV_SET, 7'h00, lo + 2, CRW_NEVER, 1);
+    return f;
+  endfunction
+
+  // A fill read of a partial write, some cycles before the write's grant
+  function void add_fill(int agent, crw_write rec);
+    crw_ecc_find f = new();
+    f.agent = agent;
+    f.word  = rec.waddr;
+    f.rec   = rec;
+    f.lead  = 2;
+    f.sure  = 1;
+    f.syn   = '1;
+    keep_find(f);
+  endfunction
+
+  // Beyond the cap the oldest finds go, and the record and the counters are
+  // no longer checked exactly until the next reset.
+  function void keep_find(crw_ecc_find f);
+    finds.push_back(f);
+    if (finds.size() > CRW_ECC_FINDS_MAX) begin
+      void'(finds.pop_front());
+      finds_dropped = 1;
+    end
+  endfunction
+
+  // Syndromes a find saw, worked out once the write it belongs to is settled
+  function crw_synset find_syn(crw_ecc_find f);
+    bit        exact;
+    crw_synset s;
+    if (f.rec == null || f.settled) return f.syn;
+    s = state(f.word, f.t_lo(), f.t_hi(), exact);
+    if (!f.rec.maybe && f.rec.tmax < CRW_NEVER && f.rec.tmax + 4 < crw_log::now) begin
+      f.syn     = s;
+      f.settled = 1;
+    end
+    return s;
+  endfunction
+
+  // ------------------------------------------------------------- CSR log
+  function bit init_running(longint t);
+    foreach (init_start[k]) if (t >= init_start[k] && t <= init_start[k] + init_last_row[k]) return 1;
+    return 0;
+  endfunction
+
+  function bit scrubbing(longint t);
+    foreach (scrub_on[k]) if (t >= scrub_on[k] && t <= scrub_off[k]) return 1;
+    return 0;
+  endfunction
+
+  function bit scrubbed_ever();
+    return scrub_on.size() > 0;
+  endfunction
+
+  function bit [31:0] last_write(int hart, bit [11:0] addr, longint t, bit [31:0] dflt, output longint tw);
+    bit [31:0] v = dflt;
+    tw = -1;
+    foreach (csr_log[i]) begin
+      if (csr_log[i].t >= t) break;
+      if (csr_log[i].addr == addr && (hart < 0 || csr_log[i].hart == hart)) begin
+        v  = csr_log[i].data;
+        tw = csr_log[i].t;
+      end
+    end
+    return v;
+  endfunction
+
+  function bit [2:0] ctl_at(longint t);
+    longint tw;
+    return last_write(-1, CRW_CSR_ECCCTL, t, 0, tw) & 3'h7;
+  endfunction
+
+  function bit [15:0] interval_at(longint t);
+    longint tw;
+    return last_write(-1, CRW_CSR_ECCSCRUB, t, 32'h3ff, tw) & 16'hffff;
+  endfunction
+
+  function longint last_clear(longint t);
+    longint c = epoch;
+    foreach (csr_log[i]) begin
+      if (csr_log[i].t >= t) break;
+      if (csr_log[i].addr == CRW_CSR_ECCREC && csr_log[i].data[0]) c = csr_log[i].t;
+    end
+    return c;
+  endfunction
+
+  // Applies a CSR write of one hart in cycle t. Writes of both harts in one
+  // cycle are logged hart 0 first.
+  function void csr_write(int hart, bit [11:0] addr, bit [31:0] data, longint t);
+    crw_ecc_csrw w = new();
+    int          at = csr_log.size();
+    w.t    = t;
+    w.hart = hart;
+    w.addr = addr;
+    w.data = data;
+    while (at > 0 && (csr_log[at-1].t > t || (csr_log[at-1].t == t && csr_log[at-1].hart > hart))) at--;
+    csr_log.insert(at, w);
+
+    if (addr == CRW_CSR_ECCCTL) begin
+      bit was = scrubbing(t);
+      if (data[CRW_ECCCTL_INIT] && !init_running(t) && !init_running(t + 1)) begin
+        init_start.push_back(t + 1);
+        init_last_row.push_back(CRW_ROWS - 1);
+      end
+      if (data[CRW_ECCCTL_SCRUB] && !was) begin
+        scrub_on.push_back(t + 1);
+        scrub_off.push_back(CRW_NEVER);
+      end else if (!data[CRW_ECCCTL_SCRUB] && was) begin
+        scrub_off[scrub_off.size() - 1] = t;
+      end
+    end
+    if (addr == CRW_CSR_ECCINJ) begin
+      if (inj[hart].size() > 0 && !inj[hart][$].disarmed) begin
+        inj[hart][$].disarmed = 1;
+        inj[hart][$].t_disarm = t;
+      end
+      if (data[CRW_ECCINJ_ARM]) begin
+        crw_ecc_inj n = new();
+        bit [38:0]  mask = 0;
+        int         a = data[CRW_ECCINJ_A_LO +: 6];
+        int         b = data[CRW_ECCINJ_B_LO +: 6];
+        if (a < CRW_CW_BITS) mask[a] = 1'b1;
+        if (data[CRW_ECCINJ_DOUBLE] && b < CRW_CW_BITS) mask[b] = 1'b1;
+        n.t_arm = t;
+        n.syn   = crw_ecc_code::mask_syndrome(mask);
+        inj[hart].push_back(n);
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------- injection
+  function crw_ecc_inj armed(int hart);
+    if (inj[hart].size() == 0) return null;
+    if (inj[hart][$].disarmed || inj[hart][$].sure_target) return null;
+    return inj[hart][$];
+  endfunction
+
+  // Offers a committed write of the hart, in program order, to an armed
+  // injection. Returns the syndromes the write may leave.
+  function crw_synset offer(int hart, crw_write rec, bit poison_possible);
+    crw_ecc_inj n = armed(hart);
+    crw_synset  r = crw_synset'(1);
+    if (n == null || rec.maybe) return r;
+    if (rec.tmax < CRW_NEVER && rec.tmax <= n.t_arm) return r;
+    r[n.syn] = 1'b1;
+    n.targets.push_back(rec);
+    if (rec.tmin > n.t_arm && !poison_possible && n.targets.size() == 1) begin
+      n.sure_target = 1;
+      r[0] = 1'b0;
+    end
+    return r;
+  endfunction
+
+  // ARM and DONE as a CSR request in cycle t reads them: 0 no, 1 yes, 2 either
+  function void inj_flags(int hart, longint t, output int arm, output int done);
+    crw_ecc_inj n;
+    longint     first = CRW_NEVER;
+    longint     last = -1;
+    arm  = 0;
+    done = 0;
+    for (int i = inj[hart].size() - 1; i >= 0; i--) begin
+      if (inj[hart][i].t_arm < t) begin
+        n = inj[hart][i];
+        break;
+      end
+    end
+    if (n == null) return;
+    foreach (n.targets[k]) begin
+      crw_write w = n.targets[k];
+      if (w.gone) continue;
+      if (w.tmin < first) first = w.tmin;
+      if (w.maybe || w.tmax >= CRW_NEVER) last = CRW_NEVER;
+      else if (w.tmax > last) last = w.tmax;
+    end
+    if (n.disarmed && n.t_disarm < t) begin
+      // a write of eccinj clears DONE, and the arm it replaced may have
+      // been applied in the cycle of that write
+      arm  = 0;
+      done = (first <= n.t_disarm && last >= n.t_disarm) ? 2 : 0;
+      if (first == n.t_disarm && last == n.t_disarm && n.sure_target) done = 1;
+      return;
+    end
+    if (first >= t || n.targets.size() == 0) begin
+      arm = 1;
+      return;
+    end
+    if (n.sure_target && last < t) begin
+      done = 1;
+      return;
+    end
+    arm  = 2;
+    done = 2;
+  endfunction
+
+  // ------------------------------------------------------------- record
+  // Scrub reads made while scrubbing was on, between the last clear and the
+  // cycle t, may have found the error of any word that may hold one. With
+  // too many such words the record is left open.
+  function void scrub_finds(longint t, longint clr, ref crw_ecc_find maybe[$], output bit open);
+    bit        words[bit [31:0]];
+    open = 0;
+    foreach (scrub_on[k]) begin
+      longint lo = (scrub_on[k] > clr - 2) ? scrub_on[k] : clr - 2;
+      longint hi = (scrub_off[k] < t - 3) ? scrub_off[k] : t - 3;
+      if (lo > hi) continue;
+      if (!filled || init_start.size() > 0 || base.num() + evs.num() > 1024) begin
+        open = 1;
+        return;
+      end
+      if (words.num() == 0) begin
+        foreach (base[w]) words[w] = 1;
+        foreach (evs[w]) words[w] = 1;
+      end
+      foreach (words[w]) begin
+        bit          exact;
+        crw_synset   s = state(w, lo, hi, exact);
+        crw_ecc_find f;
+        s[0] = 1'b0;
+        if (s == 0) continue;
+        f = new();
+        f.agent = 3;
+        f.word  = w;
+        f.syn   = s;
+        f.lo    = lo;
+        f.hi    = hi;
+        f.nmin  = 0;
+        f.nmax  = 16'hffff;
+        maybe.push_back(f);
+      end
+    end
+  endfunction
+
+  // Finds a CSR request in cycle t may see, split into sure and possible,
+  // after the last clear
+  function void visible(longint t, ref crw_ecc_find sure[$], ref crw_ecc_find maybe[$]);
+    longint clr = last_clear(t);
+    bit     open;
+    scrub_finds(t, clr, maybe, open);
+    rec_open = open;
+    foreach (finds[i]) begin
+      crw_ecc_find f = finds[i];
+      crw_synset   s;
+      longint      lo = f.t_lo();
+      longint      hi = f.t_hi();
+      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER)) continue;
+      if (lo + 3 > t || hi + 2 < clr) continue;
+      s = find_syn(f);
+      if (only_kind(s, CRW_ECC_CLEAN)) continue;
+      if (f.sure && !has_kind(s, CRW_ECC_CLEAN) && hi + 3 <= t && lo + 2 >= clr && lo == hi && $countones(s) == 1)
+        sure.push_back(f);
+      else
+        maybe.push_back(f);
+    end
+  endfunction
+
+  function bit [6:0] first_syn(crw_synset s);
+    for (int k = 0; k < 128; k++) if (s[k]) return 7'(k);
+    return 0;
+  endfunction
+
+  // Record of the sure finds in the order of their cycles
+  function bit [31:0] replay(crw_ecc_find sure[$], output bit [31:0] addr);
+    bit [31:0] r = 0;
+    crw_ecc_find q[$] = sure;
+    addr = 0;
+    q.sort(x) with (x.lo * 16 + x.word[4:2]);
+    while (q.size() > 0) begin
+      crw_ecc_find same[$];
+      crw_ecc_find take;
+      longint      t0 = q[0].lo;
+      same.delete();
+      take = null;
+      while (q.size() > 0 && q[0].lo == t0) same.push_back(q.pop_front());
+      foreach (same[k]) if (take == null && crw_ecc_code::kind(first_syn(same[k].syn)) == CRW_ECC_UE) take = same[k];
+      if (take == null) take = same[0];
+      if (same.size() > 1) r[CRW_ECCREC_OVF] = 1'b1;
+      foreach (same[k]) if (same[k].nmin > 1) r[CRW_ECCREC_OVF] = 1'b1;
+      if (!r[CRW_ECCREC_VALID] || (!r[CRW_ECCREC_UE] && crw_ecc_code::kind(first_syn(take.syn)) == CRW_ECC_UE)) begin
+        if (r[CRW_ECCREC_VALID]) r[CRW_ECCREC_OVF] = 1'b1;
+        r[CRW_ECCREC_VALID] = 1'b1;
+        r[CRW_ECCREC_UE]    = crw_ecc_code::kind(first_syn(take.syn)) == CRW_ECC_UE;
+        r[CRW_ECCREC_AGT_LO +: 2] = 2'(take.agent);
+        r[CRW_ECCREC_SYN_LO +: 7] = first_syn(take.syn);
+        addr = take.word & 32'h0001_fffc;
+      end else begin
+        r[CRW_ECCREC_OVF] = 1'b1;
+      end
+    end
+    return r;
+  endfunction
+
+  // Checks eccrec or eccaddr as read in cycle t. Exact when every find is
+  // sure and timed, else each field against the finds that may be in it.
+  function bit check_record(bit is_addr, longint t, bit [31:0] seen, output string expected);
+    crw_ecc_find sure[$];
+    crw_ecc_find maybe[$];
+    bit [31:0]   addr;
+    bit [31:0]   r;
+    bit          ok;
+    int          nmin;
+    int          nmax;
+    visible(t, sure, maybe);
+    r = replay(sure, addr);
+    if (rec_open || finds_dropped) begin
+      rec_loose++;
+      expected = "a record of the right form (scrubbing over words the model does not follow)";
+      if (is_addr) return (seen & ~32'h0001_fffc) == 0;
+      if (sure.size() > 0 && !seen[CRW_ECCREC_VALID]) return 0;
+      return (seen & ~32'h0000_7f1f) == 0 && (seen[CRW_ECCREC_VALID] || seen == 0);
+    end
+    if (maybe.size() == 0) begin
+      rec_exact++;
+      expected = $sformatf("0x%08h", is_addr ? addr : r);
+      return seen === (is_addr ? addr : r);
+    end
+    rec_loose++;
+    expected = $sformatf("%s consistent with %0d sure and %0d possible errors", is_addr ? "eccaddr" : "eccrec",
+                         sure.size(), maybe.size());
+    if (!is_addr && sure.size() > 0 && !seen[CRW_ECCREC_VALID]) return 0;
+    if (!is_addr && !seen[CRW_ECCREC_VALID]) return seen == 0;
+    if (is_addr && seen == 0) return 1;
+    nmin = 0;
+    nmax = 0;
+    foreach (sure[k]) nmin += sure[k].nmin;
+    foreach (maybe[k]) nmax += maybe[k].nmax;
+    nmax += nmin;
+    if (!is_addr && nmin >= 2 && !seen[CRW_ECCREC_OVF]) return 0;
+    if (!is_addr && nmax <= 1 && seen[CRW_ECCREC_OVF]) return 0;
+    if (!is_addr && r[CRW_ECCREC_UE] && !seen[CRW_ECCREC_UE]) return 0;
+    ok = 0;
+    sure = {sure, maybe};
+    foreach (sure[k]) begin
+      crw_ecc_find f = sure[k];
+      crw_synset   s = find_syn(f);
+      if (is_addr) begin
+        if (seen === (f.word & 32'h0001_fffc)) ok = 1;
+      end else if (seen[CRW_ECCREC_AGT_LO +: 2] == f.agent && s[seen[CRW_ECCREC_SYN_LO +: 7]]
+                   && (crw_ecc_code::kind(seen[CRW_ECCREC_SYN_LO +: 7]) == CRW_ECC_UE) == seen[CRW_ECCREC_UE]) begin
+        ok = 1;
+      end
+    end
+    if (!is_addr && (seen & ~32'h0000_7f1f) != 0) ok = 0;
+    return ok;
+  endfunction
+
+  // Counts of one kind in [low, high] since the last write of ecccnt
+  function void counts(longint t, int k, output int low, output int high);
+    crw_ecc_find sure[$];
+    crw_ecc_find maybe[$];
+    longint      tw;
+    bit [31:0]   v = last_write(-1, CRW_CSR_ECCCNT, t, 0, tw);
+    longint      from = (tw >= 0) ? tw : epoch;
+    low  = (k == CRW_ECC_CE) ? v[15:0] : v[31:16];
+    high = low;
+    foreach (finds[i]) begin
+      crw_ecc_find f = finds[i];
+      crw_synset   s;
+      longint      lo = f.t_lo();
+      longint      hi = f.t_hi();
+      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER)) continue;
+      if (lo + 3 > t || hi + 2 < from) continue;
+      s = find_syn(f);
+      if (!has_kind(s, k)) continue;
+      if (f.sure && only_kind(s, k) && hi + 3 <= t && lo + 2 >= from) low += f.nmin;
+      high += f.nmax;
+    end
+    if (scrubbed_ever() || finds_dropped) high = 32'hffff;
+    if (finds_dropped) low = 0;
+    if (low > 32'hffff) low = 32'hffff;
+    if (high > 32'hffff) high = 32'hffff;
+  endfunction
+
+  // ------------------------------------------------------------- CSR reads
+  // Checks the value a CSR request of the hart in cycle t returned
+  function bit csr_check(int hart, bit [11:0] addr, longint t, bit [31:0] seen, output string expected);
+    longint tw;
+    case (addr)
+      CRW_CSR_ECCCTL: begin
+        bit [31:0] e = {init_running(t), 28'd0, ctl_at(t)};
+        expected = $sformatf("0x%08h", e);
+        return seen === e;
+      end
+      CRW_CSR_ECCSCRUB: begin
+        bit [15:0] iv = interval_at(t);
+        int        most = passes_max(t);
+        expected = $sformatf("interval 0x%04h, passes 0 to %0d", iv, most);
+        return seen[15:0] === iv && seen[31:16] <= most;
+      end
+      CRW_CSR_ECCREC:  return check_record(0, t, seen, expected);
+      CRW_CSR_ECCADDR: return check_record(1, t, seen, expected);
+      CRW_CSR_ECCCNT: begin
+        int ce_lo;
+        int ce_hi;
+        int ue_lo;
+        int ue_hi;
+        counts(t, CRW_ECC_CE, ce_lo, ce_hi);
+        counts(t, CRW_ECC_UE, ue_lo, ue_hi);
+        expected = $sformatf("CE %0d to %0d, UE %0d to %0d", ce_lo, ce_hi, ue_lo, ue_hi);
+        return seen[15:0] >= ce_lo && seen[15:0] <= ce_hi && seen[31:16] >= ue_lo && seen[31:16] <= ue_hi;
+      end
+      CRW_CSR_ECCINJ: begin
+        bit [31:0] v = last_write(hart, CRW_CSR_ECCINJ, t, 0, tw) & 32'h0001_3f3f;
+        int        arm;
+        int        done;
+        inj_flags(hart, t, arm, done);
+        expected = $sformatf("0x%08h with ARM %s and DONE %s", v, arm == 2 ? "either" : (arm ? "1" : "0"),
+                             done == 2 ? "either" : (done ? "1" : "0"));
+        if ((seen & 32'h0001_3f3f) !== v || (seen & ~32'hc001_3f3f) != 0) return 0;
+        if (arm != 2 && seen[CRW_ECCINJ_ARM] != arm) return 0;
+        if (done != 2 && seen[CRW_ECCINJ_DONE] != done) return 0;
+        return 1;
+      end
+      default: begin
+        expected = "error";
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function int passes_max(longint t);
+    longint reads = 0;
+    foreach (scrub_on[k]) begin
+      longint stop = (scrub_off[k] < t) ? scrub_off[k] : t;
+      if (stop > scrub_on[k]) reads += (stop - scrub_on[k]) / (interval_at(scrub_on[k]) + 1) + 1;
+    end
+    return (reads / CRW_ROWS > 16'hffff) ? 16'hffff : int'(reads / CRW_ROWS);
+  endfunction
+
+  // ------------------------------------------------------------- interrupt
+  // Level of ecc_irq in cycle t: 0, 1, or 2 when the model cannot tell
+  function int irq_expect(longint t);
+    crw_ecc_find sure[$];
+    crw_ecc_find maybe[$];
+    bit [31:0]   addr;
+    bit [31:0]   r;
+    bit [2:0]    ctl = ctl_at(t - 1);
+    if (reset_t >= 0 && t <= reset_t + 8) return 2;
+    if (finds.size() == 0 && !scrubbed_ever()) return 0;
+    if (ctl[CRW_ECCCTL_CEIE] == 0 && ctl[CRW_ECCCTL_UEIE] == 0) return 0;
+
+    // many errors since the last clear: the record is followed by the CSR
+    // checks only, which keeps the cost per cycle low
+    if (finds_dropped || finds.size() > 256) begin
+      irq_open++;
+      return 2;
+    end
+    visible(t - 1, sure, maybe);
+    r = replay(sure, addr);
+    if (maybe.size() != 0 || rec_open || finds_dropped) begin
+      irq_open++;
+      return 2;
+    end
+    if (!r[CRW_ECCREC_VALID]) return 0;
+    return r[CRW_ECCREC_UE] ? ctl[CRW_ECCCTL_UEIE] : ctl[CRW_ECCCTL_CEIE];
+  endfunction
+
+  // ------------------------------------------------------------- reset
+  // The ECC registers, the record and the counters return to their reset
+  // values. An initialization cut by the reset in cycle t has written its
+  // rows up to cycle t + 1.
+  function void on_reset(longint t);
+    foreach (init_start[k]) begin
+      if (t + 1 >= init_start[k] && t + 1 < init_start[k] + init_last_row[k])
+        init_last_row[k] = int'(t + 1 - init_start[k]);
+      else if (t + 1 < init_start[k])
+        init_last_row[k] = -1;
+    end
+    foreach (scrub_off[k]) if (scrub_off[k] > t) scrub_off[k] = t + 1;
+    csr_log.delete();
+    finds.delete();
+    finds_dropped = 0;
+    inj[0].delete();
+    inj[1].delete();
+    epoch   = t;
+    reset_t = t;
+  endfunction
+endclass
