@@ -14,6 +14,9 @@ module crw_bxb_formal (
     input logic [3:0]   st_kind,
     input logic [7:0]   st_func,
     input logic [1:0]   st_full,
+    input logic [7:0]   pf_valid,
+    input logic [55:0]  pf_dwaddr,
+    input logic [31:0]  pf_wmask,
     input logic [1:0]   dma_valid,
     input logic         dma_we,
     input logic [13:0]  dma_dwaddr,
@@ -22,12 +25,25 @@ module crw_bxb_formal (
     input logic [1:0]   sc_ok,
     input logic [1:0]   guard_valid,
     input logic [27:0]  guard_dwaddr,
-    input logic [255:0] bank_rdata
+    input logic         init_busy,
+    input logic [1:0]   inj_armed,
+    input logic [255:0] bank_rdata,
+    input logic [7:0]   bank_rue,
+    input logic [23:0]  bank_fill_ue
 );
 
   localparam logic [1:0] KIND_STORE = 2'd0;
   localparam logic [1:0] KIND_LR    = 2'd1;
+  localparam logic [1:0] KIND_SC    = 2'd2;
   localparam logic [1:0] KIND_AMO   = 2'd3;
+
+  localparam logic [2:0] OP_READ  = 3'd0;
+  localparam logic [2:0] OP_FILL  = 3'd1;
+  localparam logic [2:0] OP_WRITE = 3'd2;
+  localparam logic [2:0] OP_MERGE = 3'd3;
+  localparam logic [2:0] OP_AMO   = 3'd4;
+
+  localparam logic [1:0] AGENT_DMA = 2'd2;
 
   // ---------------------------------------------------------------- reset
   // Reset is asserted in the first cycle only.
@@ -37,13 +53,28 @@ module crw_bxb_formal (
 
   // ---------------------------------------------------------------- design
   logic [3:0]  ld_gnt;
+  logic [3:0]  ld_rvalid;
+  logic [3:0]  ld_rue;
   logic [3:0]  st_gnt;
   logic [1:0]  st_held;
+  logic [1:0]  st_rvalid;
+  logic [1:0]  st_rue;
   logic [1:0]  dma_gnt;
+  logic [1:0]  dma_poison;
+  logic [1:0]  dma_rvalid;
+  logic [1:0]  dma_rue;
+  logic [1:0]  lr_gnt;
+  logic [1:0]  lr_ue;
   logic [2:0]  wr_valid;
   logic [2:0]  wr_last;
+  logic [1:0]  inj_used;
   logic [7:0]  bank_req;
-  logic [7:0]  bank_rmw;
+  logic [23:0] bank_op;
+  logic [15:0] bank_lane;
+  logic [15:0] bank_agent;
+  logic [95:0] bank_row;
+  logic [7:0]  bank_inj;
+  logic [31:0] bank_wmask;
 
   crw_bxb dut (
       .clk         (clk),
@@ -51,8 +82,9 @@ module crw_bxb_formal (
       .ld_valid    (ld_valid),
       .ld_waddr    (ld_waddr),
       .ld_gnt      (ld_gnt),
-      .ld_rvalid   (),
+      .ld_rvalid   (ld_rvalid),
       .ld_rdata    (),
+      .ld_rue      (ld_rue),
       .st_valid    (st_valid),
       .st_atom     (st_atom),
       .st_dwaddr   (st_dwaddr),
@@ -61,51 +93,72 @@ module crw_bxb_formal (
       .st_kind     (st_kind),
       .st_func     (st_func),
       .st_full     (st_full),
+      .pf_valid    (pf_valid),
+      .pf_dwaddr   (pf_dwaddr),
+      .pf_wmask    (pf_wmask),
       .st_gnt      (st_gnt),
       .st_held     (st_held),
-      .st_rvalid   (),
+      .st_rvalid   (st_rvalid),
       .st_rdata    (),
+      .st_rue      (st_rue),
       .dma_valid   (dma_valid),
       .dma_we      (dma_we),
       .dma_dwaddr  (dma_dwaddr),
       .dma_wdata   (dma_wdata),
       .dma_wstrb   (dma_wstrb),
       .dma_gnt     (dma_gnt),
-      .dma_rvalid  (),
+      .dma_poison  (dma_poison),
+      .dma_rvalid  (dma_rvalid),
       .dma_rdata   (),
+      .dma_rue     (dma_rue),
       .sc_ok       (sc_ok),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr),
-      .lr_gnt      (),
+      .lr_gnt      (lr_gnt),
       .sc_gnt      (),
+      .lr_ue       (lr_ue),
       .wr_valid    (wr_valid),
       .wr_dwaddr   (),
       .wr_gnt      (),
       .wr_last     (wr_last),
+      .init_busy   (init_busy),
+      .inj_armed   (inj_armed),
+      .inj_used    (inj_used),
       .bank_req    (bank_req),
-      .bank_we     (),
-      .bank_rmw    (bank_rmw),
-      .bank_row    (),
+      .bank_op     (bank_op),
+      .bank_lane   (bank_lane),
+      .bank_agent  (bank_agent),
+      .bank_row    (bank_row),
       .bank_wdata  (),
-      .bank_wmask  (),
+      .bank_wmask  (bank_wmask),
       .bank_func   (),
-      .bank_rdata  (bank_rdata)
+      .bank_inj    (bank_inj),
+      .bank_rdata  (bank_rdata),
+      .bank_rue    (bank_rue),
+      .bank_fill_ue(bank_fill_ue)
   );
 
   // ==========================================================================
-  // Requests and grants seen per bank
+  // Writing halves
   // ==========================================================================
 
+  // Half i is word i%2 of lane i/2: lanes 0 and 1 the store lanes of the
+  // harts, lane 2 the DMA port. Its bank is {pair, i%2}.
   logic [1:0] held;
   logic       dma_held;
-  logic [2:0] offer      [0:7];
-  logic [2:0] granted    [0:7];
-  logic [1:0] ld_offer   [0:7];
-  logic [1:0] ld_granted [0:7];
-  logic [1:0] st_offer   [0:7];
-  logic [1:0] st_granted [0:7];
-  logic [1:0] amo_granted[0:7];
-  logic [2:0] grants     [0:7];
+
+  // Indices 6 and 7 are unused and held at zero, so that every 3-bit half
+  // index reads a defined value.
+  logic [7:0]  half_valid;
+  logic [7:0]  half_held;
+  logic [7:0]  half_write;
+  logic [7:0]  half_amo;
+  logic [7:0]  half_sc;
+  logic [7:0]  half_fill;
+  logic [7:0]  half_gnt;
+  logic [2:0]  half_bank [0:7];
+  logic [11:0] half_row  [0:7];
+  logic [2:0]  half_op   [0:7];
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -115,9 +168,263 @@ module crw_bxb_formal (
     dma_held = dma_we && ((guard_valid[0] && guard_dwaddr[13:0] == dma_dwaddr) ||
                           (guard_valid[1] && guard_dwaddr[27:14] == dma_dwaddr));
 
+    for (int i = 0; i < 8; i++) begin
+      logic [3:0] mask;
+      if (i >= 6) begin
+        half_valid[i] = 1'b0;
+        half_held[i]  = 1'b0;
+        half_write[i] = 1'b0;
+        half_amo[i]   = 1'b0;
+        half_sc[i]    = 1'b0;
+        half_gnt[i]   = 1'b0;
+        half_bank[i]  = 3'd0;
+        half_row[i]   = 12'd0;
+        mask          = 4'h0;
+      end else if (i < 4) begin
+        half_valid[i] = st_valid[i];
+        half_held[i]  = held[i/2];
+        half_write[i] = st_kind[(i/2)*2+:2] != KIND_LR;
+        half_amo[i]   = st_kind[(i/2)*2+:2] == KIND_AMO;
+        half_sc[i]    = st_kind[(i/2)*2+:2] == KIND_SC;
+        half_gnt[i]   = st_gnt[i];
+        half_bank[i]  = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
+        half_row[i]   = st_dwaddr[(i/2)*14+2+:12];
+        mask          = st_wmask[(i/2)*8+(i%2)*4+:4];
+      end else begin
+        half_valid[i] = dma_valid[i%2];
+        half_held[i]  = dma_held;
+        half_write[i] = dma_we;
+        half_amo[i]   = 1'b0;
+        half_sc[i]    = 1'b0;
+        half_gnt[i]   = dma_gnt[i%2];
+        half_bank[i]  = {dma_dwaddr[1:0], 1'(i % 2)};
+        half_row[i]   = dma_dwaddr[13:2];
+        mask          = dma_wstrb[(i%2)*4+:4];
+      end
+      // the operation of the writing grant, from the kind and the bytes
+      half_fill[i] = half_write[i] && (half_amo[i] || (!half_sc[i] && mask != 4'hf));
+      half_op[i]   = !half_write[i] ? OP_READ :
+                     half_amo[i]    ? OP_AMO  :
+                     half_fill[i]   ? OP_MERGE : OP_WRITE;
+    end
+  end
+
+  // ---------------------------------------------------------------- bank request fields by bank
+  logic [2:0]  op_at      [0:7];
+  logic [1:0]  lane_at    [0:7];
+  logic [1:0]  agent_at   [0:7];
+  logic [11:0] row_at     [0:7];
+  logic [2:0]  fill_ue_at [0:7];
+
+  always_comb begin
     for (int b = 0; b < 8; b++) begin
-      grants[b] = 3'd0;
+      op_at[b]      = bank_op[b*3+:3];
+      lane_at[b]    = bank_lane[b*2+:2];
+      agent_at[b]   = bank_agent[b*2+:2];
+      row_at[b]     = bank_row[b*12+:12];
+      fill_ue_at[b] = bank_fill_ue[b*3+:3];
+    end
+  end
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate half j = (hart*2 + c)*2 + e is word e of the entry c + 1 places
+  // behind the head of the hart.
+  logic [7:0]  cand_partial;
+  logic [2:0]  cand_bank [0:7];
+  logic [11:0] cand_row  [0:7];
+  logic [1:0]  cand_any;
+
+  always_comb begin
+    for (int j = 0; j < 8; j++) begin
+      cand_bank[j]    = {pf_dwaddr[(j/2)*14+:2], 1'(j % 2)};
+      cand_row[j]     = pf_dwaddr[(j/2)*14+2+:12];
+      cand_partial[j] = pf_wmask[(j/2)*8+(j%2)*4+:4] != 4'hf;
+    end
+    for (int h = 0; h < 2; h++) begin
+      cand_any[h] = |pf_valid[h*4+:4];
+    end
+  end
+
+  // ---------------------------------------------------------------- phases
+  // A half is in its write phase from the cycle after its fill grant, and
+  // ripe from the cycle after that, up to its writing grant. A candidate
+  // keeps only its fill, and hands it on when the head leaves.
+  logic [7:0]  phase_q;
+  logic [7:0]  ripe_q;
+  logic [11:0] fill_row_q  [0:7];
+  logic [1:0]  fill_pair_q [0:7];
+  logic [7:0]  cphase_q;
+  logic [11:0] crow_q      [0:7];
+  logic [1:0]  cpair_q     [0:7];
+  logic [7:0]  half_offer;
+  logic [1:0]  leave;
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      half_offer[i] = half_valid[i] && !half_held[i] && (!phase_q[i] || ripe_q[i]);
+    end
+    // the head leaves when its remaining halves are all granted
+    for (int h = 0; h < 2; h++) begin
+      leave[h] = |st_gnt[h*2+:2] && (st_valid[h*2+:2] & ~st_gnt[h*2+:2]) == 2'b00;
+    end
+  end
+
+  // ---------------------------------------------------------------- holders of the fill registers
+  // The lane's register at a bank is held by an entry that took its fill
+  // there and has not written yet.
+  logic [1:0] holders [0:2][0:7];
+
+  always_comb begin
+    for (int l = 0; l < 3; l++) begin
+      for (int b = 0; b < 8; b++) begin
+        holders[l][b] = 2'(phase_q[l*2+b%2] && fill_pair_q[l*2+b%2] == 2'(b / 2));
+        if (l < 2) begin
+          for (int c = 0; c < 2; c++) begin
+            holders[l][b] = holders[l][b] +
+                            2'(cphase_q[(l*2+c)*2+b%2] && cpair_q[(l*2+c)*2+b%2] == 2'(b / 2));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- fill grants seen at the banks
+  // A fill of a lane at a bank goes to the head half offered there, else to
+  // the first candidate with a partial half there that has no fill yet.
+  logic [7:0] fill_at;
+  logic [7:0] half_fill_gnt;
+  logic [7:0] cand_fill_gnt;
+  logic [7:0] fill_owned;
+  logic [7:0] cand_fill_at;
+  logic [2:0] cand_of [0:7];
+
+  always_comb begin
+    half_fill_gnt = '0;
+    cand_fill_gnt = '0;
+    for (int b = 0; b < 8; b++) begin
+      logic [1:0] lane;
+      int         i;
+      lane            = bank_lane[b*2+:2];
+      i               = lane * 2 + b % 2;
+      fill_at[b]      = bank_req[b] && bank_op[b*3+:3] == OP_FILL;
+      fill_owned[b]   = 1'b0;
+      cand_fill_at[b] = 1'b0;
+      cand_of[b]      = 3'(b % 2);
+      if (fill_at[b] && lane <= 2'd2) begin
+        if (half_offer[i] && half_fill[i] && !phase_q[i] && half_bank[i] == 3'(b)) begin
+          half_fill_gnt[i] = 1'b1;
+          fill_owned[b]    = 1'b1;
+        end else if (lane < 2'd2) begin
+          for (int c = 1; c >= 0; c--) begin
+            int j;
+            j = (lane * 2 + c) * 2 + b % 2;
+            if (pf_valid[j] && cand_partial[j] && !cphase_q[j] && cand_bank[j] == 3'(b)) begin
+              cand_of[b]      = 3'(j);
+              cand_fill_at[b] = 1'b1;
+            end
+          end
+          cand_fill_gnt[cand_of[b]] = cand_fill_at[b];
+          fill_owned[b]             = cand_fill_at[b];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- phase updates
+  logic [7:0] cdone;
+  logic [7:0] cripe;
+
+  always_comb begin
+    cdone = (cphase_q | cand_fill_gnt) & pf_valid;
+    cripe = cphase_q & pf_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      phase_q  <= '0;
+      ripe_q   <= '0;
+      cphase_q <= '0;
+    end else begin
+      phase_q  <= (phase_q | half_fill_gnt) & ~half_gnt;
+      ripe_q   <= phase_q & ~half_gnt;
+      cphase_q <= cdone;
       for (int h = 0; h < 2; h++) begin
+        if (leave[h]) begin
+          phase_q[h*2+:2]  <= cdone[h*4+:2];
+          ripe_q[h*2+:2]   <= cripe[h*4+:2];
+          cphase_q[h*4+:2] <= cdone[h*4+2+:2];
+          cphase_q[h*4+2+:2] <= 2'b00;
+        end
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (half_fill_gnt[i]) begin
+        fill_row_q[i]  <= half_row[i];
+        fill_pair_q[i] <= half_bank[i][2:1];
+      end
+    end
+    for (int j = 0; j < 8; j++) begin
+      if (pf_valid[j]) begin
+        crow_q[j]  <= cand_row[j];
+        cpair_q[j] <= cand_bank[j][2:1];
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (leave[h]) begin
+        for (int e = 0; e < 2; e++) begin
+          fill_row_q[h*2+e]  <= cand_row[h*4+e];
+          fill_pair_q[h*2+e] <= cand_bank[h*4+e][2:1];
+          crow_q[h*4+e]      <= cand_row[h*4+2+e];
+          cpair_q[h*4+e]     <= cand_bank[h*4+2+e][2:1];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Requests and grants seen per bank
+  // ==========================================================================
+
+  logic [2:0] offer      [0:7];
+  logic [2:0] granted    [0:7];
+  logic [1:0] ld_offer   [0:7];
+  logic [1:0] ld_granted [0:7];
+  logic [1:0] st_offer   [0:7];
+  logic [1:0] st_granted [0:7];
+  logic [1:0] pf_offer   [0:7];
+  logic [1:0] pf_granted [0:7];
+  logic [2:0] grants     [0:7];
+  logic [7:0] failed_sc;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      grants[b]    = 3'd0;
+      failed_sc[b] = 1'b0;
+      for (int h = 0; h < 2; h++) begin
+        int i;
+        i = h * 2 + b % 2;
+
+        // A candidate asks for a fill when the earliest entry that needs
+        // the register there is its own and the head is on the lane.
+        pf_offer[b][h] = 1'b0;
+        for (int c = 0; c < 2; c++) begin
+          int  j;
+          logic free;
+          j    = (h * 2 + c) * 2 + b % 2;
+          free = !(phase_q[i] && fill_pair_q[i] == 2'(b / 2)) &&
+                 !(st_valid[i] && half_fill[i] && half_bank[i][2:1] == 2'(b / 2));
+          for (int k = 0; k < c; k++) begin
+            int m;
+            m    = (h * 2 + k) * 2 + b % 2;
+            free = free && !(pf_valid[m] && (cphase_q[m] || cand_partial[m]) &&
+                             cand_bank[m][2:1] == 2'(b / 2));
+          end
+          if (pf_valid[j] && cand_partial[j] && !cphase_q[j] && cand_bank[j] == 3'(b) && free &&
+              |st_valid[h*2+:2] && !init_busy) begin
+            pf_offer[b][h] = 1'b1;
+          end
+        end
+        pf_granted[b][h] = cand_fill_at[b] && bank_lane[b*2+:2] == 2'(h);
         ld_offer[b][h]   = 1'b0;
         ld_granted[b][h] = 1'b0;
         for (int w = 0; w < 2; w++) begin
@@ -129,15 +436,19 @@ module crw_bxb_formal (
             grants[b]        = grants[b] + 3'd1;
           end
         end
-        st_offer[b][h]    = st_valid[h*2+b%2] && !held[h] && st_dwaddr[h*14+:2] == 2'(b / 2);
-        st_granted[b][h]  = st_gnt[h*2+b%2] && st_dwaddr[h*14+:2] == 2'(b / 2);
-        amo_granted[b][h] = st_granted[b][h] && st_kind[h*2+:2] == KIND_AMO;
-        grants[b]         = grants[b] + 3'(st_granted[b][h]);
-        offer[b][h]       = ld_offer[b][h] || st_offer[b][h];
-        granted[b][h]     = ld_granted[b][h] || st_granted[b][h];
+        // the store half counts its fill grant as a turn like its writing grant
+        st_offer[b][h]   = half_offer[i] && half_bank[i] == 3'(b);
+        st_granted[b][h] = (half_gnt[i] || half_fill_gnt[i]) && half_bank[i] == 3'(b);
+        grants[b]        = grants[b] + 3'(st_granted[b][h]) + 3'(pf_granted[b][h]);
+        offer[b][h]      = ld_offer[b][h] || st_offer[b][h] || pf_offer[b][h];
+        granted[b][h]    = ld_granted[b][h] || st_granted[b][h] || pf_granted[b][h];
+        if (half_gnt[i] && half_bank[i] == 3'(b) && half_sc[i] && !sc_ok[h]) begin
+          failed_sc[b] = 1'b1;
+        end
       end
-      offer[b][2]   = dma_valid[b%2] && !dma_held && dma_dwaddr[1:0] == 2'(b / 2);
-      granted[b][2] = dma_gnt[b%2] && dma_dwaddr[1:0] == 2'(b / 2);
+      offer[b][2]   = (half_offer[4 + b%2] && half_bank[4 + b%2] == 3'(b));
+      granted[b][2] = (half_gnt[4 + b%2] || half_fill_gnt[4 + b%2]) &&
+                      half_bank[4 + b%2] == 3'(b);
       grants[b]     = grants[b] + 3'(granted[b][2]);
     end
   end
@@ -161,6 +472,8 @@ module crw_bxb_formal (
   logic [1:0]  dma_done_q;
   logic [1:0]  lane_busy_q;
   logic [1:0]  st_full_q;
+  logic [1:0]  atom_phase_q;
+  logic [1:0]  atom_half_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -173,6 +486,7 @@ module crw_bxb_formal (
       dma_done_q   <= '0;
       lane_busy_q  <= '0;
       st_full_q    <= '0;
+      atom_phase_q <= '0;
     end else begin
       ld_wait_q  <= ld_valid & ~ld_gnt;
       dma_wait_q <= dma_valid & ~dma_gnt;
@@ -190,6 +504,13 @@ module crw_bxb_formal (
                                (st_valid[h*2+:2] == 2'b00 ||
                                 st_dwaddr[h*14+:14] != st_dwaddr_q[h*14+:14] ||
                                 st_kind[h*2+:2] != st_kind_q[h*2+:2])));
+        // an atomic whose fill is granted stays at the head up to its writing grant
+        atom_phase_q[h]   <= (atom_phase_q[h] || (st_kind[h*2+:2] == KIND_AMO &&
+                                                  |half_fill_gnt[h*2+:2])) &&
+                             !(|st_gnt[h*2+:2]);
+        if (!atom_phase_q[h]) begin
+          atom_half_q[h]  <= half_fill_gnt[h*2+1];
+        end
       end
       st_full_q <= st_full;
       // a granted half stays off the lane while the other half of its word waits
@@ -240,6 +561,14 @@ module crw_bxb_formal (
           assume (st_dwaddr[h*14+:14] == st_dwaddr_q[h*14+:14]);
           assume (st_kind[h*2+:2] == st_kind_q[h*2+:2]);
         end
+
+        // An AMO past its fill may leave the lane while a guard holds it, but
+        // it comes back unchanged, because it stays at the head.
+        if (atom_phase_q[h]) begin
+          assume (st_dwaddr[h*14+:14] == st_dwaddr_q[h*14+:14]);
+          assume (st_kind[h*2+:2] == KIND_AMO);
+          assume (!st_valid[h*2 + !atom_half_q[h]]);
+        end
       end
 
       assume ((st_valid & st_done_q) == 4'b0000);
@@ -261,19 +590,123 @@ module crw_bxb_formal (
     end
   end
 
+  // ---------------------------------------------------------------- head and candidate entries
+  // The entry at the head keeps its address, kind and half until it leaves,
+  // and its mask only grows. Candidate c + 1 becomes candidate c, and
+  // candidate 0 the head, when the head leaves. A store merges only into the
+  // youngest committed entry with bytes, so a mask grows only while no
+  // younger candidate is presented.
+  logic [1:0]  head_act_q;
+  logic [13:0] head_addr_q  [0:1];
+  logic [1:0]  head_kind_q  [0:1];
+  logic [7:0]  head_mask_q  [0:1];
+  logic [1:0]  head_half_q  [0:1];
+  logic [1:0]  head_grow_q;
+  logic [3:0]  cand_act_q;
+  logic [13:0] cand_addr_q  [0:3];
+  logic [7:0]  cand_mask_q  [0:3];
+  logic [3:0]  cand_grow_q;
+  logic [7:0]  inherit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      head_act_q <= '0;
+      cand_act_q <= '0;
+      inherit_q  <= '0;
+    end else begin
+      inherit_q <= inherit_q & ~half_gnt & ~half_fill_gnt;
+      for (int h = 0; h < 2; h++) begin
+        head_grow_q[h]     <= !cand_any[h];
+        cand_grow_q[h*2]   <= !(|pf_valid[h*4+2+:2]);
+        cand_grow_q[h*2+1] <= 1'b1;
+        if (leave[h]) begin
+          head_act_q[h]      <= |pf_valid[h*4+:2];
+          head_addr_q[h]     <= pf_dwaddr[(h*2)*14+:14];
+          head_kind_q[h]     <= KIND_STORE;
+          head_mask_q[h]     <= pf_wmask[(h*2)*8+:8];
+          head_half_q[h]     <= pf_valid[h*4+:2];
+          cand_act_q[h*2]    <= |pf_valid[h*4+2+:2];
+          cand_addr_q[h*2]   <= pf_dwaddr[(h*2+1)*14+:14];
+          cand_mask_q[h*2]   <= pf_wmask[(h*2+1)*8+:8];
+          cand_act_q[h*2+1]  <= 1'b0;
+          head_grow_q[h]     <= !(|pf_valid[h*4+2+:2]);
+          cand_grow_q[h*2]   <= 1'b1;
+          inherit_q[h*2+:2]  <= cdone[h*4+:2];
+        end else begin
+          if (|st_valid[h*2+:2]) begin
+            head_act_q[h]  <= 1'b1;
+            head_addr_q[h] <= st_dwaddr[h*14+:14];
+            head_kind_q[h] <= st_kind[h*2+:2];
+            head_mask_q[h] <= st_wmask[h*8+:8];
+            head_half_q[h] <= st_valid[h*2+:2];
+          end
+          for (int c = 0; c < 2; c++) begin
+            cand_act_q[h*2+c]  <= |pf_valid[(h*2+c)*2+:2];
+            cand_addr_q[h*2+c] <= pf_dwaddr[(h*2+c)*14+:14];
+            cand_mask_q[h*2+c] <= pf_wmask[(h*2+c)*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int h = 0; h < 2; h++) begin
+        logic [7:0] mask;
+        mask = st_wmask[h*8+:8];
+        if (head_act_q[h] && |st_valid[h*2+:2]) begin
+          assume (st_dwaddr[h*14+:14] == head_addr_q[h]);
+          assume (st_kind[h*2+:2] == head_kind_q[h]);
+          assume ((mask & head_mask_q[h]) == head_mask_q[h]);
+          assume (mask == head_mask_q[h] || head_grow_q[h]);
+          if (head_kind_q[h] != KIND_STORE) begin
+            assume (st_valid[h*2+:2] == head_half_q[h]);
+          end
+        end
+        // a store head offers every half with bytes that is not yet written
+        if (st_kind[h*2+:2] == KIND_STORE && |st_valid[h*2+:2]) begin
+          for (int e = 0; e < 2; e++) begin
+            assume (st_valid[h*2+e] == (mask[e*4+:4] != 4'h0 && !st_done_q[h*2+e]));
+          end
+        end
+
+        // candidates form a run from the head and present their halves with bytes
+        if (|pf_valid[h*4+2+:2]) begin
+          assume (|pf_valid[h*4+:2]);
+        end
+        for (int c = 0; c < 2; c++) begin
+          int         k;
+          logic [7:0] cmask;
+          k     = h * 2 + c;
+          cmask = pf_wmask[k*8+:8];
+          if (|pf_valid[k*2+:2]) begin
+            for (int e = 0; e < 2; e++) begin
+              assume (pf_valid[k*2+e] == (cmask[e*4+:4] != 4'h0));
+            end
+          end
+          if (cand_act_q[k]) begin
+            assume (|pf_valid[k*2+:2]);
+            assume (pf_dwaddr[k*14+:14] == cand_addr_q[k]);
+            assume ((cmask & cand_mask_q[k]) == cand_mask_q[k]);
+            assume (cmask == cand_mask_q[k] || cand_grow_q[k]);
+          end
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Tracking state
   // ==========================================================================
-
-  // ---------------------------------------------------------------- RMW cycle
-  logic [7:0] rmw_cycle_q;
 
   // ---------------------------------------------------------------- grants to others while waiting
   logic [1:0] agent_count_q [0:7][0:2];
   logic [2:0] ld_count_q    [0:3];
   logic [2:0] st_count_q    [0:3];
-
+  logic [1:0] own_count_q   [0:3];
   logic [3:0] st_waiting_q;
+  logic [3:0] st_phase_q;
 
   function automatic logic [2:0] sat_add(input logic [2:0] count, input logic [2:0] more);
     logic [3:0] sum;
@@ -282,24 +715,27 @@ module crw_bxb_formal (
   endfunction
 
   // ---------------------------------------------------------------- drain half that gave way
-  logic [7:0] gave_way_q    [0:1];
+  logic [7:0] gave_way_q [0:1];
+  logic [7:0] own_turn_q [0:1];
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      rmw_cycle_q <= '0;
       for (int b = 0; b < 8; b++) begin
         for (int a = 0; a < 3; a++) agent_count_q[b][a] <= '0;
       end
       for (int i = 0; i < 4; i++) begin
-        ld_count_q[i] <= '0;
-        st_count_q[i] <= '0;
+        ld_count_q[i]  <= '0;
+        st_count_q[i]  <= '0;
+        own_count_q[i] <= '0;
       end
       gave_way_q[0] <= '0;
       gave_way_q[1] <= '0;
+      own_turn_q[0] <= '0;
+      own_turn_q[1] <= '0;
       st_waiting_q  <= '0;
+      st_phase_q    <= '0;
     end else begin
       for (int b = 0; b < 8; b++) begin
-        rmw_cycle_q[b] <= |amo_granted[b];
         for (int a = 0; a < 3; a++) begin
           if (!offer[b][a] || granted[b][a]) begin
             agent_count_q[b][a] <= 2'd0;
@@ -310,34 +746,88 @@ module crw_bxb_formal (
         for (int h = 0; h < 2; h++) begin
           gave_way_q[h][b] <= (gave_way_q[h][b] || (st_offer[b][h] && ld_granted[b][h])) &&
                               !st_granted[b][h];
+          own_turn_q[h][b] <= ld_offer[b][h] && !ld_granted[b][h] &&
+                              (own_turn_q[h][b] || st_granted[b][h]);
         end
       end
 
       for (int i = 0; i < 4; i++) begin
-        st_waiting_q[i] <= st_offer[{st_dwaddr[(i/2)*14+:2], 1'(i % 2)}][i/2] && !st_gnt[i];
+        st_waiting_q[i] <= st_offer[half_bank[i]][i/2] && !st_granted[half_bank[i]][i/2];
+        st_phase_q[i]   <= phase_q[i];
       end
 
       for (int i = 0; i < 4; i++) begin
         logic [2:0] ld_bank;
         logic [2:0] st_bank;
+        logic       ld_same;
         ld_bank = ld_waddr[i*15+:3];
-        st_bank = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
+        st_bank = half_bank[i];
+        ld_same = ld_wait_q[i] && ld_waddr[i*15+:15] == ld_waddr_q[i*15+:15];
         // a count runs while the same request waits and restarts with a new one
         if (!ld_valid[i] || ld_gnt[i]) begin
-          ld_count_q[i] <= 3'd0;
+          ld_count_q[i]  <= 3'd0;
+          own_count_q[i] <= 2'd0;
         end else begin
-          ld_count_q[i] <= sat_add(ld_wait_q[i] && ld_waddr[i*15+:15] == ld_waddr_q[i*15+:15]
-                                   ? ld_count_q[i] : 3'd0, grants[ld_bank]);
+          ld_count_q[i]  <= sat_add(ld_same ? ld_count_q[i] : 3'd0, grants[ld_bank]);
+          own_count_q[i] <= (ld_same ? own_count_q[i] : 2'd0) +
+                            2'((st_granted[ld_bank][i/2] || pf_granted[ld_bank][i/2]) &&
+                               own_count_q[i] != 2'd3);
         end
-        if (!st_offer[st_bank][i/2] || st_gnt[i]) begin
+        if (!st_offer[st_bank][i/2] || st_granted[st_bank][i/2]) begin
           st_count_q[i] <= 3'd0;
         end else begin
-          st_count_q[i] <= sat_add(st_waiting_q[i] && st_dwaddr[(i/2)*14+:14] ==
-                                   st_dwaddr_q[(i/2)*14+:14] &&
+          st_count_q[i] <= sat_add(st_waiting_q[i] && st_phase_q[i] == phase_q[i] &&
+                                   st_dwaddr[(i/2)*14+:14] == st_dwaddr_q[(i/2)*14+:14] &&
                                    st_kind[(i/2)*2+:2] == st_kind_q[(i/2)*2+:2]
                                    ? st_count_q[i] : 3'd0, grants[st_bank]);
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- returns in flight
+  logic [1:2][3:0]      ld_ret_q;
+  logic [1:2][0:3][2:0] ld_bank_q;
+  logic [1:2][1:0]      st_ret_q;
+  logic [1:2][1:0]      lr_ret_q;
+  logic [1:2][0:1][2:0] st_bank_q;
+  logic [1:2][1:0]      dma_ret_q;
+  logic [1:2][0:1][2:0] dma_bank_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      ld_ret_q[1]  <= '0;
+      ld_ret_q[2]  <= '0;
+      st_ret_q[1]  <= '0;
+      st_ret_q[2]  <= '0;
+      lr_ret_q[1]  <= '0;
+      lr_ret_q[2]  <= '0;
+      dma_ret_q[1] <= '0;
+      dma_ret_q[2] <= '0;
+    end else begin
+      ld_ret_q[1]  <= ld_gnt;
+      ld_ret_q[2]  <= ld_ret_q[1];
+      for (int h = 0; h < 2; h++) begin
+        st_ret_q[1][h] <= |st_gnt[h*2+:2] && (st_kind[h*2+:2] == KIND_LR ||
+                                              st_kind[h*2+:2] == KIND_AMO);
+        lr_ret_q[1][h] <= |st_gnt[h*2+:2] && st_kind[h*2+:2] == KIND_LR;
+      end
+      st_ret_q[2]  <= st_ret_q[1];
+      lr_ret_q[2]  <= lr_ret_q[1];
+      dma_ret_q[1] <= dma_we ? 2'b00 : dma_gnt;
+      dma_ret_q[2] <= dma_ret_q[1];
+    end
+    for (int i = 0; i < 4; i++) begin
+      ld_bank_q[1][i] <= ld_waddr[i*15+:3];
+      ld_bank_q[2][i] <= ld_bank_q[1][i];
+    end
+    for (int h = 0; h < 2; h++) begin
+      st_bank_q[1][h] <= st_gnt[h*2] ? half_bank[h*2] : half_bank[h*2+1];
+      st_bank_q[2][h] <= st_bank_q[1][h];
+    end
+    for (int e = 0; e < 2; e++) begin
+      dma_bank_q[1][e] <= half_bank[4+e];
+      dma_bank_q[2][e] <= dma_bank_q[1][e];
     end
   end
 
@@ -357,6 +847,11 @@ module crw_bxb_formal (
       a_st_held1:      assert (!(held[1] && st_gnt[3:2] != 2'b00));
       a_dma_held:      assert (!(dma_held && dma_gnt != 2'b00));
 
+      // ---------------------------------------------------------------- initialization
+      a_init_quiet:    assert (!init_busy ||
+                               (ld_gnt == 4'b0000 && st_gnt == 4'b0000 && dma_gnt == 2'b00 &&
+                                bank_req == 8'h00));
+
       // ---------------------------------------------------------------- writes seen by the guards
       a_wr_valid0:     assert (wr_valid[0] == ((st_valid[1:0] != 2'b00 || st_atom[0]) &&
                                                st_kind[1:0] != KIND_LR));
@@ -372,6 +867,11 @@ module crw_bxb_formal (
                                               st_kind[3:2] != KIND_LR));
       a_wr_last_dma:   assert (wr_last[2] == (dma_gnt != 2'b00 &&
                                               (dma_valid & ~dma_gnt) == 2'b00 && dma_we));
+
+      // ---------------------------------------------------------------- returns two cycles after the grant
+      a_ld_return:     assert (ld_rvalid == ld_ret_q[2]);
+      a_st_return:     assert (st_rvalid == st_ret_q[2]);
+      a_dma_return:    assert (dma_rvalid == dma_ret_q[2]);
     end
   end
 
@@ -380,9 +880,48 @@ module crw_bxb_formal (
       if (rst_ni) begin
         // ---------------------------------------------------------------- one grant per bank
         a_one_grant:  assert (grants[b] <= 3'd1);
+        a_bank_req:   assert (bank_req[b] == (grants[b] != 3'd0 && !failed_sc[b]));
 
-        // ---------------------------------------------------------------- RMW write cycle
-        a_rmw_quiet:  assert (!(rmw_cycle_q[b] && (grants[b] != 3'd0 || bank_req[b])));
+        // ---------------------------------------------------------------- fill grants
+        // A fill belongs to a head or DMA half that offers at this bank and
+        // needs one, or to a candidate of the hart, and it goes to the row of
+        // that entry while no entry of the lane holds the register there.
+        if (fill_at[b]) begin
+          a_fill_owned: assert (fill_owned[b]);
+          a_fill_agent: assert (bank_agent[b*2+:2] == bank_lane[b*2+:2]);
+          a_fill_free:  assert (holders[bank_lane[b*2+:2]][b] == 2'd0);
+        end
+        if (fill_owned[b] && !cand_fill_at[b]) begin
+          a_fill_row:   assert (bank_row[b*12+:12] == half_row[bank_lane[b*2+:2] * 2 + b % 2]);
+        end
+
+        // A candidate fills only while the head is on the lane, as the lowest
+        // request of its hart there, and never ahead of an entry before it
+        // that needs the register.
+        if (cand_fill_at[b]) begin
+          a_cand_row:   assert (bank_row[b*12+:12] == cand_row[cand_of[b]]);
+          a_cand_quiet: assert (!ld_offer[b][bank_lane[b*2]] && !st_offer[b][bank_lane[b*2]]);
+          a_cand_head:  assert (st_valid[bank_lane[b*2]*2+:2] != 2'b00);
+          a_cand_owner: assert (!(st_valid[bank_lane[b*2]*2 + b%2] &&
+                                  half_fill[bank_lane[b*2]*2 + b%2] &&
+                                  half_bank[bank_lane[b*2]*2 + b%2] == 3'(b)));
+        end
+
+        // ---------------------------------------------------------------- one holder per register
+        a_one_holder0: assert (holders[0][b] <= 2'd1);
+        a_one_holder1: assert (holders[1][b] <= 2'd1);
+        a_one_holder2: assert (holders[2][b] <= 2'd1);
+
+        // ---------------------------------------------------------------- injection
+        if (bank_inj[b]) begin
+          a_inj_grant:  assert (bank_req[b] && bank_lane[b*2+:2] <= 2'd1 &&
+                                inj_armed[bank_lane[b*2]] &&
+                                (bank_op[b*3+:3] == OP_WRITE || bank_op[b*3+:3] == OP_MERGE ||
+                                 bank_op[b*3+:3] == OP_AMO));
+          a_inj_fresh:  assert (!((bank_op[b*3+:3] == OP_AMO ||
+                                   (bank_op[b*3+:3] == OP_MERGE && bank_wmask[b*4+:4] != 4'hf)) &&
+                                  fill_ue_at[b][bank_lane[b*2]]));
+        end
 
         // ---------------------------------------------------------------- agent fairness
         a_fair_hart0: assert (agent_count_q[b][0] <= 2'd2);
@@ -394,23 +933,235 @@ module crw_bxb_formal (
     for (genvar h = 0; h < 2; h++) begin : g_hart
       always_comb begin
         if (rst_ni) begin
+          // ---------------------------------------------------------------- load grants at the bank
+          if (ld_granted[b][h]) begin
+            a_ld_fields: assert (bank_op[b*3+:3] == OP_READ && bank_lane[b*2+:2] == 2'(h) &&
+                                 bank_agent[b*2+:2] == 2'(h) &&
+                                 bank_row[b*12+:12] ==
+                                 (ld_gnt[h*2] && ld_waddr[h*30+:3] == 3'(b) ?
+                                  ld_waddr[h*30+3+:12] : ld_waddr[h*30+15+3+:12]));
+          end
+
           // ---------------------------------------------------------------- own load and drain
-          a_gave_way:   assert (!(gave_way_q[h][b] && st_offer[b][h] && ld_granted[b][h]));
-          a_load_first: assert (!(!gave_way_q[h][b] && !st_full[h] && ld_offer[b][h] &&
-                                  st_granted[b][h]));
-          a_full_first: assert (!(st_full[h] && st_offer[b][h] && ld_granted[b][h]));
+          a_gave_way:   assert (!(gave_way_q[h][b] && !own_turn_q[h][b] && st_offer[b][h] &&
+                                  ld_granted[b][h]));
+          a_load_first: assert (!((!gave_way_q[h][b] && !st_full[h] || own_turn_q[h][b]) &&
+                                  ld_offer[b][h] && st_granted[b][h]));
+          a_full_first: assert (!(st_full[h] && !own_turn_q[h][b] && st_offer[b][h] &&
+                                  ld_granted[b][h]));
         end
       end
     end
   end
 
-  // ---------------------------------------------------------------- lane progress
+  // ---------------------------------------------------------------- writing halves
+  for (genvar i = 0; i < 6; i++) begin : g_half
+    localparam logic [1:0] LANE = 2'(i / 2);
+
+    always_comb begin
+      if (rst_ni) begin
+        if (half_gnt[i]) begin
+          // The grant writes (or reads an LR or DMA beat), never fills. A
+          // filled half is written as a MERGE or AMO, also when a merged
+          // store has made it whole since.
+          a_gnt_op:      assert (op_at[half_bank[i]] != OP_FILL &&
+                                 op_at[half_bank[i]] == (!half_write[i] ? OP_READ  :
+                                                         !phase_q[i]    ? OP_WRITE :
+                                                         half_amo[i]    ? OP_AMO   : OP_MERGE));
+          a_gnt_fields:  assert (lane_at[half_bank[i]] == LANE &&
+                                 agent_at[half_bank[i]] == (i < 4 ? LANE : AGENT_DMA) &&
+                                 row_at[half_bank[i]] == half_row[i]);
+
+          // A partial half or AMO writes two cycles or more after the fill of
+          // its own entry at that bank and row.
+          if (half_fill[i] || phase_q[i]) begin
+            a_after_fill: assert (phase_q[i] && ripe_q[i] && fill_row_q[i] == half_row[i] &&
+                                  fill_pair_q[i] == half_bank[i][2:1]);
+          end
+        end
+
+        // the fill of a half is its first grant, and the second comes later
+        if (half_fill_gnt[i]) begin
+          a_fill_only:   assert (!half_gnt[i]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- DMA poison
+  for (genvar e = 0; e < 2; e++) begin : g_dma
+    always_comb begin
+      if (rst_ni) begin
+        a_dma_poison: assert (dma_poison[e] == (dma_gnt[e] && op_at[half_bank[4+e]] == OP_MERGE &&
+                                                fill_ue_at[half_bank[4+e]][2] &&
+                                                dma_wstrb[e*4+:4] != 4'hf));
+        a_dma_rue:    assert (!dma_rvalid[e] || dma_rue[e] == bank_rue[dma_bank_q[2][e]]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- injection expected
+  // The armed flip goes to the first writing grant of the hart's store lane
+  // that writes a fresh codeword, the even half when both halves do.
+  logic [3:0] fresh;
+  logic [7:0] inj_expect;
+  logic [1:0] used_expect;
+  logic [7:0] inj_of_hart [0:1];
+
+  always_comb begin
+    inj_expect = '0;
+    for (int i = 0; i < 4; i++) begin
+      fresh[i] = st_gnt[i] && half_write[i] && !(half_sc[i] && !sc_ok[i/2]) &&
+                 !(half_fill[i] && fill_ue_at[half_bank[i]][i/2]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      used_expect[h] = inj_armed[h] && (fresh[h*2] || fresh[h*2+1]);
+      if (inj_armed[h] && fresh[h*2]) begin
+        inj_expect[half_bank[h*2]] = 1'b1;
+      end else if (inj_armed[h] && fresh[h*2+1]) begin
+        inj_expect[half_bank[h*2+1]] = 1'b1;
+      end
+      for (int b = 0; b < 8; b++) begin
+        inj_of_hart[h][b] = bank_inj[b] && bank_lane[b*2+:2] == 2'(h);
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_lane_hart
+    always_comb begin
+      if (rst_ni) begin
+        // ---------------------------------------------------------------- LR and AMO returns
+        a_lr_ue:    assert (lr_ue[h] == (lr_ret_q[2][h] && bank_rue[st_bank_q[2][h]]));
+        a_st_rue:   assert (!st_rvalid[h] || st_rue[h] == bank_rue[st_bank_q[2][h]]);
+
+        // ---------------------------------------------------------------- injection applied
+        a_inj_used: assert (inj_used[h] == used_expect[h] &&
+                            inj_used[h] == (inj_of_hart[h] != 8'h00));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_inj_banks: assert (bank_inj == inj_expect);
+    end
+  end
+
   for (genvar i = 0; i < 4; i++) begin : g_lane
     always_comb begin
       if (rst_ni) begin
-        a_ld_bound: assert (ld_count_q[i] <= 3'd5);
-        a_st_bound: assert (st_count_q[i] <= 3'd5);
+        // ---------------------------------------------------------------- lane progress
+        a_ld_bound:  assert (ld_count_q[i] <= 3'd5);
+        a_st_bound:  assert (st_count_q[i] <= 3'd5);
+
+        // ---------------------------------------------------------------- one drain turn per load wait
+        a_own_turn:  assert (own_count_q[i] <= 2'd1);
+
+        // ---------------------------------------------------------------- load returns
+        a_ld_rue:    assert (!ld_rvalid[i] || ld_rue[i] == bank_rue[ld_bank_q[2][i]]);
       end
+    end
+  end
+
+  // ==========================================================================
+  // Phase shift
+  // ==========================================================================
+
+  // The crossbar keeps the phases of the head, the DMA port and the
+  // candidates as the model above does, moving them by one entry on every
+  // departure of the head.
+  always_comb begin
+    if (rst_ni) begin
+      a_shift_head: assert (phase_q[5:0] == dut.fill_done_q && ripe_q[5:0] == dut.fill_ripe_q);
+      a_shift_cand: assert (cphase_q == dut.pf_done_q);
+    end
+  end
+
+  // ==========================================================================
+  // Induction helpers
+  // ==========================================================================
+
+  // A filled head half belongs to the entry at the head, at its row, and is
+  // not written yet. A filled candidate half belongs to the candidate that
+  // is still presented. A filled DMA half is a write beat still waiting.
+  for (genvar i = 0; i < 6; i++) begin : g_phase
+    always_comb begin
+      if (rst_ni) begin
+        if (phase_q[i]) begin
+          if (i < 4) begin
+            h_phase_owner: assert (head_act_q[i/2] && !st_done_q[i] &&
+                                   (head_kind_q[i/2] == KIND_STORE ?
+                                    head_mask_q[i/2][(i%2)*4+:4] != 4'h0 :
+                                    head_kind_q[i/2] == KIND_AMO && head_half_q[i/2][i%2]));
+            h_phase_row:   assert (fill_row_q[i] == head_addr_q[i/2][13:2] &&
+                                   fill_pair_q[i] == head_addr_q[i/2][1:0]);
+          end else begin
+            h_dma_owner:   assert (dma_wait_q[i%2] && dma_we_q);
+            h_dma_row:     assert (fill_row_q[i] == dma_dwaddr_q[13:2] &&
+                                   fill_pair_q[i] == dma_dwaddr_q[1:0]);
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < 8; j++) begin : g_cand
+    localparam int H = j / 4;
+    localparam int C = (j / 2) % 2;
+    localparam int E = j % 2;
+
+    always_comb begin
+      if (rst_ni) begin
+        if (cphase_q[j]) begin
+          h_cand_owner: assert (head_act_q[H] && cand_act_q[H*2+C] &&
+                                cand_mask_q[H*2+C][E*4+:4] != 4'h0);
+          h_cand_row:   assert (crow_q[j] == cand_addr_q[H*2+C][13:2] &&
+                                cpair_q[j] == cand_addr_q[H*2+C][1:0]);
+          // no entry ahead of it needs the register there
+          h_cand_head:  assert (!(head_act_q[H] && head_addr_q[H][1:0] == cpair_q[j] &&
+                                  !st_done_q[H*2+E] &&
+                                  (head_kind_q[H] == KIND_STORE ?
+                                   head_mask_q[H][E*4+:4] != 4'h0 &&
+                                   head_mask_q[H][E*4+:4] != 4'hf :
+                                   head_kind_q[H] == KIND_AMO && head_half_q[H][E])));
+          if (C == 1) begin
+            h_cand_first: assert (!(cand_act_q[H*2] && cand_addr_q[H*2][1:0] == cpair_q[j] &&
+                                    cand_mask_q[H*2][E*4+:4] != 4'h0 &&
+                                    cand_mask_q[H*2][E*4+:4] != 4'hf));
+          end
+        end
+        if (cand_act_q[H*2+1]) begin
+          h_cand_run:   assert (cand_act_q[H*2]);
+        end
+      end
+    end
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_turn
+    always_comb begin
+      if (rst_ni) begin
+        h_gave_way: assert (gave_way_q[h] == dut.gave_way_q[h]);
+        h_own_turn: assert (own_turn_q[h] == dut.own_turn_q[h]);
+        h_atom:     assert (!atom_phase_q[h] || phase_q[h*2 + atom_half_q[h]]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reach
+  // ==========================================================================
+
+  always_comb begin
+    if (rst_ni) begin
+      c_merge:     cover (st_gnt[0] && op_at[half_bank[0]] == OP_MERGE && bank_inj[half_bank[0]]);
+      c_amo_held:  cover (atom_phase_q[1] && held[1] && st_full[0]);
+      c_dma_merge: cover (dma_poison[1] && dma_gnt[0]);
+      c_ld_wait:   cover (ld_count_q[1] == 3'd5 && ld_gnt[1]);
+      c_own_turn:  cover (own_count_q[2] == 2'd1 && ld_gnt[2] && ld_count_q[2] == 3'd4);
+      c_st_wait:   cover (st_count_q[3] == 3'd5 && st_gnt[3] && phase_q[3]);
+      c_lr_ue:     cover (lr_ue[0] && lr_ue[1]);
+      c_cand_fill: cover (cand_fill_at[3] && cand_of[3] == 3'd3);
+      c_ahead:     cover (st_gnt[1] && op_at[half_bank[1]] == OP_MERGE && inherit_q[1]);
     end
   end
 

@@ -8,27 +8,65 @@ module crw_bxb_props (
     input logic [3:0]  ld_valid,
     input logic [59:0] ld_waddr,
     input logic [3:0]  ld_gnt,
+    input logic [3:0]  ld_rvalid,
+    input logic [3:0]  ld_rue,
     input logic [3:0]  st_valid,
     input logic [1:0]  st_atom,
     input logic [27:0] st_dwaddr,
+    input logic [15:0] st_wmask,
     input logic [3:0]  st_kind,
     input logic [1:0]  st_full,
+    input logic [7:0]  pf_valid,
+    input logic [55:0] pf_dwaddr,
+    input logic [31:0] pf_wmask,
     input logic [3:0]  st_gnt,
+    input logic [1:0]  st_rvalid,
+    input logic [1:0]  st_rue,
     input logic [1:0]  dma_valid,
     input logic        dma_we,
     input logic [13:0] dma_dwaddr,
+    input logic [7:0]  dma_wstrb,
     input logic [1:0]  dma_gnt,
+    input logic [1:0]  dma_poison,
+    input logic [1:0]  dma_rvalid,
+    input logic [1:0]  dma_rue,
+    input logic [1:0]  sc_ok,
     input logic [1:0]  guard_valid,
     input logic [27:0] guard_dwaddr,
+    input logic [1:0]  lr_ue,
     input logic [2:0]  wr_valid,
     input logic [2:0]  wr_last,
-    input logic [7:0]  bank_req
+    input logic        init_busy,
+    input logic [1:0]  inj_armed,
+    input logic [1:0]  inj_used,
+    input logic [7:0]  bank_req,
+    input logic [23:0] bank_op,
+    input logic [15:0] bank_lane,
+    input logic [15:0] bank_agent,
+    input logic [95:0] bank_row,
+    input logic [31:0] bank_wmask,
+    input logic [7:0]  bank_inj,
+    input logic [7:0]  bank_rue,
+    input logic [23:0] bank_fill_ue,
+    input logic [5:0]  fill_done_q,
+    input logic [5:0]  fill_ripe_q,
+    input logic [7:0]  pf_done_q
 );
 
   `include "crw_chk_reset.svh"
 
-  localparam logic [1:0] KIND_LR  = 2'd1;
-  localparam logic [1:0] KIND_AMO = 2'd3;
+  localparam logic [1:0] KIND_STORE = 2'd0;
+  localparam logic [1:0] KIND_LR    = 2'd1;
+  localparam logic [1:0] KIND_SC    = 2'd2;
+  localparam logic [1:0] KIND_AMO   = 2'd3;
+
+  localparam logic [2:0] OP_READ  = 3'd0;
+  localparam logic [2:0] OP_FILL  = 3'd1;
+  localparam logic [2:0] OP_WRITE = 3'd2;
+  localparam logic [2:0] OP_MERGE = 3'd3;
+  localparam logic [2:0] OP_AMO   = 3'd4;
+
+  localparam logic [1:0] AGENT_DMA = 2'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -40,19 +78,24 @@ module crw_bxb_props (
   /* verilator lint_on SYNCASYNCNET */
 
   // ==========================================================================
-  // Requests and grants seen per bank
+  // Writing halves
   // ==========================================================================
 
-  logic [1:0] held;
-  logic       dma_held;
-  logic [2:0] offer      [0:7];
-  logic [2:0] granted    [0:7];
-  logic [1:0] ld_offer   [0:7];
-  logic [1:0] ld_granted [0:7];
-  logic [1:0] st_offer   [0:7];
-  logic [1:0] st_granted [0:7];
-  logic [7:0] amo_granted;
-  logic [2:0] grants     [0:7];
+  // Half i is word i%2 of lane i/2: lanes 0 and 1 the store lanes of the
+  // harts, lane 2 the DMA port. Its bank is {pair, i%2}. Indices 6 and 7 are
+  // unused and held at zero.
+  logic [1:0]  held;
+  logic        dma_held;
+  logic [7:0]  half_valid;
+  logic [7:0]  half_held;
+  logic [7:0]  half_write;
+  logic [7:0]  half_amo;
+  logic [7:0]  half_sc;
+  logic [7:0]  half_fill;
+  logic [7:0]  half_gnt;
+  logic [2:0]  half_bank [0:7];
+  logic [11:0] half_row  [0:7];
+  logic [2:0]  half_op   [0:7];
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -62,10 +105,227 @@ module crw_bxb_props (
     dma_held = dma_we && ((guard_valid[0] && guard_dwaddr[13:0] == dma_dwaddr) ||
                           (guard_valid[1] && guard_dwaddr[27:14] == dma_dwaddr));
 
+    for (int i = 0; i < 8; i++) begin
+      logic [3:0] mask;
+      if (i >= 6) begin
+        half_valid[i] = 1'b0;
+        half_held[i]  = 1'b0;
+        half_write[i] = 1'b0;
+        half_amo[i]   = 1'b0;
+        half_sc[i]    = 1'b0;
+        half_gnt[i]   = 1'b0;
+        half_bank[i]  = 3'd0;
+        half_row[i]   = 12'd0;
+        mask          = 4'h0;
+      end else if (i < 4) begin
+        half_valid[i] = st_valid[i];
+        half_held[i]  = held[i/2];
+        half_write[i] = st_kind[(i/2)*2+:2] != KIND_LR;
+        half_amo[i]   = st_kind[(i/2)*2+:2] == KIND_AMO;
+        half_sc[i]    = st_kind[(i/2)*2+:2] == KIND_SC;
+        half_gnt[i]   = st_gnt[i];
+        half_bank[i]  = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
+        half_row[i]   = st_dwaddr[(i/2)*14+2+:12];
+        mask          = st_wmask[(i/2)*8+(i%2)*4+:4];
+      end else begin
+        half_valid[i] = dma_valid[i%2];
+        half_held[i]  = dma_held;
+        half_write[i] = dma_we;
+        half_amo[i]   = 1'b0;
+        half_sc[i]    = 1'b0;
+        half_gnt[i]   = dma_gnt[i%2];
+        half_bank[i]  = {dma_dwaddr[1:0], 1'(i % 2)};
+        half_row[i]   = dma_dwaddr[13:2];
+        mask          = dma_wstrb[(i%2)*4+:4];
+      end
+      half_fill[i] = half_write[i] && (half_amo[i] || (!half_sc[i] && mask != 4'hf));
+      half_op[i]   = !half_write[i] ? OP_READ :
+                     half_amo[i]    ? OP_AMO  :
+                     half_fill[i]   ? OP_MERGE : OP_WRITE;
+    end
+  end
+
+  // ---------------------------------------------------------------- bank request fields by bank
+  logic [2:0]  op_at      [0:7];
+  logic [1:0]  lane_at    [0:7];
+  logic [1:0]  agent_at   [0:7];
+  logic [11:0] row_at     [0:7];
+  logic [3:0]  wmask_at   [0:7];
+  logic [2:0]  fill_ue_at [0:7];
+
+  always_comb begin
     for (int b = 0; b < 8; b++) begin
-      grants[b]      = 3'd0;
-      amo_granted[b] = 1'b0;
+      op_at[b]      = bank_op[b*3+:3];
+      lane_at[b]    = bank_lane[b*2+:2];
+      agent_at[b]   = bank_agent[b*2+:2];
+      row_at[b]     = bank_row[b*12+:12];
+      wmask_at[b]   = bank_wmask[b*4+:4];
+      fill_ue_at[b] = bank_fill_ue[b*3+:3];
+    end
+  end
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate half j = (hart*2 + c)*2 + e is word e of the entry c + 1 places
+  // behind the head of the hart.
+  logic [7:0]  cand_partial;
+  logic [2:0]  cand_bank [0:7];
+  logic [11:0] cand_row  [0:7];
+
+  always_comb begin
+    for (int j = 0; j < 8; j++) begin
+      cand_bank[j]    = {pf_dwaddr[(j/2)*14+:2], 1'(j % 2)};
+      cand_row[j]     = pf_dwaddr[(j/2)*14+2+:12];
+      cand_partial[j] = pf_wmask[(j/2)*8+(j%2)*4+:4] != 4'hf;
+    end
+  end
+
+  // ---------------------------------------------------------------- phases
+  // A half is in its write phase from the cycle after its fill grant, and
+  // ripe from the cycle after that, up to its writing grant. A candidate
+  // keeps only its fill, and hands it on when the head leaves.
+  logic [7:0]  phase_q;
+  logic [7:0]  ripe_q;
+  logic [11:0] fill_row_q  [0:7];
+  logic [1:0]  fill_pair_q [0:7];
+  logic [7:0]  cphase_q;
+  logic [1:0]  cpair_q     [0:7];
+  logic [7:0]  half_offer;
+  logic [1:0]  leave;
+  logic [1:0]  holders     [0:2][0:7];
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      half_offer[i] = half_valid[i] && !half_held[i] && (!phase_q[i] || ripe_q[i]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      leave[h] = |st_gnt[h*2+:2] && (st_valid[h*2+:2] & ~st_gnt[h*2+:2]) == 2'b00;
+    end
+    // entries that took their fill at a bank and have not written yet
+    for (int l = 0; l < 3; l++) begin
+      for (int b = 0; b < 8; b++) begin
+        holders[l][b] = 2'(phase_q[l*2+b%2] && fill_pair_q[l*2+b%2] == 2'(b / 2));
+        if (l < 2) begin
+          for (int c = 0; c < 2; c++) begin
+            holders[l][b] = holders[l][b] +
+                            2'(cphase_q[(l*2+c)*2+b%2] && cpair_q[(l*2+c)*2+b%2] == 2'(b / 2));
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- fill grants seen at the banks
+  // A fill of a lane at a bank goes to the head half offered there, else to
+  // the first candidate with a partial half there that has no fill yet.
+  logic [7:0] fill_at;
+  logic [7:0] half_fill_gnt;
+  logic [7:0] cand_fill_gnt;
+  logic [7:0] fill_owned;
+  logic [7:0] cand_fill_at;
+  logic [2:0] cand_of [0:7];
+
+  always_comb begin
+    half_fill_gnt = '0;
+    cand_fill_gnt = '0;
+    for (int b = 0; b < 8; b++) begin
+      int i;
+      i               = lane_at[b] * 2 + b % 2;
+      fill_at[b]      = bank_req[b] && op_at[b] == OP_FILL;
+      fill_owned[b]   = 1'b0;
+      cand_fill_at[b] = 1'b0;
+      cand_of[b]      = 3'(b % 2);
+      if (fill_at[b] && lane_at[b] <= 2'd2) begin
+        if (half_offer[i] && half_fill[i] && !phase_q[i] && half_bank[i] == 3'(b)) begin
+          half_fill_gnt[i] = 1'b1;
+          fill_owned[b]    = 1'b1;
+        end else if (lane_at[b] < 2'd2) begin
+          for (int c = 1; c >= 0; c--) begin
+            int j;
+            j = (lane_at[b] * 2 + c) * 2 + b % 2;
+            if (pf_valid[j] && cand_partial[j] && !cphase_q[j] && cand_bank[j] == 3'(b)) begin
+              cand_of[b]      = 3'(j);
+              cand_fill_at[b] = 1'b1;
+            end
+          end
+          cand_fill_gnt[cand_of[b]] = cand_fill_at[b];
+          fill_owned[b]             = cand_fill_at[b];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- phase updates
+  logic [7:0] cdone;
+  logic [7:0] cripe;
+
+  always_comb begin
+    cdone = (cphase_q | cand_fill_gnt) & pf_valid;
+    cripe = cphase_q & pf_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q  <= '0;
+      ripe_q   <= '0;
+      cphase_q <= '0;
+    end else begin
+      phase_q  <= (phase_q | half_fill_gnt) & ~half_gnt;
+      ripe_q   <= phase_q & ~half_gnt;
+      cphase_q <= cdone;
       for (int h = 0; h < 2; h++) begin
+        if (leave[h]) begin
+          phase_q[h*2+:2]    <= cdone[h*4+:2];
+          ripe_q[h*2+:2]     <= cripe[h*4+:2];
+          cphase_q[h*4+:2]   <= cdone[h*4+2+:2];
+          cphase_q[h*4+2+:2] <= 2'b00;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 8; i++) begin
+      if (half_fill_gnt[i]) begin
+        fill_row_q[i]  <= half_row[i];
+        fill_pair_q[i] <= half_bank[i][2:1];
+      end
+    end
+    for (int j = 0; j < 8; j++) begin
+      if (pf_valid[j]) cpair_q[j] <= cand_bank[j][2:1];
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (leave[h]) begin
+        for (int e = 0; e < 2; e++) begin
+          fill_row_q[h*2+e]  <= cand_row[h*4+e];
+          fill_pair_q[h*2+e] <= cand_bank[h*4+e][2:1];
+          cpair_q[h*4+e]     <= cand_bank[h*4+2+e][2:1];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Requests and grants seen per bank
+  // ==========================================================================
+
+  logic [2:0] offer      [0:7];
+  logic [2:0] granted    [0:7];
+  logic [1:0] ld_offer   [0:7];
+  logic [1:0] ld_granted [0:7];
+  logic [1:0] st_offer   [0:7];
+  logic [1:0] st_granted [0:7];
+  logic [1:0] pf_offer   [0:7];
+  logic [1:0] pf_granted [0:7];
+  logic [2:0] grants     [0:7];
+  logic [7:0] failed_sc;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      grants[b]    = 3'd0;
+      failed_sc[b] = 1'b0;
+      for (int h = 0; h < 2; h++) begin
+        int i;
+        i = h * 2 + b % 2;
         ld_offer[b][h]   = 1'b0;
         ld_granted[b][h] = 1'b0;
         for (int w = 0; w < 2; w++) begin
@@ -77,17 +337,39 @@ module crw_bxb_props (
             grants[b]        = grants[b] + 3'd1;
           end
         end
-        st_offer[b][h]   = st_valid[h*2+b%2] && !held[h] && st_dwaddr[h*14+:2] == 2'(b / 2);
-        st_granted[b][h] = st_gnt[h*2+b%2] && st_dwaddr[h*14+:2] == 2'(b / 2);
-        if (st_granted[b][h] && st_kind[h*2+:2] == KIND_AMO) begin
-          amo_granted[b] = 1'b1;
+        // A candidate asks for a fill when the earliest entry that needs
+        // the register there is its own and the head is on the lane.
+        pf_offer[b][h] = 1'b0;
+        for (int c = 0; c < 2; c++) begin
+          int   j;
+          logic free;
+          j    = (h * 2 + c) * 2 + b % 2;
+          free = !(phase_q[i] && fill_pair_q[i] == 2'(b / 2)) &&
+                 !(st_valid[i] && half_fill[i] && half_bank[i][2:1] == 2'(b / 2));
+          for (int k = 0; k < c; k++) begin
+            int m;
+            m    = (h * 2 + k) * 2 + b % 2;
+            free = free && !(pf_valid[m] && (cphase_q[m] || cand_partial[m]) &&
+                             cand_bank[m][2:1] == 2'(b / 2));
+          end
+          if (pf_valid[j] && cand_partial[j] && !cphase_q[j] && cand_bank[j] == 3'(b) && free &&
+              |st_valid[h*2+:2] && !init_busy) begin
+            pf_offer[b][h] = 1'b1;
+          end
         end
-        grants[b]     = grants[b] + 3'(st_granted[b][h]);
-        offer[b][h]   = ld_offer[b][h] || st_offer[b][h];
-        granted[b][h] = ld_granted[b][h] || st_granted[b][h];
+        st_offer[b][h]   = half_offer[i] && half_bank[i] == 3'(b);
+        st_granted[b][h] = (half_gnt[i] || half_fill_gnt[i]) && half_bank[i] == 3'(b);
+        pf_granted[b][h] = cand_fill_at[b] && lane_at[b] == 2'(h);
+        grants[b]        = grants[b] + 3'(st_granted[b][h]) + 3'(pf_granted[b][h]);
+        offer[b][h]      = ld_offer[b][h] || st_offer[b][h] || pf_offer[b][h];
+        granted[b][h]    = ld_granted[b][h] || st_granted[b][h] || pf_granted[b][h];
+        if (half_gnt[i] && half_bank[i] == 3'(b) && half_sc[i] && !sc_ok[h]) begin
+          failed_sc[b] = 1'b1;
+        end
       end
-      offer[b][2]   = dma_valid[b%2] && !dma_held && dma_dwaddr[1:0] == 2'(b / 2);
-      granted[b][2] = dma_gnt[b%2] && dma_dwaddr[1:0] == 2'(b / 2);
+      offer[b][2]   = half_offer[4 + b%2] && half_bank[4 + b%2] == 3'(b);
+      granted[b][2] = (half_gnt[4 + b%2] || half_fill_gnt[4 + b%2]) &&
+                      half_bank[4 + b%2] == 3'(b);
       grants[b]     = grants[b] + 3'(granted[b][2]);
     end
   end
@@ -96,16 +378,18 @@ module crw_bxb_props (
   // Tracking state
   // ==========================================================================
 
-  logic [7:0]  rmw_cycle_q;
   logic [1:0]  agent_count_q [0:7][0:2];
   logic [2:0]  ld_count_q    [0:3];
   logic [2:0]  st_count_q    [0:3];
+  logic [1:0]  own_count_q   [0:3];
   logic [3:0]  st_waiting_q;
+  logic [3:0]  st_phase_q;
   logic [3:0]  ld_waiting_q;
   logic [59:0] ld_waddr_q;
   logic [27:0] st_dwaddr_q;
   logic [3:0]  st_kind_q;
   logic [7:0]  gave_way_q    [0:1];
+  logic [7:0]  own_turn_q    [0:1];
 
   function automatic logic [2:0] sat_add(input logic [2:0] count, input logic [2:0] more);
     logic [3:0] sum;
@@ -115,22 +399,23 @@ module crw_bxb_props (
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      rmw_cycle_q  <= '0;
       st_waiting_q <= '0;
+      st_phase_q   <= '0;
       ld_waiting_q <= '0;
       ld_waddr_q   <= '0;
       st_dwaddr_q  <= '0;
       st_kind_q    <= '0;
       gave_way_q   <= '{default: '0};
+      own_turn_q   <= '{default: '0};
       for (int b = 0; b < 8; b++) begin
         for (int a = 0; a < 3; a++) agent_count_q[b][a] <= '0;
       end
       for (int i = 0; i < 4; i++) begin
-        ld_count_q[i] <= '0;
-        st_count_q[i] <= '0;
+        ld_count_q[i]  <= '0;
+        st_count_q[i]  <= '0;
+        own_count_q[i] <= '0;
       end
     end else begin
-      rmw_cycle_q <= amo_granted;
       ld_waddr_q  <= ld_waddr;
       st_dwaddr_q <= st_dwaddr;
       st_kind_q   <= st_kind;
@@ -145,30 +430,72 @@ module crw_bxb_props (
         for (int h = 0; h < 2; h++) begin
           gave_way_q[h][b] <= (gave_way_q[h][b] || (st_offer[b][h] && ld_granted[b][h])) &&
                               !st_granted[b][h];
+          own_turn_q[h][b] <= ld_offer[b][h] && !ld_granted[b][h] &&
+                              (own_turn_q[h][b] || st_granted[b][h]);
         end
       end
       for (int i = 0; i < 4; i++) begin
         logic [2:0] ld_bank;
         logic [2:0] st_bank;
+        logic       ld_same;
         ld_bank = ld_waddr[i*15+:3];
-        st_bank = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
+        st_bank = half_bank[i];
+        ld_same = ld_waiting_q[i] && ld_waddr[i*15+:15] == ld_waddr_q[i*15+:15];
         ld_waiting_q[i] <= ld_valid[i] && !ld_gnt[i];
-        st_waiting_q[i] <= st_offer[st_bank][i/2] && !st_gnt[i];
+        st_waiting_q[i] <= st_offer[st_bank][i/2] && !st_granted[st_bank][i/2];
+        st_phase_q[i]   <= phase_q[i];
         if (!ld_valid[i] || ld_gnt[i]) begin
-          ld_count_q[i] <= 3'd0;
+          ld_count_q[i]  <= 3'd0;
+          own_count_q[i] <= 2'd0;
         end else begin
-          ld_count_q[i] <= sat_add(ld_waiting_q[i] && ld_waddr[i*15+:15] == ld_waddr_q[i*15+:15]
-                                   ? ld_count_q[i] : 3'd0, grants[ld_bank]);
+          ld_count_q[i]  <= sat_add(ld_same ? ld_count_q[i] : 3'd0, grants[ld_bank]);
+          own_count_q[i] <= (ld_same ? own_count_q[i] : 2'd0) +
+                            2'((st_granted[ld_bank][i/2] || pf_granted[ld_bank][i/2]) &&
+                               own_count_q[i] != 2'd3);
         end
-        if (!st_offer[st_bank][i/2] || st_gnt[i]) begin
+        if (!st_offer[st_bank][i/2] || st_granted[st_bank][i/2]) begin
           st_count_q[i] <= 3'd0;
         end else begin
-          st_count_q[i] <= sat_add(st_waiting_q[i] && st_dwaddr[(i/2)*14+:14] ==
-                                   st_dwaddr_q[(i/2)*14+:14] &&
+          st_count_q[i] <= sat_add(st_waiting_q[i] && st_phase_q[i] == phase_q[i] &&
+                                   st_dwaddr[(i/2)*14+:14] == st_dwaddr_q[(i/2)*14+:14] &&
                                    st_kind[(i/2)*2+:2] == st_kind_q[(i/2)*2+:2]
                                    ? st_count_q[i] : 3'd0, grants[st_bank]);
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- injection expected
+  logic [3:0] fresh;
+  logic [7:0] inj_expect;
+  logic [1:0] used_expect;
+  logic [7:0] inj_of_hart [0:1];
+  logic [1:0] st_ret;
+  logic [1:0] lr_ret;
+  logic [1:0][2:0] st_bank_now;
+  logic [1:0][2:0] dma_bank_now;
+
+  always_comb begin
+    inj_expect = '0;
+    for (int i = 0; i < 4; i++) begin
+      fresh[i] = st_gnt[i] && half_write[i] && !(half_sc[i] && !sc_ok[i/2]) &&
+                 !(half_fill[i] && fill_ue_at[half_bank[i]][i/2]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      used_expect[h] = inj_armed[h] && (fresh[h*2] || fresh[h*2+1]);
+      if (inj_armed[h] && fresh[h*2]) begin
+        inj_expect[half_bank[h*2]] = 1'b1;
+      end else if (inj_armed[h] && fresh[h*2+1]) begin
+        inj_expect[half_bank[h*2+1]] = 1'b1;
+      end
+      for (int b = 0; b < 8; b++) begin
+        inj_of_hart[h][b] = bank_inj[b] && lane_at[b] == 2'(h);
+      end
+      st_ret[h]      = |st_gnt[h*2+:2] && (st_kind[h*2+:2] == KIND_LR ||
+                                           st_kind[h*2+:2] == KIND_AMO);
+      lr_ret[h]      = |st_gnt[h*2+:2] && st_kind[h*2+:2] == KIND_LR;
+      st_bank_now[h] = st_gnt[h*2] ? half_bank[h*2] : half_bank[h*2+1];
+      dma_bank_now[h] = half_bank[4+h];
     end
   end
 
@@ -186,6 +513,10 @@ module crw_bxb_props (
   p_st_held1:      assert property (held[1] |-> st_gnt[3:2] == 2'b00);
   p_dma_held:      assert property (dma_held |-> dma_gnt == 2'b00);
 
+  // ---------------------------------------------------------------- initialization
+  p_init_quiet:    assert property (init_busy |-> ld_gnt == 4'b0000 && st_gnt == 4'b0000 &&
+                                                  dma_gnt == 2'b00 && bank_req == 8'h00);
+
   // ---------------------------------------------------------------- writes seen by the guards
   p_wr_valid0:     assert property (wr_valid[0] == ((st_valid[1:0] != 2'b00 || st_atom[0]) &&
                                                     st_kind[1:0] != KIND_LR));
@@ -202,24 +533,104 @@ module crw_bxb_props (
   p_wr_last_dma:   assert property (wr_last[2] == (dma_gnt != 2'b00 &&
                                                    (dma_valid & ~dma_gnt) == 2'b00 && dma_we));
 
+  // ---------------------------------------------------------------- returns two cycles after the grant
+  p_ld_return:     assert property (##2 ld_rvalid == $past(ld_gnt, 2));
+  p_st_return:     assert property (##2 st_rvalid == $past(st_ret, 2));
+  p_dma_return:    assert property (##2 dma_rvalid == $past(dma_we ? 2'b00 : dma_gnt, 2));
+
+  // ---------------------------------------------------------------- injection applied
+  p_inj_banks:     assert property (bank_inj == inj_expect);
+
   for (genvar b = 0; b < 8; b++) begin : g_bank
     p_one_grant:   assert property (grants[b] <= 3'd1);
-    p_rmw_quiet:   assert property (rmw_cycle_q[b] |-> grants[b] == 3'd0 && !bank_req[b]);
+    p_bank_req:    assert property (bank_req[b] == (grants[b] != 3'd0 && !failed_sc[b]));
+    p_fill_owned:  assert property (fill_at[b] |-> fill_owned[b]);
+    p_fill_agent:  assert property (fill_at[b] |-> agent_at[b] == lane_at[b]);
+    p_fill_free:   assert property (fill_at[b] && lane_at[b] <= 2'd2
+                                    |-> holders[lane_at[b]][b] == 2'd0);
+    p_fill_row:    assert property (fill_owned[b] && !cand_fill_at[b]
+                                    |-> row_at[b] == half_row[lane_at[b] * 2 + b % 2]);
+    p_cand_row:    assert property (cand_fill_at[b] |-> row_at[b] == cand_row[cand_of[b]]);
+    p_cand_quiet:  assert property (cand_fill_at[b] |-> !ld_offer[b][lane_at[b][0]] &&
+                                                        !st_offer[b][lane_at[b][0]]);
+    p_cand_head:   assert property (cand_fill_at[b] |-> st_valid[lane_at[b][0]*2+:2] != 2'b00);
+    p_cand_owner:  assert property (cand_fill_at[b]
+                                    |-> !(st_valid[lane_at[b][0]*2 + b%2] &&
+                                          half_fill[lane_at[b][0]*2 + b%2] &&
+                                          half_bank[lane_at[b][0]*2 + b%2] == 3'(b)));
+    p_one_holder0: assert property (holders[0][b] <= 2'd1);
+    p_one_holder1: assert property (holders[1][b] <= 2'd1);
+    p_one_holder2: assert property (holders[2][b] <= 2'd1);
+    p_inj_grant:   assert property (bank_inj[b] |-> bank_req[b] && lane_at[b] <= 2'd1 &&
+                                                    inj_armed[lane_at[b][0]] &&
+                                                    (op_at[b] == OP_WRITE || op_at[b] == OP_MERGE ||
+                                                     op_at[b] == OP_AMO));
+    p_inj_fresh:   assert property (bank_inj[b] |-> !((op_at[b] == OP_AMO ||
+                                                       (op_at[b] == OP_MERGE && wmask_at[b] != 4'hf)) &&
+                                                      fill_ue_at[b][lane_at[b][0]]));
     p_fair_hart0:  assert property (agent_count_q[b][0] <= 2'd2);
     p_fair_hart1:  assert property (agent_count_q[b][1] <= 2'd2);
     p_fair_dma:    assert property (agent_count_q[b][2] <= 2'd2);
 
     for (genvar h = 0; h < 2; h++) begin : g_hart
-      p_gave_way:   assert property (gave_way_q[h][b] && st_offer[b][h] |-> !ld_granted[b][h]);
-      p_load_first: assert property (!gave_way_q[h][b] && !st_full[h] && ld_offer[b][h]
-                                     |-> !st_granted[b][h]);
-      p_full_first: assert property (st_full[h] && st_offer[b][h] |-> !ld_granted[b][h]);
+      p_ld_fields:  assert property (ld_granted[b][h]
+                                     |-> op_at[b] == OP_READ && lane_at[b] == 2'(h) &&
+                                         agent_at[b] == 2'(h) &&
+                                         row_at[b] == (ld_gnt[h*2] && ld_waddr[h*30+:3] == 3'(b) ?
+                                                       ld_waddr[h*30+3+:12] :
+                                                       ld_waddr[h*30+15+3+:12]));
+      p_gave_way:   assert property (gave_way_q[h][b] && !own_turn_q[h][b] && st_offer[b][h]
+                                     |-> !ld_granted[b][h]);
+      p_load_first: assert property ((!gave_way_q[h][b] && !st_full[h] || own_turn_q[h][b]) &&
+                                     ld_offer[b][h] |-> !st_granted[b][h]);
+      p_full_first: assert property (st_full[h] && !own_turn_q[h][b] && st_offer[b][h]
+                                     |-> !ld_granted[b][h]);
     end
   end
 
+  for (genvar i = 0; i < 6; i++) begin : g_half
+    localparam logic [1:0] LANE = 2'(i / 2);
+
+    p_gnt_op:      assert property (half_gnt[i]
+                                    |-> op_at[half_bank[i]] != OP_FILL &&
+                                        op_at[half_bank[i]] == (!half_write[i] ? OP_READ  :
+                                                                !phase_q[i]    ? OP_WRITE :
+                                                                half_amo[i]    ? OP_AMO   : OP_MERGE));
+    p_gnt_fields:  assert property (half_gnt[i]
+                                    |-> lane_at[half_bank[i]] == LANE &&
+                                        agent_at[half_bank[i]] == (i < 4 ? LANE : AGENT_DMA) &&
+                                        row_at[half_bank[i]] == half_row[i]);
+    p_after_fill:  assert property (half_gnt[i] && (half_fill[i] || phase_q[i])
+                                    |-> phase_q[i] && ripe_q[i] && fill_row_q[i] == half_row[i] &&
+                                        fill_pair_q[i] == half_bank[i][2:1]);
+    p_fill_only:   assert property (half_fill_gnt[i] |-> !half_gnt[i]);
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_dma
+    p_dma_poison:  assert property (dma_poison[e] == (dma_gnt[e] &&
+                                                      op_at[half_bank[4+e]] == OP_MERGE &&
+                                                      fill_ue_at[half_bank[4+e]][2] &&
+                                                      dma_wstrb[e*4+:4] != 4'hf));
+    p_dma_rue:     assert property (##2 dma_rvalid[e] |-> dma_rue[e] == bank_rue[$past(dma_bank_now[e], 2)]);
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_lane_hart
+    p_lr_ue:       assert property (##2 lr_ue[h] == ($past(lr_ret[h], 2) &&
+                                                     bank_rue[$past(st_bank_now[h], 2)]));
+    p_st_rue:      assert property (##2 st_rvalid[h] |-> st_rue[h] == bank_rue[$past(st_bank_now[h], 2)]);
+    p_inj_used:    assert property (inj_used[h] == used_expect[h] &&
+                                    inj_used[h] == (inj_of_hart[h] != 8'h00));
+  end
+
+  // ---------------------------------------------------------------- phase shift
+  p_shift_head:    assert property (fill_done_q == phase_q[5:0] && fill_ripe_q == ripe_q[5:0]);
+  p_shift_cand:    assert property (pf_done_q == cphase_q);
+
   for (genvar i = 0; i < 4; i++) begin : g_lane
-    p_ld_bound: assert property (ld_count_q[i] <= 3'd5);
-    p_st_bound: assert property (st_count_q[i] <= 3'd5);
+    p_ld_bound:    assert property (ld_count_q[i] <= 3'd5);
+    p_st_bound:    assert property (st_count_q[i] <= 3'd5);
+    p_own_turn:    assert property (own_count_q[i] <= 2'd1);
+    p_ld_rue:      assert property (##2 ld_rvalid[i] |-> ld_rue[i] == bank_rue[$past(ld_waddr[i*15+:3], 2)]);
   end
 
 endmodule
@@ -230,19 +641,47 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .ld_valid    (ld_valid),
     .ld_waddr    (ld_waddr),
     .ld_gnt      (ld_gnt),
+    .ld_rvalid   (ld_rvalid),
+    .ld_rue      (ld_rue),
     .st_valid    (st_valid),
     .st_atom     (st_atom),
     .st_dwaddr   (st_dwaddr),
+    .st_wmask    (st_wmask),
     .st_kind     (st_kind),
     .st_full     (st_full),
+    .pf_valid    (pf_valid),
+    .pf_dwaddr   (pf_dwaddr),
+    .pf_wmask    (pf_wmask),
     .st_gnt      (st_gnt),
+    .st_rvalid   (st_rvalid),
+    .st_rue      (st_rue),
     .dma_valid   (dma_valid),
     .dma_we      (dma_we),
     .dma_dwaddr  (dma_dwaddr),
+    .dma_wstrb   (dma_wstrb),
     .dma_gnt     (dma_gnt),
+    .dma_poison  (dma_poison),
+    .dma_rvalid  (dma_rvalid),
+    .dma_rue     (dma_rue),
+    .sc_ok       (sc_ok),
     .guard_valid (guard_valid),
     .guard_dwaddr(guard_dwaddr),
+    .lr_ue       (lr_ue),
     .wr_valid    (wr_valid),
     .wr_last     (wr_last),
-    .bank_req    (bank_req)
+    .init_busy   (init_busy),
+    .inj_armed   (inj_armed),
+    .inj_used    (inj_used),
+    .bank_req    (bank_req),
+    .bank_op     (bank_op),
+    .bank_lane   (bank_lane),
+    .bank_agent  (bank_agent),
+    .bank_row    (bank_row),
+    .bank_wmask  (bank_wmask),
+    .bank_inj    (bank_inj),
+    .bank_rue    (bank_rue),
+    .bank_fill_ue(bank_fill_ue),
+    .fill_done_q (fill_done_q),
+    .fill_ripe_q (fill_ripe_q),
+    .pf_done_q   (pf_done_q)
 );

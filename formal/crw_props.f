@@ -1,5 +1,6 @@
 +incdir+dv/checkers
 formal/crw_bxb_props.sv
+formal/crw_bank_props.sv
 formal/crw_amo_props.sv
 formal/crw_stb_props.sv
 formal/crw_axs_props.sv

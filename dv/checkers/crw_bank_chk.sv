@@ -129,7 +129,8 @@ module crw_bank_chk (
   a_fill_gap:       assert property (req && op == OP_FILL |=> !(req && op == OP_FILL && lane == $past(lane)));
   a_write_filled:   assert property (req && op inside {OP_MERGE, OP_AMO} |-> lane_valid && lane_row == row);
   a_inj_write:      assert property (inj |-> req && is_writing && lane < 2);
-  a_inj_clean:      assert property (inj && op inside {OP_MERGE, OP_AMO} |-> !lane_ue);
+  a_inj_clean:      assert property (inj && (op == OP_AMO || (op == OP_MERGE && wmask != 4'hf))
+                                     |-> !lane_ue);
   a_inj_double:     assert property (inj |-> inj_double[lane[0]] == ($countones(lane_flip) == 2));
 
   // ---------------------------------------------------------------- macro access

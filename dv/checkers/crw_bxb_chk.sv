@@ -370,7 +370,7 @@ module crw_bxb_chk #(
       a_dma_rue_valid: assert property (dma_rue[e] |-> dma_rvalid[e]);
       a_dma_poison: assert property (
           dma_poison[e] == (dma_gnt[e] && dma_we && bop[half_bank[4+e]] == OP_MERGE &&
-                            bank_fill_ue[half_bank[4+e]*3+2]));
+                            bank_fill_ue[half_bank[4+e]*3+2] && dma_wstrb[e*4+:4] != 4'hf));
     end
   endgenerate
 
@@ -604,10 +604,12 @@ module crw_bxb_chk #(
 
   generate
     for (genvar h = 0; h < 2; h++) begin : g_shift
+      wire [1:0] shift_next = shift_head[h];
+
       a_phase_shift: assert property (
-          head_leaves[h] |=> fill_done_q[h*2+:2] == $past(shift_head[h])
+          head_leaves[h] |=> fill_done_q[h*2+:2] == $past(shift_next)
                           && pf_done_q[h*2*PF+:2*PF] == $past(shift_pend[h*2*PF+:2*PF]));
-      c_shift_filled: cover property (head_leaves[h] && shift_head[h] != 2'b00);
+      c_shift_filled: cover property (head_leaves[h] && shift_next != 2'b00);
     end
 
     for (genvar b = 0; b < 8; b++) begin : g_fill_bank
@@ -652,7 +654,9 @@ module crw_bxb_chk #(
           bank_inj[b] |-> bank_req[b] && bank_lane[b*2+:2] != 2'd2
                        && bop[b] inside {OP_WRITE, OP_MERGE, OP_AMO}
                        && inj_armed[bank_lane[b*2]]
-                       && !(bop[b] != OP_WRITE && bank_fill_ue[b*3+bank_lane[b*2+:2]]));
+                       && !(bank_fill_ue[b*3+bank_lane[b*2+:2]] &&
+                            (bop[b] == OP_AMO || (bop[b] == OP_MERGE &&
+                             st_wmask[bank_lane[b*2]*8+(b%2)*4+:4] != 4'hf))));
       a_rr_legal:   assert property (rr_ptr_q[b] <= 2'd2);
       a_rr_moves:   assert property (rr_granted[b] |-> rr_ptr_q[b] == rr_next[b]);
       a_rr_keeps:   assert property (!rr_granted[b] |-> rr_ptr_q[b] == rr_last[b]);
@@ -697,7 +701,8 @@ module crw_bxb_chk #(
       logic [2:0] b;
       b = half_bank[i];
       inj_fresh[i] = st_gnt[i] && bank_req[b] && bop[b] != OP_READ &&
-                     !(bop[b] != OP_WRITE && bank_fill_ue[b*3+i/2]);
+                     !(bank_fill_ue[b*3+i/2] &&
+                       (bop[b] == OP_AMO || (bop[b] == OP_MERGE && st_wmask[i*4+:4] != 4'hf)));
     end
   end
 

@@ -1,0 +1,37 @@
+# ============================================================================
+# crw_bank.sby : Bank copy-register proofs
+# ============================================================================
+#
+# The harness replaces the RAM wrapper by a model that keeps one arbitrary
+# row and reads a free value from every other row, so the proof holds for
+# every row of the shipped bank and for any contents of the others. The
+# prove task is a complete proof by k-induction. The reach task shows that
+# the assumptions let a watched fill register see a poisoning merge, an AMO
+# over a UE, a write-back, a write in its loading cycle, a two-bit injection
+# and an initialization write.
+
+[tasks]
+prove
+reach
+
+[options]
+prove: mode prove
+prove: depth 3
+reach: mode cover
+reach: depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I include crw_ecc_enc.v crw_ecc_dec.v crw_bank.v crw_bank_formal.sv --top crw_bank_formal
+prep -top crw_bank_formal
+
+[files]
+include/crw_geometry.vh ../rtl/include/crw_geometry.vh
+include/crw_ops.vh      ../rtl/include/crw_ops.vh
+include/crw_ecc.vh      ../rtl/include/crw_ecc.vh
+crw_ecc_enc.v           ../rtl/crw_ecc_enc.v
+crw_ecc_dec.v           ../rtl/crw_ecc_dec.v
+crw_bank.v              ../rtl/crw_bank.v
+crw_bank_formal.sv

@@ -1,0 +1,381 @@
+// ============================================================================
+// crw_bank_props.sv : Proved bank copy-register properties for simulation
+// ============================================================================
+
+module crw_bank_props (
+    input logic        clk,
+    input logic        rst_ni,
+    input logic        req,
+    input logic [2:0]  op,
+    input logic [1:0]  lane,
+    input logic [1:0]  agent,
+    input logic [11:0] row,
+    input logic [31:0] wdata,
+    input logic [3:0]  wmask,
+    input logic        inj,
+    input logic [77:0] inj_flip,
+    input logic [31:0] amo_old,
+    input logic [31:0] amo_result,
+    input logic [31:0] rdata,
+    input logic        rue,
+    input logic [2:0]  fill_ue,
+    input logic        scrub_req,
+    input logic [11:0] scrub_row,
+    input logic        scrub_ack,
+    input logic        init_valid,
+    input logic [11:0] init_row,
+    input logic        err_ce,
+    input logic        err_ue,
+    input logic [6:0]  err_syndrome,
+    input logic [11:0] err_row,
+    input logic [1:0]  err_agent,
+    input logic        ram_en,
+    input logic        ram_we,
+    input logic [11:0] ram_addr,
+    input logic [38:0] ram_wdata,
+    input logic [38:0] ram_rdata,
+    input logic [31:0] dec_data,
+    input logic        dec_ce,
+    input logic        dec_ue,
+    input logic [6:0]  dec_syndrome,
+    input logic [2:0]  fill_valid_q,
+    input logic [2:0]  fill_ue_q,
+    input logic [35:0] fill_row_q,
+    input logic [95:0] fill_data_q,
+    input logic        wb_valid_q,
+    input logic [11:0] wb_row_q,
+    input logic [31:0] wb_data_q
+);
+
+  `include "crw_chk_reset.svh"
+
+  localparam logic [2:0] OP_READ  = 3'd0;
+  localparam logic [2:0] OP_FILL  = 3'd1;
+  localparam logic [2:0] OP_WRITE = 3'd2;
+  localparam logic [2:0] OP_MERGE = 3'd3;
+  localparam logic [2:0] OP_AMO   = 3'd4;
+  localparam logic [1:0] SCRUB    = 2'd3;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  /* verilator lint_off SYNCASYNCNET */
+  // The synchronized reset is unknown until the clock has run, so only a
+  // released reset enables the assertions.
+  default disable iff (rst_ni !== 1'b1 || !reset_seen);
+  /* verilator lint_on SYNCASYNCNET */
+
+  wire is_read   = req && !init_valid && op == OP_READ;
+  wire is_fill   = req && !init_valid && op == OP_FILL;
+  wire is_write  = req && !init_valid && op == OP_WRITE;
+  wire is_merge  = req && !init_valid && op == OP_MERGE;
+  wire is_amo    = req && !init_valid && op == OP_AMO;
+  wire ram_write = ram_en && ram_we;
+
+  // ==========================================================================
+  // Reference code
+  // ==========================================================================
+
+  // The columns are built from the rule of the specification: the weight-3
+  // values in increasing order except 0x07, 0x38 and 0x49, then one bit per
+  // check bit.
+  function automatic logic [39*7-1:0] build_columns();
+    logic [39*7-1:0] columns;
+    int              next;
+    columns = '0;
+    next    = 0;
+    for (int value = 1; value < 128; value++) begin
+      if ($countones(7'(value)) == 3 && value != 'h07 && value != 'h38 && value != 'h49) begin
+        columns[next*7+:7] = 7'(value);
+        next++;
+      end
+    end
+    for (int j = 0; j < 7; j++) begin
+      columns[(32+j)*7+:7] = 7'(1 << j);
+    end
+    return columns;
+  endfunction
+
+  localparam logic [39*7-1:0] COLUMNS = build_columns();
+
+  function automatic logic [6:0] reference_check(input logic [31:0] value);
+    logic [6:0] check;
+    check = '0;
+    for (int i = 0; i < 32; i++) begin
+      if (value[i]) check = check ^ COLUMNS[i*7+:7];
+    end
+    return check;
+  endfunction
+
+  logic [6:0]  ref_syndrome;
+  logic        ref_match;
+  logic [31:0] ref_data;
+
+  always_comb begin
+    ref_syndrome = reference_check(ram_rdata[31:0]) ^ ram_rdata[38:32];
+    ref_match    = 1'b0;
+    ref_data     = ram_rdata[31:0];
+    for (int i = 0; i < 39; i++) begin
+      if (ref_syndrome == COLUMNS[i*7+:7]) begin
+        ref_match = 1'b1;
+        if (i < 32) ref_data[i] = !ram_rdata[i];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Copies of the macro words held by the registers
+  // ==========================================================================
+
+  // The simulation RAM holds every row, so each register is compared with its
+  // own copy of the macro word, taken from the macro output after the read and
+  // replaced by every macro write to the row. A backdoor change of a held row
+  // is not seen by the copy, so tests make none while a fill is outstanding.
+  logic        fill_read_q;
+  logic [1:0]  fill_lane_q;
+  logic [11:0] read_row_q;
+  logic        any_read_q;
+  logic [2:0]  copy_valid_q;
+  logic [11:0] copy_row_q  [0:2];
+  logic [38:0] copy_word_q [0:2];
+  logic        wb_copy_valid_q;
+  logic [38:0] wb_copy_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_read_q     <= 1'b0;
+      any_read_q      <= 1'b0;
+      copy_valid_q    <= '0;
+      wb_copy_valid_q <= 1'b0;
+    end else begin
+      fill_read_q <= is_fill;
+      any_read_q  <= is_read || is_fill || scrub_ack;
+      for (int l = 0; l < 3; l++) begin
+        if ((is_merge || is_amo) && lane == 2'(l)) begin
+          copy_valid_q[l] <= 1'b0;
+        end else if (fill_read_q && fill_lane_q == 2'(l)) begin
+          copy_valid_q[l] <= 1'b1;
+          copy_row_q[l]   <= read_row_q;
+          copy_word_q[l]  <= (ram_write && ram_addr == read_row_q) ? ram_wdata : ram_rdata;
+        end else if (copy_valid_q[l] && ram_write && ram_addr == copy_row_q[l]) begin
+          copy_word_q[l]  <= ram_wdata;
+        end
+      end
+      // the write-back copy starts with the register and ends at a write
+      if (!wb_valid_q) begin
+        wb_copy_valid_q <= any_read_q && !(ram_write && ram_addr == read_row_q);
+        wb_copy_q       <= ram_rdata;
+      end else if (ram_write && ram_addr == wb_row_q) begin
+        wb_copy_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (is_read || is_fill || scrub_ack) begin
+      fill_lane_q <= lane;
+      read_row_q  <= ram_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------- decoded copies
+  logic [31:0] copy_data     [0:2];
+  logic        copy_ce       [0:2];
+  logic        copy_ue       [0:2];
+  logic [31:0] wb_copy_data;
+  logic        wb_copy_ce;
+  logic        wb_copy_ue;
+  logic [31:0] read_data;
+  logic        read_ce;
+  logic        read_ue;
+  logic [6:0]  read_syndrome;
+
+  for (genvar l = 0; l < 3; l++) begin : g_copy
+    crw_ecc_dec u_dec (
+        .codeword(copy_word_q[l]),
+        .data    (copy_data[l]),
+        .ce      (copy_ce[l]),
+        .ue      (copy_ue[l]),
+        .syndrome()
+    );
+  end
+
+  crw_ecc_dec u_wb_dec (
+      .codeword(wb_copy_q),
+      .data    (wb_copy_data),
+      .ce      (wb_copy_ce),
+      .ue      (wb_copy_ue),
+      .syndrome()
+  );
+
+  crw_ecc_dec u_read_dec (
+      .codeword(ram_rdata),
+      .data    (read_data),
+      .ce      (read_ce),
+      .ue      (read_ue),
+      .syndrome(read_syndrome)
+  );
+
+  // ---------------------------------------------------------------- expected codewords
+  logic [31:0] lane_data;
+  logic        lane_ue;
+  logic [31:0] merged;
+  logic [31:0] byte_mask;
+  logic [38:0] flip;
+  logic [6:0]  write_check;
+  logic [6:0]  merge_check;
+  logic [6:0]  amo_check;
+  logic [6:0]  wb_check;
+  logic        written_ue;
+
+  always_comb begin
+    lane_data = lane <= 2'd2 ? copy_data[lane] : 32'd0;
+    lane_ue   = lane <= 2'd2 ? copy_ue[lane] : 1'b0;
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[b*8+:8] = {8{wmask[b]}};
+    end
+    merged = (wdata & byte_mask) | (lane_data & ~byte_mask);
+    flip   = (inj && lane < 2'd2) ? inj_flip[lane[0]*39+:39] : 39'd0;
+  end
+
+  crw_ecc_enc u_write_enc (.data(wdata),        .check(write_check));
+  crw_ecc_enc u_merge_enc (.data(merged),       .check(merge_check));
+  crw_ecc_enc u_amo_enc   (.data(amo_result),   .check(amo_check));
+  crw_ecc_enc u_wb_enc    (.data(wb_copy_data), .check(wb_check));
+
+  crw_ecc_dec u_written_dec (
+      .codeword(ram_wdata),
+      .data    (),
+      .ce      (),
+      .ue      (written_ue),
+      .syndrome()
+  );
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+
+  // ---------------------------------------------------------------- code
+  // The macro output is decoded in the cycle after every read, and only
+  // then. Its register powers up unknown and keeps its value through writes,
+  // so a bank that has only been written (as in the DMA fill that opens the
+  // AXI tests) shows no word to decode.
+  p_read_known:   assert property (any_read_q |-> !$isunknown(ram_rdata));
+  p_decode_synd:  assert property (any_read_q |-> dec_syndrome == ref_syndrome);
+  p_decode_ce:    assert property (any_read_q |-> dec_ce == ref_match);
+  p_decode_ue:    assert property (any_read_q |-> dec_ue == (ref_syndrome != 7'h00 && !ref_match));
+  p_decode_data:  assert property (any_read_q |-> dec_ue || dec_data == ref_data);
+  p_encode:       assert property (is_write |-> ram_wdata[38:32] ==
+                                                (reference_check(wdata) ^ flip[38:32]));
+
+  // ---------------------------------------------------------------- write-back register
+  p_wb_copy:      assert property (wb_valid_q |-> wb_copy_valid_q);
+  p_wb_clean:     assert property (wb_valid_q |-> wb_copy_ce && !wb_copy_ue);
+  p_wb_data:      assert property (wb_valid_q |-> wb_data_q == wb_copy_data);
+
+  // ---------------------------------------------------------------- the fill of a write grant
+  p_write_filled: assert property (is_merge || is_amo
+                                   |-> fill_valid_q[lane] && fill_row_q[lane*12+:12] == row);
+
+  // ---------------------------------------------------------------- one macro cycle per grant
+  p_init_write:   assert property (init_valid |-> ram_write && ram_addr == init_row &&
+                                                  ram_wdata == 39'd0);
+  p_req_access:   assert property (req && !init_valid && !(is_amo && fill_ue[lane])
+                                   |-> ram_en && ram_addr == row &&
+                                       ram_we == (is_write || is_merge || is_amo));
+  p_amo_ue_quiet: assert property (is_amo && fill_ue[lane] |-> !ram_en);
+
+  // ---------------------------------------------------------------- idle cycles
+  p_wb_idle:      assert property (wb_valid_q && !req && !init_valid
+                                   |-> ram_write && ram_addr == wb_row_q);
+  p_scrub_due:    assert property (scrub_req && !wb_valid_q && !req && !init_valid |-> scrub_ack);
+
+  // ---------------------------------------------------------------- scrub reads
+  p_scrub_idle:   assert property (scrub_ack |-> scrub_req && !req && !init_valid && !wb_valid_q &&
+                                                 ram_en && !ram_we && ram_addr == scrub_row);
+
+  // ---------------------------------------------------------------- words written
+  p_write_word:   assert property (is_write |-> ram_wdata == ({write_check, wdata} ^ flip));
+  // A merge poisons only over an uncorrectable fill and with a partial mask.
+  // A mask made whole by a later store replaces the whole word.
+  p_merge_word:   assert property (is_merge && !(lane_ue && wmask != 4'hf)
+                                   |-> ram_wdata == ({merge_check, merged} ^ flip));
+  p_merge_poison: assert property (is_merge && lane_ue && wmask != 4'hf
+                                   |-> written_ue && ((ram_wdata[31:0] ^ wdata) & byte_mask) == 0);
+  p_amo_old:      assert property (is_amo && !lane_ue |-> amo_old == lane_data);
+  p_amo_word:     assert property (is_amo && !lane_ue
+                                   |-> ram_write && ram_wdata == ({amo_check, amo_result} ^ flip));
+  p_amo_no_write: assert property (is_amo && lane_ue |-> !ram_write);
+  p_wb_word:      assert property (ram_write && !req && !init_valid
+                                   |-> wb_valid_q && ram_addr == wb_row_q &&
+                                       ram_wdata == {wb_check, wb_copy_data});
+
+  // ---------------------------------------------------------------- results two cycles after the grant
+  p_err_flags:    assert property (is_read || is_fill || scrub_ack
+                                   |=> ##1 err_ce == $past(read_ce) && err_ue == $past(read_ue) &&
+                                           err_syndrome == $past(read_syndrome) &&
+                                           err_row == $past(read_row_q));
+  p_err_agent:    assert property (is_read || is_fill
+                                   |=> ##1 err_agent == $past(agent, 2));
+  p_err_scrub:    assert property (scrub_ack |=> ##1 err_agent == SCRUB);
+  p_read_ue:      assert property (is_read |=> ##1 rue == $past(read_ue));
+  p_read_data:    assert property (is_read |=> ##1 rue || rdata == $past(read_data));
+  p_amo_ue:       assert property (is_amo |=> ##1 rue == $past(lane_ue, 2));
+  p_amo_data:     assert property (is_amo |=> ##1 rue || rdata == $past(lane_data, 2));
+
+  for (genvar l = 0; l < 3; l++) begin : g_lane
+    // ---------------------------------------------------------------- fill registers
+    p_fill_copy: assert property (fill_valid_q[l] |-> copy_valid_q[l] &&
+                                                      fill_row_q[l*12+:12] == copy_row_q[l]);
+    p_fill_ue:   assert property (fill_valid_q[l] |-> fill_ue_q[l] == copy_ue[l]);
+    p_fill_data: assert property (fill_valid_q[l] && !fill_ue_q[l]
+                                  |-> fill_data_q[l*32+:32] == copy_data[l]);
+    p_fill_out:  assert property (fill_ue[l] == (fill_valid_q[l] && fill_ue_q[l]));
+  end
+
+endmodule
+
+bind crw_bank crw_bank_props u_bank_props (
+    .clk         (clk),
+    .rst_ni      (rst_ni),
+    .req         (req),
+    .op          (op),
+    .lane        (lane),
+    .agent       (agent),
+    .row         (row),
+    .wdata       (wdata),
+    .wmask       (wmask),
+    .inj         (inj),
+    .inj_flip    (inj_flip),
+    .amo_old     (amo_old),
+    .amo_result  (amo_result),
+    .rdata       (rdata),
+    .rue         (rue),
+    .fill_ue     (fill_ue),
+    .scrub_req   (scrub_req),
+    .scrub_row   (scrub_row),
+    .scrub_ack   (scrub_ack),
+    .init_valid  (init_valid),
+    .init_row    (init_row),
+    .err_ce      (err_ce),
+    .err_ue      (err_ue),
+    .err_syndrome(err_syndrome),
+    .err_row     (err_row),
+    .err_agent   (err_agent),
+    .ram_en      (ram_en),
+    .ram_we      (ram_we),
+    .ram_addr    (ram_addr),
+    .ram_wdata   (ram_wdata),
+    .ram_rdata   (ram_rdata),
+    .dec_data    (read_data),
+    .dec_ce      (read_ce),
+    .dec_ue      (read_ue),
+    .dec_syndrome(read_syndrome),
+    .fill_valid_q(fill_valid_q),
+    .fill_ue_q   (fill_ue_q),
+    .fill_row_q  (fill_row_q),
+    .fill_data_q (fill_data_q),
+    .wb_valid_q  (wb_valid_q),
+    .wb_row_q    (wb_row_q),
+    .wb_data_q   (wb_data_q)
+);
