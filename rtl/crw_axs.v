@@ -587,7 +587,7 @@ module crw_axs (
   // ---------------------------------------------------------------- poisoned halves
   // The beats of a burst may be granted before its last W beat is taken, so
   // poison is gathered for the burst on the lane and applied when it is marked.
-  reg  lane_poison_q;
+  reg lane_poison_q;
   wire poison_now = lane_we_q & |(lane_valid_q & dma_gnt & dma_poison);
   wire burst_poison = lane_poison_q | poison_now;
 

@@ -268,11 +268,11 @@ module crw_bxb (
   // there needing it, so a fill is never overwritten before its write.
   localparam integer PF_HALVES = CRW_NUM_HARTS * CRW_PF_DEPTH * CRW_DW_WORDS;
 
-  reg [      PF_HALVES-1:0] pf_done_q;
+  reg [       PF_HALVES-1:0] pf_done_q;
 
-  reg [CRW_NUM_HARTS*2-1:0] head_claim;
-  reg [      PF_HALVES-1:0] pf_claim;
-  reg [      PF_HALVES-1:0] pf_req;
+  reg [ CRW_NUM_HARTS*2-1:0] head_claim;
+  reg [       PF_HALVES-1:0] pf_claim;
+  reg [       PF_HALVES-1:0] pf_req;
   reg [PF_HALVES*PAIR_W-1:0] pf_pair;
 
   always @* begin : p_fill_ahead
@@ -295,7 +295,7 @@ module crw_bxb (
           partial = ~&pf_wmask[(h*CRW_PF_DEPTH+c)*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
 
           // ownership of the fill register
-          free = ~(head_claim[h*2+e] & (st_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == pair));
+          free    = ~(head_claim[h*2+e] & (st_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == pair));
           for (k = 0; k < c; k = k + 1) begin
             free = free & ~(pf_claim[(h*CRW_PF_DEPTH+k)*CRW_DW_WORDS+e] &
                             (pf_pair[((h*CRW_PF_DEPTH+k)*CRW_DW_WORDS+e)*PAIR_W+:PAIR_W] == pair));
@@ -305,7 +305,7 @@ module crw_bxb (
           // until the head is presented.
           pf_pair[j*PAIR_W+:PAIR_W] = pair;
           pf_claim[j] = pf_valid[j] & (pf_done_q[j] | partial);
-          pf_req[j]   = pf_valid[j] & partial & ~pf_done_q[j] & free & (|st_valid[h*2+:2]);
+          pf_req[j] = pf_valid[j] & partial & ~pf_done_q[j] & free & (|st_valid[h*2+:2]);
         end
       end
     end
@@ -317,16 +317,16 @@ module crw_bxb (
   // has already given way once at this bank. Neither exception applies while
   // own_turn is set, which marks a store-half grant of the hart at this bank
   // during the current wait of its load, so a drain takes one turn per wait.
-  reg [ CRW_NUM_BANKS-1:0] ld_hit    [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] ld_word   [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] st_hit    [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] st_first  [0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] pf_hit    [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_hit    [              0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_word   [              0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_hit    [              0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_first  [              0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] pf_hit    [              0:CRW_NUM_HARTS-1];
   reg [     CRW_ROW_W-1:0] pf_row    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
   reg [ CRW_NUM_BANKS-1:0] dma_hit;
-  reg [ CRW_NUM_BANKS-1:0] gave_way_q[0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] own_turn_q[0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_AGENTS-1:0] agent_req [0:CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] gave_way_q[              0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] own_turn_q[              0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_AGENTS-1:0] agent_req [              0:CRW_NUM_BANKS-1];
 
   always @* begin : p_offer
     integer h;
@@ -640,15 +640,15 @@ module crw_bxb (
   // candidate those of the one behind it. A candidate keeps one bit, because
   // a fill it was granted before this cycle is ready by the time it is the
   // head. A candidate that is no longer presented drops its phase.
-  reg [  CRW_NUM_HARTS-1:0] head_leaves;
-  reg [     NUM_HALVES-1:0] fill_done_d;
-  reg [     NUM_HALVES-1:0] fill_ripe_d;
-  reg [      PF_HALVES-1:0] pf_done_d;
+  reg [CRW_NUM_HARTS-1:0] head_leaves;
+  reg [   NUM_HALVES-1:0] fill_done_d;
+  reg [   NUM_HALVES-1:0] fill_ripe_d;
+  reg [    PF_HALVES-1:0] pf_done_d;
 
   always @* begin : p_fill_phase
-    integer                     h;
-    integer                     c;
-    integer                     j;
+    integer                    h;
+    integer                    c;
+    integer                    j;
     reg     [CRW_DW_WORDS-1:0] granted;
     reg     [   PF_HALVES-1:0] pf_done;
     reg     [   PF_HALVES-1:0] pf_ripe;

@@ -355,7 +355,7 @@ module crw_ldq (
 
   // Only the retained load can be half-done, so one buffer serves the queue.
   // Each word keeps its UE flag with its data.
-  reg [2*CRW_XLEN-1:0] keep_q;
+  reg [  2*CRW_XLEN-1:0] keep_q;
   reg [CRW_DW_WORDS-1:0] keep_ue_q;
 
   always @(posedge clk or negedge rst_ni) begin

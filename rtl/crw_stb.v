@@ -354,9 +354,9 @@ module crw_stb (
     run = 1'b1;
     for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
       slot = head_idx + c[IDX_W-1:0] + 1'b1;
-      run  = run & ent_plain[slot] & (c + 1 < DEPTH);
-      pf_valid[c*CRW_DW_WORDS+:CRW_DW_WORDS] = {CRW_DW_WORDS{run}}
-          & ~empty_halves(mask_q[slot*DW_BYTES+:DW_BYTES]);
+      run = run & ent_plain[slot] & (c + 1 < DEPTH);
+      pf_valid[c*CRW_DW_WORDS+:CRW_DW_WORDS] =
+          {CRW_DW_WORDS{run}} & ~empty_halves(mask_q[slot*DW_BYTES+:DW_BYTES]);
       pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
       pf_wmask[c*CRW_DW_BYTES+:CRW_DW_BYTES] = mask_q[slot*DW_BYTES+:DW_BYTES];
     end

@@ -261,122 +261,122 @@ module crw_top (
   assign port_open = rst_ni & rst_sync_n;
 
   // ---------------------------------------------------------------- load and store lanes
-  wire [             CRW_NUM_HARTS*2-1:0] ld_valid;
-  wire [ CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
-  wire [             CRW_NUM_HARTS*2-1:0] ld_gnt;
-  wire [    CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
-  wire [             CRW_NUM_HARTS*2-1:0] st_valid;
-  wire [               CRW_NUM_HARTS-1:0] st_atom;
-  wire [  CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
-  wire [    CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
-  wire [  CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
-  wire [    CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
-  wire [  CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
-  wire [               CRW_NUM_HARTS-1:0] st_full;
-  wire [             CRW_NUM_HARTS*2-1:0] st_gnt;
-  wire [               CRW_NUM_HARTS-1:0] st_held;
-  wire [      CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
-  wire [             CRW_NUM_HARTS*2-1:0] ld_rue;
-  wire [               CRW_NUM_HARTS-1:0] st_rue;
+  wire [                        CRW_NUM_HARTS*2-1:0] ld_valid;
+  wire [            CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
+  wire [                        CRW_NUM_HARTS*2-1:0] ld_gnt;
+  wire [               CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
+  wire [                        CRW_NUM_HARTS*2-1:0] st_valid;
+  wire [                          CRW_NUM_HARTS-1:0] st_atom;
+  wire [             CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
+  wire [               CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
+  wire [             CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
+  wire [               CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
+  wire [             CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
+  wire [                          CRW_NUM_HARTS-1:0] st_full;
+  wire [                        CRW_NUM_HARTS*2-1:0] st_gnt;
+  wire [                          CRW_NUM_HARTS-1:0] st_held;
+  wire [                 CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
+  wire [                        CRW_NUM_HARTS*2-1:0] ld_rue;
+  wire [                          CRW_NUM_HARTS-1:0] st_rue;
 
   // ---------------------------------------------------------------- fill-ahead candidates
-  wire [  CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_valid;
+  wire [           CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_valid;
   wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
   wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
 
   // The harts pipeline their own grants, so the return valids of the load and
   // store lanes feed only the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [             CRW_NUM_HARTS*2-1:0] ld_rvalid;
-  wire [               CRW_NUM_HARTS-1:0] st_rvalid;
+  wire [                        CRW_NUM_HARTS*2-1:0] ld_rvalid;
+  wire [                          CRW_NUM_HARTS-1:0] st_rvalid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------- DMA lane
-  wire [                CRW_DW_WORDS-1:0] dma_valid;
-  wire                                    dma_we;
-  wire [                CRW_DWADDR_W-1:0] dma_dwaddr;
-  wire [                  2*CRW_XLEN-1:0] dma_wdata;
-  wire [                CRW_DW_BYTES-1:0] dma_wstrb;
-  wire [                CRW_DW_WORDS-1:0] dma_gnt;
-  wire [                CRW_DW_WORDS-1:0] dma_rvalid;
-  wire [                  2*CRW_XLEN-1:0] dma_rdata;
-  wire [                CRW_DW_WORDS-1:0] dma_rue;
-  wire [                CRW_DW_WORDS-1:0] dma_poison;
+  wire [                           CRW_DW_WORDS-1:0] dma_valid;
+  wire                                               dma_we;
+  wire [                           CRW_DWADDR_W-1:0] dma_dwaddr;
+  wire [                             2*CRW_XLEN-1:0] dma_wdata;
+  wire [                           CRW_DW_BYTES-1:0] dma_wstrb;
+  wire [                           CRW_DW_WORDS-1:0] dma_gnt;
+  wire [                           CRW_DW_WORDS-1:0] dma_rvalid;
+  wire [                             2*CRW_XLEN-1:0] dma_rdata;
+  wire [                           CRW_DW_WORDS-1:0] dma_rue;
+  wire [                           CRW_DW_WORDS-1:0] dma_poison;
 
   // ---------------------------------------------------------------- reservations and guards
-  wire [               CRW_NUM_HARTS-1:0] sc_ok;
-  wire [               CRW_NUM_HARTS-1:0] guard_valid;
-  wire [  CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
-  wire [               CRW_NUM_HARTS-1:0] lr_gnt;
-  wire [               CRW_NUM_HARTS-1:0] sc_gnt;
-  wire [              CRW_NUM_AGENTS-1:0] wr_valid;
-  wire [ CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
-  wire [              CRW_NUM_AGENTS-1:0] wr_gnt;
-  wire [              CRW_NUM_AGENTS-1:0] wr_last;
-  wire [               CRW_NUM_HARTS-1:0] lr_ue;
+  wire [                          CRW_NUM_HARTS-1:0] sc_ok;
+  wire [                          CRW_NUM_HARTS-1:0] guard_valid;
+  wire [             CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
+  wire [                          CRW_NUM_HARTS-1:0] lr_gnt;
+  wire [                          CRW_NUM_HARTS-1:0] sc_gnt;
+  wire [                         CRW_NUM_AGENTS-1:0] wr_valid;
+  wire [            CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  wire [                         CRW_NUM_AGENTS-1:0] wr_gnt;
+  wire [                         CRW_NUM_AGENTS-1:0] wr_last;
+  wire [                          CRW_NUM_HARTS-1:0] lr_ue;
 
   // ---------------------------------------------------------------- bank ports
-  wire [                CRW_NUM_BANKS-1:0] bank_req;
-  wire [      CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op;
-  wire [     CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane;
-  wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent;
-  wire [      CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
-  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
-  wire [ CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  wire [   CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
-  wire [                CRW_NUM_BANKS-1:0] bank_inj;
-  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
-  wire [                CRW_NUM_BANKS-1:0] bank_rue;
-  wire [  CRW_NUM_BANKS*CRW_NUM_LANES-1:0] bank_fill_ue;
-  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] amo_old;
-  wire [       CRW_NUM_BANKS*CRW_XLEN-1:0] amo_result;
+  wire [                          CRW_NUM_BANKS-1:0] bank_req;
+  wire [                CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op;
+  wire [               CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane;
+  wire [          CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent;
+  wire [                CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
+  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
+  wire [           CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
+  wire [             CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
+  wire [                          CRW_NUM_BANKS-1:0] bank_inj;
+  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
+  wire [                          CRW_NUM_BANKS-1:0] bank_rue;
+  wire [            CRW_NUM_BANKS*CRW_NUM_LANES-1:0] bank_fill_ue;
+  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] amo_old;
+  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] amo_result;
 
   // ---------------------------------------------------------------- error correction
-  wire [                CRW_NUM_BANKS-1:0] err_ce;
-  wire [                CRW_NUM_BANKS-1:0] err_ue;
-  wire [     CRW_NUM_BANKS*CRW_SYND_W-1:0] err_syndrome;
-  wire [      CRW_NUM_BANKS*CRW_ROW_W-1:0] err_row;
-  wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] err_agent;
-  wire [                CRW_NUM_BANKS-1:0] scrub_req;
-  wire [      CRW_NUM_BANKS*CRW_ROW_W-1:0] scrub_row;
-  wire [                CRW_NUM_BANKS-1:0] scrub_ack;
-  wire                                     init_busy;
-  wire [                    CRW_ROW_W-1:0] init_row;
-  wire [                CRW_NUM_HARTS-1:0] inj_armed;
-  wire [       CRW_NUM_HARTS*CRW_CW_W-1:0] inj_flip;
-  wire [                CRW_NUM_HARTS-1:0] inj_double;
-  wire [                CRW_NUM_HARTS-1:0] inj_used;
+  wire [                          CRW_NUM_BANKS-1:0] err_ce;
+  wire [                          CRW_NUM_BANKS-1:0] err_ue;
+  wire [               CRW_NUM_BANKS*CRW_SYND_W-1:0] err_syndrome;
+  wire [                CRW_NUM_BANKS*CRW_ROW_W-1:0] err_row;
+  wire [          CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] err_agent;
+  wire [                          CRW_NUM_BANKS-1:0] scrub_req;
+  wire [                CRW_NUM_BANKS*CRW_ROW_W-1:0] scrub_row;
+  wire [                          CRW_NUM_BANKS-1:0] scrub_ack;
+  wire                                               init_busy;
+  wire [                              CRW_ROW_W-1:0] init_row;
+  wire [                          CRW_NUM_HARTS-1:0] inj_armed;
+  wire [                 CRW_NUM_HARTS*CRW_CW_W-1:0] inj_flip;
+  wire [                          CRW_NUM_HARTS-1:0] inj_double;
+  wire [                          CRW_NUM_HARTS-1:0] inj_used;
 
   // ---------------------------------------------------------------- unit ready and valid
-  wire                                    hart0_req_ready;
-  wire                                    hart0_rsp_valid;
-  wire                                    hart0_csr_req_ready;
-  wire                                    hart0_csr_rsp_valid;
-  wire                                    hart1_req_ready;
-  wire                                    hart1_rsp_valid;
-  wire                                    hart1_csr_req_ready;
-  wire                                    hart1_csr_rsp_valid;
-  wire                                    axs_awready;
-  wire                                    axs_wready;
-  wire                                    axs_bvalid;
-  wire                                    axs_arready;
-  wire                                    axs_rvalid;
+  wire                                               hart0_req_ready;
+  wire                                               hart0_rsp_valid;
+  wire                                               hart0_csr_req_ready;
+  wire                                               hart0_csr_rsp_valid;
+  wire                                               hart1_req_ready;
+  wire                                               hart1_rsp_valid;
+  wire                                               hart1_csr_req_ready;
+  wire                                               hart1_csr_rsp_valid;
+  wire                                               axs_awready;
+  wire                                               axs_wready;
+  wire                                               axs_bvalid;
+  wire                                               axs_arready;
+  wire                                               axs_rvalid;
 
   // ---------------------------------------------------------------- CSR split
   // Numbers in the ECC block go to crw_ecc, every other number to the hart's
   // PMP. Each side answers only its own requests, one cycle later.
-  wire                                    hart0_csr_ecc;
-  wire                                    hart1_csr_ecc;
-  wire [                  CRW_XLEN-1:0]   hart0_csr_rsp_rdata;
-  wire [                  CRW_XLEN-1:0]   hart1_csr_rsp_rdata;
-  wire                                    hart0_csr_rsp_error;
-  wire                                    hart1_csr_rsp_error;
-  wire                                    ecc0_rsp_valid;
-  wire                                    ecc1_rsp_valid;
-  wire [                  CRW_XLEN-1:0]   ecc0_rsp_rdata;
-  wire [                  CRW_XLEN-1:0]   ecc1_rsp_rdata;
-  wire                                    ecc0_rsp_error;
-  wire                                    ecc1_rsp_error;
+  wire                                               hart0_csr_ecc;
+  wire                                               hart1_csr_ecc;
+  wire [                               CRW_XLEN-1:0] hart0_csr_rsp_rdata;
+  wire [                               CRW_XLEN-1:0] hart1_csr_rsp_rdata;
+  wire                                               hart0_csr_rsp_error;
+  wire                                               hart1_csr_rsp_error;
+  wire                                               ecc0_rsp_valid;
+  wire                                               ecc1_rsp_valid;
+  wire [                               CRW_XLEN-1:0] ecc0_rsp_rdata;
+  wire [                               CRW_XLEN-1:0] ecc1_rsp_rdata;
+  wire                                               ecc0_rsp_error;
+  wire                                               ecc1_rsp_error;
 
   assign hart0_csr_ecc = h0_csr_req_addr[CRW_CSR_ADDR_W-1-:CRW_CSR_BLOCK_W] == CRW_CSR_ECC_BLOCK;
   assign hart1_csr_ecc = h1_csr_req_addr[CRW_CSR_ADDR_W-1-:CRW_CSR_BLOCK_W] == CRW_CSR_ECC_BLOCK;

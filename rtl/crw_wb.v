@@ -91,13 +91,13 @@ module crw_wb (
   // A word is poisoned when a byte the load takes from the bank lies in a word
   // read with a UE. A kept word carries the flag of its earlier pass, where
   // its forwarded bytes were already taken out.
-  wire [CRW_WORD_BYTES-1:0] size_bytes;
+  wire [  CRW_WORD_BYTES-1:0] size_bytes;
   wire [2*CRW_WORD_BYTES-1:0] need_bytes;
-  wire [CRW_DW_WORDS-1:0] word_ue;
-  wire [CRW_DW_WORDS-1:0] word_poison;
-  wire load_ue;
-  wire atom_ue;
-  wire ue_fault;
+  wire [    CRW_DW_WORDS-1:0] word_ue;
+  wire [    CRW_DW_WORDS-1:0] word_poison;
+  wire                        load_ue;
+  wire                        atom_ue;
+  wire                        ue_fault;
 
   assign size_bytes = (wb_size == CRW_SIZE_B) ? 4'b0001 :
                       (wb_size == CRW_SIZE_H) ? 4'b0011 : 4'b1111;
@@ -119,8 +119,8 @@ module crw_wb (
 
   // The UE terms bypass the data path and meet it only at the final zero
   // gate, so they add no level to the load data.
-  assign load_ue  = (wb_class == CRW_CLASS_LOAD) & (|word_poison);
-  assign atom_ue  = (wb_class == CRW_CLASS_ATOMIC) & st_rue_wb;
+  assign load_ue = (wb_class == CRW_CLASS_LOAD) & (|word_poison);
+  assign atom_ue = (wb_class == CRW_CLASS_ATOMIC) & st_rue_wb;
   assign ue_fault = load_ue | atom_ue;
 
   // ---------------------------------------------------------------- lane select
