@@ -5,6 +5,7 @@
 module crw_ord_chk (
     clk,
     rst_ni,
+    init_busy,
     bar_set_is,
     bar_loads_is,
     ldq_valid,
@@ -34,6 +35,7 @@ module crw_ord_chk (
 
   input logic                              clk;
   input logic                              rst_ni;
+  input logic                              init_busy;
 
   // ---------------------------------------------------------------- ports
   input logic                              bar_set_is;
@@ -63,7 +65,7 @@ module crw_ord_chk (
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) active_q <= 0;
-    else active_q <= bar_active ? active_q + 1 : 0;
+    else active_q <= bar_active ? active_q + (init_busy ? 0 : 1) : 0;
   end
 
   // The reset also disables every assertion, which Verilator reports as a
@@ -132,4 +134,9 @@ module crw_ord_chk (
 
 endmodule
 
-bind crw_ord crw_ord_chk u_ord_chk (.*);
+// The barrier bound does not count the cycles of an initialization, in which
+// the crossbar grants nothing.
+bind crw_ord crw_ord_chk u_ord_chk (
+    .*,
+    .init_busy(crw_top.init_busy)
+);

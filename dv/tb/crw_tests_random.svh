@@ -248,6 +248,8 @@ class crw_test_latency extends crw_test;
     crw_log::note($sformatf("%0d loads in %0d cycles, stores held at the port in %0d cycles", issued,
                             crw_log::now - start, h[0].store_stalls));
     crw_log::measure(amos ? "worst_load_latency_amo" : "worst_load_latency", worst, "8", worst <= 8);
+    crw_log::checks++;
+    if (worst > 8) crw_log::fail("worst-case load latency", 0, 0, "-", 0, "8 cycles or fewer", $sformatf("%0d cycles", worst));
   endtask
 endclass
 
@@ -280,6 +282,10 @@ class crw_test_throughput extends crw_test;
     for (int k = 0; k < 2; k++) begin
       real rate = real'(h[k].accepted - acc0[k]) / real'(cycles);
       crw_log::measure($sformatf("accesses_per_cycle_%s_hart%0d", name, k), rate, "0.85", rate >= 0.85);
+      crw_log::checks++;
+      if (rate < 0.85)
+        crw_log::fail($sformatf("accesses per cycle, %s", name), k, 0, "-", 0, "0.85 or more",
+                      $sformatf("%0.3f", rate));
     end
     h[0].wait_quiet();
     h[1].wait_quiet();
