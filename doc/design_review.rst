@@ -49,8 +49,10 @@ as did the proofs. The timing named here was met in the last runs of
      - The RMW takes exactly two cycles. The ALU works from the macro output,
        the write is at the end of t+1 and the bank grants nothing else in
        t+1.
-     - Tests ``amo_lw`` and ``amo_lrsc_counter``; crw_bxb proof
-       (``a_rmw_quiet``); the AMO path is timed by ``make synth``
+     - Tests ``amo_lw`` and ``amo_lrsc_counter``; since the SECDED change
+       the crw_bank proof of the fill registers (the crw_bxb proof
+       ``a_rmw_quiet`` of release 1.0 is gone with the read-modify-write);
+       the AMO path is timed by ``make synth``
    * - DR-3
      - A byte store is committed at the head and its even half is granted in
        cycle c. A second byte store to the same word is committed in c and
@@ -184,3 +186,136 @@ as did the proofs. The timing named here was met in the last runs of
        goes to the other word, because the LR holds its own bank.
      - Tests ``lrsc_steady``, ``lrsc_steady_both`` and ``r2_guard_steady``;
        crw_protocol model, ``make model``
+
+2. Review of the SECDED change
+==============================
+
+The SECDED change was reviewed in the same way before its design work, from
+the requirements, the released design documents and the first form of the
+change. That form made partial writes and AMOs two-cycle read-modify-writes
+in the bank, wrote a corrected word again in a third cycle, and allowed one
+read-modify-write per bank in seven cycles. Every finding was shown with a
+failing case and the change was fixed before design work. The fixes are part
+of the interface specification (section 10) and of the Crowthorne-LSU
+microarchitecture document (sections 4, 5 and 14).
+
+The findings are listed below with their severity, their fix and the test or
+run that covers them. The tests are top-level tests of ``make test``, and
+their results are recorded in the test plan and the known-issues list, not
+here. ``make synth`` and ``make pnr`` have not yet been run on the design of
+this change.
+
+.. list-table:: Findings on the SECDED change
+   :header-rows: 1
+   :widths: 6 40 12 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - S-1
+     - An AMOADD reads word W with one flipped bit. The corrected old value V
+       is loaded into the write-back register of the bank, the AMO writes
+       V+1, and the write-back later writes V over it. In a second case a
+       load finds a CE in flag F in cycle t, a store to F is granted in t+1,
+       the register loads the old F at the same edge and writes it back
+       later, so the store is lost and the poller spins.
+     - Data corruption
+     - A write to the word of the write-back register empties it, and a
+       write in its loading cycle keeps it from being loaded, because the
+       write stores a fresh codeword. Initialization writes empty it too.
+       Fill registers take every write to their word.
+     - Tests ``ecc_s1_amo_writeback``, ``ecc_s1_store_loading``,
+       ``ecc_s1_init_pending`` and ``ecc_writeback_hit``
+   * - S-2
+     - An AMO is granted at bank 3 in t. In t+1 no agent requests bank 3, so
+       the scrubber reads the macro in the cycle in which the AMO must
+       write, and one of the two accesses is lost.
+     - Data corruption
+     - Every grant takes one macro cycle. Partial writes and AMOs take a
+       fill grant and a write grant, and scrub reads and write-backs use
+       only cycles in which the bank grants nothing and no initialization
+       runs.
+     - Tests ``ecc_s2_scrub_after_amo``, ``ecc_s2_scrub_after_fill`` and
+       ``ecc_scrub_pass``
+   * - S-3
+     - The other hart's partial store meets a CE at the hot bank, its
+       read-modify-write blocks the bank for two cycles, and the load of the
+       worst case answers in C9. A stuck bit in the hot word makes this
+       permanent.
+     - Missed target
+     - Partial writes and AMOs are split into a fill grant and a write grant
+       of one macro cycle each, so a correction never adds a bank cycle. An
+       own-turn flag keeps a drain half to one turn ahead of its own hart's
+       load over both grants. The bound is C7 with AMOs and bit errors.
+     - Test ``latency_ecc``; the derivation in section 14 of the
+       microarchitecture document
+   * - S-4
+     - Hart 0 arms a two-bit injection for a self-test. The next write at any
+       bank is a DMA beat to a frame word, which becomes uncorrectable, so
+       hart 1's control loop takes load faults and hart 0 never sees its own
+       error. Hart 1 writing the register in the same cycle overwrites hart
+       0's arming without a trace.
+     - Data corruption
+     - Each hart has its own injection register, which applies to the next
+       write grant of that hart only and reports when it was applied. Writes
+       of both harts to one ECC register in a cycle are applied in turn.
+     - Tests ``ecc_s4_inject_both``, ``ecc_inject`` and
+       ``ecc_csr_same_cycle``
+   * - S-5
+     - With the correction outside the AMO cycle, the encoder after the ALU
+       in the second RMW cycle adds 1.2 to 1.8 ns at the slow corner to a
+       path with 0.85 to 1.97 ns of slack.
+     - Timing
+     - The AMO result is computed in the cycle of the write grant from the
+       fill register, so the path starts at registers and holds the ALU, the
+       encoder and the macro setup but not the macro clock-to-output.
+     - Path reports of ``make synth`` and ``make pnr`` for the write-grant
+       path and the C1 decode path. Not yet run on this change
+
+The review estimated about 0.88 accesses per cycle per hart with every store
+partial, for the mix with 30% stores, against the target of 0.85. It found
+the encoder in C0 and the decoder in C1 within the clock, by estimate. The
+first form would also have let a read-modify-write wait some 17 cycles at a
+hot bank, against the rule of two grants, and the split into two grants
+removes this as well. A stream of stores only was not part of the review.
+The drain writes one store at a time, so such a stream with partial stores
+falls far below the target (microarchitecture, section 15).
+
+The fixes of DR-2 and R2-5, and the AMO part of the fix of DR-7, rest on the
+two-cycle read-modify-write and the AMO spacing of release 1.0, which this
+change removes. Their failing cases are met in the new design by the fill
+registers (microarchitecture, section 5.2) and by the bound of S-3, and
+their tests stay in the list.
+
+2.1 Found during the design
+---------------------------
+
+One further fault of the change was found by computation while the
+specification was written, after the review. It is listed below in the same
+form.
+
+.. list-table:: Finding during the design of the SECDED change
+   :header-rows: 1
+   :widths: 6 40 12 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - S-6
+     - Both harts issue stores only, to uniformly random banks, with byte,
+       halfword and word stores in equal shares. A partial word takes a fill
+       grant, one empty cycle and a write grant, and the drain writes one
+       store at a time, so each hart drains at most one partial store in
+       three cycles and accepts about 0.40 accesses per cycle.
+     - Missed target
+     - Fills of the next two committed stores are made ahead of the
+       in-order writes (microarchitecture, section 4). This raises the
+       figure to 0.70, still below 0.85. A copy with two fill registers per
+       lane and bank reached 0.82 and is not in the design. The miss is in
+       the known-issues list.
+     - Test ``throughput_widths``
+
