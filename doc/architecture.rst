@@ -7,10 +7,13 @@ Crowthorne-LSU microarchitecture
 
 Crowthorne-LSU is the load-store unit and 128 KiB data TCM of a dual-hart
 RV32IMAC MCU. Two hart ports and one 64-bit AXI4 slave port share eight
-32-bit SRAM banks. Each hart has its own issue pipeline, load queue, store
-buffer, PMP checker and writeback. The three agents meet only at the
-crossbar, which arbitrates every bank on its own. The ports and what is seen
-at them are specified in the Crowthorne-LSU interface specification.
+SRAM banks, which store every 32-bit word with seven check bits of a SECDED
+code. Each hart has its own issue pipeline, load queue, store buffer, PMP
+checker and writeback. The three agents meet only at the crossbar, which
+arbitrates every bank on its own. A shared ECC unit holds the error
+registers and drives scrubbing, initialization and error injection. The
+ports and what is seen at them are specified in the Crowthorne-LSU interface
+specification.
 
 ::
 
@@ -23,9 +26,13 @@ at them are specified in the Crowthorne-LSU interface specification.
                                             v
                         bxb: 8 per-bank round-robin arbiters
                                             v
-                   bank 0 .. bank 7 (2 x 4096x16 SRAM each) + amo
+                   bank 0 .. bank 7 (3 SRAM macros each) + amo
                                             v
                          return paths to wb 0, wb 1 and axs
+
+   CSR 0, CSR 1 --> ecc --> scrub, init, injection --> banks, bxb
+                     |
+                     +--> ecc_irq
 
 The block runs on one clock (``clk``, 64 MHz in the reference flow on IHP
 SG13G2). Reset is described in section 13.
@@ -63,23 +70,33 @@ logic is split into sub-modules of its unit. The units are listed below.
    crw_mpu   hart    PMP registers and CSR path, check of both words of an access in BK
    crw_ldq   hart    8-entry load queue, replay select, same-word order, waits
    crw_stb   hart    8-entry store buffer, store-data alignment, forwarding, merge,
-                     in-order drain, atomics at the head, dead entries
+                     in-order drain, fill-ahead candidates, atomics at the head, dead
+                     entries
    crw_ord   hart    FENCE and aq barrier, fault cause
    crw_wb    hart    Return select, forwarding merge, lane select, sign extension,
                      misaligned join, one response per cycle
-   crw_bxb   block   Per-bank request select, drain-first rules, 3-agent round robin,
-                     guard hold, RMW blocking, return routing
-   crw_bank  bank    SRAM wrapper control, byte masks, RMW sequencing, output register
+   crw_bxb   block   Per-bank request select, drain-first rules and own-drain turn,
+                     3-agent round robin, fill and write phases, fill-ahead, guard
+                     hold, injection select, return routing
+   crw_bank  bank    SRAM wrapper control, encoder and decoder, fill and write-back
+                     registers, scrub and initialization writes, output register
    crw_amo   block   AMO ALU per bank, LR/SC reservations and guards of both harts
    crw_axs   block   AXI4 slave, burst address generation, DMA lane, read buffer
+   crw_ecc   block   ECC registers, error record and counters, scrubber, initialization,
+                     injection registers, interrupt
    ========= ======= ====================================================================
 
 crw_hart holds the units of one hart and crw_top the rest. crw_stb_fwd and
-crw_axs_agen are sub-modules of crw_stb and crw_axs. The SRAM and the reset
-synchronizer sit behind wrappers (``crw_ram_4096x32``, ``crw_rst_sync``). The
-SRAM wrapper of each bank holds two ``RM_IHPSG13_1P_4096x16_c3_bm_bist``
-macros side by side, with the BIST pins tied off and ``A_DLY`` tied high. The
-bit mask of the macro gives byte writes without a read.
+crw_axs_agen are sub-modules of crw_stb and crw_axs, and the combinational
+encoder and decoder (``crw_ecc_enc``, ``crw_ecc_dec``) are modules of their
+own used by crw_bank. The SRAM and the reset synchronizer sit behind wrappers
+(``crw_ram_4096x39``, ``crw_rst_sync``). The SRAM wrapper of each bank holds
+two ``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macros for the data and one
+``RM_IHPSG13_1P_4096x8_c3_bm_bist`` for the check bits, whose bit 7 is
+written as 0 and not read. The BIST pins are tied off and ``A_DLY`` is tied
+high. Every write is a whole codeword, so the bit masks are tied on inside
+the wrapper. The eight check-bit macros are estimated to add about
+1.2 mm2 to the 4.1 mm2 of the data macros. No layout of them has been made.
 
 3. Per-hart pipeline
 ====================
@@ -97,7 +114,8 @@ is listed below.
    ====== ====== ======================================================================
    IS     C0     Slot select, address decode, bank request, LDQ or STB allocation,
                  fence registration
-   BK     C1     SRAM access, PMP check, forwarding lookup, same-word and barrier checks
+   BK     C1     SRAM access and decode, PMP check, forwarding lookup, same-word and
+                 barrier checks
    WB     C2     Return select, forwarding merge, lane select and sign extension,
                  response
    ====== ====== ======================================================================
@@ -158,9 +176,22 @@ even-bank half and an odd-bank half, or one atomic. The DMA lane carries one
 64-bit beat split the same way. Halves with no bytes are never presented and
 are done at allocation.
 
+A half whose byte mask covers its whole 32-bit word, and an SC, is written
+with one WRITE grant. A half with one to three bytes, and every AMO, is
+written in two phases. The crossbar first requests a FILL, which reads the
+word into the fill register of that lane at the bank (section 5.2). From the
+second cycle after the FILL grant it requests the writing grant, a MERGE for
+a half and an AMO for an atomic. Loads, LRs and DMA read halves are READ
+grants. The crossbar keeps the phase of every half of the three writing
+lanes until its writing grant, also across cycles in which the half is held
+by a guard or not presented, and reset clears it. ``st_gnt`` and ``dma_gnt``
+are raised for a writing grant or a READ and never for a FILL, so the store
+buffer and the AXI slave still see one grant per half, and ``wr_gnt`` and
+``wr_last`` follow the writing grant.
+
 At each bank every agent offers at most one request. When both lanes of a
-hart target the bank, the hart offers its load, except that the drain half
-goes first in two cases:
+hart target the bank, the hart offers its load, except that the drain half,
+in either phase, goes first in two cases:
 
 * the store buffer of the hart is full;
 * the half has already given way once to its own hart's load at that bank.
@@ -169,13 +200,29 @@ A half has given way only in a cycle in which the load was granted at that
 bank while the half was presented. A load that was offered and lost to
 another agent does not count, because otherwise every buffered entry with a
 half in the bank could take one more turn from the same load. The rule keeps
-a hart that polls a word in the bank from holding back its own store forever,
-and costs a load at most one turn.
+a hart that polls a word in the bank from holding back its own store forever.
+The flag is cleared when the half is granted in either phase, so each phase
+can give way once.
+
+A half with two phases could take two turns from one waiting load, one with
+its FILL and one with its writing grant, and a partial half keeps the store
+buffer full after its FILL. The crossbar therefore keeps an own-turn flag
+per hart and bank. It is set when a store half of the hart is granted there,
+in either phase, while a load of the hart requests the bank, and it is
+cleared when a load of the hart is granted there or no load of the hart
+requests the bank. While it is set no half goes first. The select of a hart
+at a bank is::
+
+   st_first = st_hit & (~ld_hit | ((st_full | gave_way) & ~own_turn))
+
+A load therefore loses at most one turn to its own drain in its whole wait,
+whichever phase or half takes it.
 
 The bank then grants round robin among the three agents, and the pointer
-moves past the agent granted. A cycle with no grant does not move the
-pointer. An agent that keeps requesting a bank is granted within two grants
-to others.
+moves past the agent granted. A FILL and a writing grant each count as a
+grant. A cycle with no grant does not move the pointer. An agent that keeps
+requesting a bank, for a FILL or a write, is granted within two grants to
+others.
 
 A 64-bit drain or beat is complete when both halves have been granted, and
 the halves may be granted in different cycles. A lane keeps presenting the
@@ -183,28 +230,243 @@ same drain or beat until both halves are done, so the writes of one agent
 reach every word in their issue order. Writes are single-copy atomic for an
 aligned 32-bit word only.
 
+With only the head on the store lane, a hart would write a stream of partial
+stores at one store every three cycles at best (FILL, an empty cycle and
+MERGE). The writes must stay in program order, but the fills are reads and
+may run ahead. Each store buffer therefore presents the next
+``CRW_PF_DEPTH`` (2) entries after its head as fill-ahead candidates
+(``pf_valid``, ``pf_dwaddr``, ``pf_wmask``). A candidate is valid only when
+it and every entry between the head and it are committed plain stores that
+are neither dead nor merged slots. A merged slot ends the run, so candidate
+0 is always the entry that becomes the head when the head leaves. The
+fields come from registered state and follow merges into the candidate.
+
+The crossbar keeps a fill phase for every half of every candidate, as it
+does for the head. A candidate half with a partial mask requests a FILL at
+its bank, on the lane of its hart, when all of these hold:
+
+* it has no fill yet and the fill register of the lane at that bank belongs
+  to its entry;
+* neither a load nor the head half of the hart requests that bank;
+* the head of the hart is presented on the store lane;
+* no initialization runs.
+
+The FILL of a candidate is thus the lowest request of its hart at the bank
+and never takes a turn from the hart's own load or head. Under the round
+robin it is an ordinary grant of the hart. It is not gated by a guard,
+because it writes nothing and the fill register takes every later write to
+its word (section 5.2).
+
+The fill register of a lane at a bank belongs to the earliest entry, in the
+order head, candidate 0, candidate 1, that has an unwritten half at that
+bank which needs a fill (a partial mask or an AMO). A register is therefore
+never taken from an entry that still needs it, and the head always owns the
+registers it needs, so the rule cannot deadlock. Candidates wait while the
+head is not presented, because an atomic head that has not yet been offered
+has no known bank. A head held by a guard is still presented and keeps its
+registers.
+
+The phases move up on every departure of the head, whatever its kind, that
+is in the cycle in which all its remaining halves are granted: the last
+writing grant of a plain store, the read of an LR, the grant of an SC
+whether it succeeds or not, and the writing grant of an AMO. Candidate 0
+becomes the head, candidate 1 becomes candidate 0 and the last candidate
+starts empty. A head half whose fill is ready is requested as a MERGE at
+once, and one whose FILL was granted in the previous cycle waits one cycle
+as before. Reset clears every phase. The bounds of the crossbar are those of
+the head alone, because a candidate never delays a load or the head of its
+hart.
+
 While an LR/SC guard is active (section 9), the crossbar holds back writes of
-the other agents to the guarded granule. A held write offers no request, so
-it cannot take priority from loads of its own hart.
+the other agents to the guarded granule. The hold gates the request in both
+phases, so a held half neither fills nor writes, and a half that filled
+before the guard armed keeps its phase and writes after the guard. A held
+write offers no request, so it cannot take priority from loads of its own
+hart. The FILL is held as well, so that a held write takes no turn from the
+SC that the guard protects at the banks of the granule, and the hold stays a
+single gate on the request of the half. The FILL of a fill-ahead candidate
+is not gated, so a store can reach the head with its fill already made and
+then be held for its writing grant only.
 
-A hart offers a read-modify-write AMO on its store lane only 6 or more cycles
-(``CRW_AMO_SPACING``) after its previous AMO was granted. The crossbar never
-refuses an AMO to protect a load.
+No grant blocks a bank for a second cycle, so the crossbar never refuses an
+AMO and a hart issues its AMOs without spacing. The spacing of six cycles between
+the AMO grants of a hart (``CRW_AMO_SPACING``) and its counter in crw_stb are
+removed.
 
-5. Banks and read-modify-write
-==============================
+While an initialization runs (``init_busy``), the crossbar gates every agent
+request, so nothing is granted and the round-robin pointers do not move.
 
-A bank is two 4096 x 16 macros side by side. Byte writes use the bit mask.
-A read granted in cycle t uses the macro edge at the end of t, and the word
-is loaded into the output register at the end of t+1.
+For each hart whose injection is armed (``inj_armed``), the crossbar marks
+the first writing grant of the store lane of that hart, a WRITE of a half, a
+successful SC, a MERGE or an AMO. It raises ``bank_inj`` at that bank and
+``inj_used`` to crw_ecc, and when both halves are granted in one cycle it
+marks the even half only. An AMO whose fill register holds a UE and a MERGE
+whose fill register holds a UE and whose mask is not all ones are passed
+over, because they write nothing or poison.
 
-An AMO holds its bank for a two-cycle read-modify-write. The read is granted
-in t. In t+1 the ALU in crw_amo computes from the macro output, the new value
-is written at the end of t+1, and the bank grants nothing else in t+1. The
-old value is loaded into the output register at the end of t+1 and returns
-in WB like a load. This path holds the SRAM clock-to-output of 8.97 ns at the
-slow corner, a 32-bit ALU and the data setup of the macro in one cycle, so it
-is the first path checked in synthesis. LR and SC use one bank cycle.
+The UE flags of reads travel with the data: ``ld_rue``, ``st_rue`` and
+``dma_rue`` two cycles after the grant, and ``lr_ue`` to crw_amo for an LR
+that returns a UE. ``dma_poison`` comes with ``dma_gnt`` when the grant is a
+MERGE of the DMA lane whose fill register holds a UE and whose mask is not
+all ones.
+
+5. Banks and error correction
+=============================
+
+5.1 Bank datapath
+-----------------
+
+A bank is one ``crw_ram_4096x39`` with one 39-bit codeword per row, which
+holds the data in bits 31:0 and the seven check bits of the Hsiao code of
+section 10.1 of the interface specification in bits 38:32. Every grant takes one macro cycle, and
+the macro edge at the end of the grant cycle t reads or writes.
+
+A READ or FILL granted in t reads at the end of t. In t+1 the decoder
+(``crw_ecc_dec``) sits between the macro output and the bank output register
+for a READ, or the fill register of the lane for a FILL. It corrects one bit
+and flags a CE or a UE. The output register takes the corrected word and the
+UE flag at the end of t+1, so load-to-use stays at 2 cycles. The error event
+of the read (CE, UE, syndrome, row and agent) is registered with the output
+register and reaches crw_ecc in t+2, for every READ, FILL and scrub read.
+
+A writing grant selects and encodes its data in t:
+
+* a WRITE takes the lane data;
+* a MERGE takes the bytes of its mask from the lane data and the others from
+  the fill register of its lane;
+* an AMO takes the result of the ALU in crw_amo, which works from the fill
+  register of its lane (``amo_old``) and the lane data.
+
+The encoder (``crw_ecc_enc``) computes the check bits. A MERGE whose fill
+register holds a UE and whose mask is not all ones inverts all seven check
+bits, so the word is written poisoned, and an AMO whose fill register holds
+a UE writes nothing. A MERGE whose mask became whole through a merge into
+its entry after the FILL stays a MERGE, because its grant must free the fill
+register, but it replaces every byte and is written clean. The poison rule
+therefore looks at the mask and not only at the operation. When
+``bank_inj`` is set the injection mask of the hart of the lane is XORed into
+the codeword. The macro writes at the end of t. The old value of an AMO and
+its UE flag pass through a register, so they are in the output register in
+t+2 like the word of a READ.
+
+The cycles of a bank access are listed below. None of the paths has been
+through synthesis yet in this form (design review, S-5).
+
+.. table:: Bank access cycles
+
+   ====== ===================================================================
+   Cycle  Work
+   ====== ===================================================================
+   t      Arbitration, lane select, merge or AMO ALU, encoder, injection XOR,
+          macro setup (writing grant); arbitration and macro setup (READ,
+          FILL)
+   t+1    Macro clock-to-output, decoder, output or fill register
+   t+2    Return select to WB or the AXI slave, error event to crw_ecc
+   ====== ===================================================================
+
+The writing path starts at registers (the fill register, the lane data and
+the request registers of the arbitration) and holds the ALU and the encoder
+in the same cycle as the arbitration. It no longer holds the macro
+clock-to-output, which took 8.95 ns of the 13.89 ns of the release AMO path
+(synthesis and layout results, section 10). In t+1 the decoder comes after
+the clock-to-output, where the release layout had 5.43 ns of slack from the
+macro output to the output register in synthesis (synthesis and layout
+results, section 4).
+
+5.2 Fill registers
+------------------
+
+Each bank has one fill register per writing lane (store lane of hart 0,
+store lane of hart 1 and the DMA lane), with a valid bit, the row, the data
+and a UE flag. A FILL granted in t loads it at the end of t+1 with the
+corrected word and the UE flag of the read, except that a macro write to the
+same row in t+1 wins over the read data, because the macro read in t does
+not yet see it. While the register is valid every macro write to its row
+updates it, whoever makes it (an agent write, a write-back or an
+initialization write). The data becomes the word written (after the merge and
+before any injection), and the UE flag becomes set for a poisoned write or
+an injection that flips two bits, and clear otherwise. The writing grant of
+the lane frees the register, and reset clears it.
+
+The register therefore always holds the value that the word has in the
+macro, corrected, and the writing grant merges over the word as it is at
+that grant. An AMO is atomic at its writing grant, and a write of another
+agent between the two grants is never lost. The bank checker and the
+fill-register proof state this as an invariant: a valid register has the UE
+flag of the decoded macro word at its row and, when that flag is clear, its
+corrected data. A bit error that appears in the macro between the FILL and
+the writing grant is not seen by the register, and the write replaces it.
+
+5.3 Write-back register
+-----------------------
+
+Each bank has one write-back register (valid, row, data). It is loaded at
+the end of t+1 when the read of t (READ, FILL or scrub read) found a CE, the
+register is empty and no macro write to that row happens in t+1. It writes
+``encode(data)``, with no injection, in a cycle with no agent grant and no
+initialization, before any scrub read.
+
+A macro write to its row while it is valid, by an agent or by an
+initialization, empties it. Unlike a fill register it does not take the new
+value. The write has just stored a fresh codeword, so there is nothing left
+to correct, and writing the new value again would remove an error that an
+injection has put into the word on purpose. The same holds for the write in
+the loading cycle, which is why the register is then not loaded at all.
+Because the write-back uses only idle cycles it never delays an access and
+no write can be lost behind it.
+
+5.4 Scrub reads and initialization
+----------------------------------
+
+A bank makes a scrub read of ``scrub_row`` in a cycle with no agent grant,
+no write-back and no initialization when crw_ecc requests one
+(``scrub_req``), and it raises ``scrub_ack`` in that cycle. The scrub read is
+decoded like a READ and reports its error event with agent 3. It takes the
+same macro cycle as the read of an agent would have, so scrubbing never
+delays an access.
+
+While ``init_valid`` is set the bank writes the zero codeword at
+``init_row`` in every cycle. The crossbar grants nothing then. The fill
+registers of that row follow the write (data 0, UE clear), and a write-back
+register at that row is emptied.
+
+The uses of a bank cycle, in order of priority, are an initialization write,
+an agent grant, a write-back and a scrub read.
+
+5.5 ECC unit
+------------
+
+crw_ecc holds the ECC registers of section 10.9 of the interface
+specification. crw_top sends a CSR request of a hart whose number has bits
+[11:4] equal to ``CRW_CSR_ECC_BLOCK`` (0x7C) to crw_ecc and every other one
+to the PMP of the hart, and ORs the two responses. When both harts write one
+register in a cycle, the write of hart 0 is applied and then that of hart 1,
+and each response carries the value from before the cycle. ``eccinj`` is
+kept per hart.
+
+The error events of the eight banks arrive in t+2 of their reads. The
+counters add the CEs and UEs of the cycle, saturating, after a CSR write of
+the same cycle. The record takes the UE of the lowest bank, or else the CE of
+the lowest bank, after a clearing write of the same cycle, and sets the
+overflow bit as the interface specification states. ``ecc_irq`` is a
+register of the record and the enables.
+
+The scrubber has one interval counter and, per bank, a row pointer, a
+pending flag and a wrapped flag. While scrubbing is enabled the counter sets
+every pending flag each INTERVAL + 1 cycles, and ``scrub_req`` is the
+registered pending flag. ``scrub_ack`` clears the flag of its bank and
+advances its pointer. A pointer that wraps from 4095 to 0 sets the wrapped
+flag of its bank, and when all eight are set PASSES is incremented and the
+flags are cleared. Clearing SCRUB clears the pending flags and holds the
+counter, and the pointers are kept.
+
+A write of INIT sets the registered ``init_busy`` and ``init_row`` for 4096
+cycles from the next cycle. The injection outputs (``inj_armed``,
+``inj_flip``, ``inj_double``) are taken from the ``eccinj`` register of each
+hart. ``inj_flip`` is the 39-bit mask of BIT_A and BIT_B, and ``inj_double``
+is set only when the mask holds two bits, because the fill registers take it
+as the UE flag of the word written. ``inj_used`` clears ARM and sets DONE,
+before a CSR write of the same cycle is applied.
 
 6. Store buffer
 ===============
@@ -278,9 +540,13 @@ unperformed LR, SC or AMO, waits on that entry and replays when it changes.
 ---------------------
 
 The head drains a committed plain store by presenting its halves on the store
-lane, and frees the entry when both halves are done. A committed atomic at the
-head takes an IS slot and performs on the store lane, and its entry is freed
-when it is granted.
+lane, and frees the entry when both halves are done. A half is done at its
+writing grant, and the crossbar keeps the phase of a partial half. The two
+entries after the head are presented as fill-ahead candidates while they
+qualify (section 4), so their fills can be made before they reach the head. A
+committed atomic at the head takes an IS slot and performs on the store lane.
+An AMO keeps the slot from its FILL to its AMO grant, and the entry of an
+atomic is freed at its writing grant.
 
 6.5 Dead entries and squash
 ---------------------------
@@ -342,12 +608,19 @@ is satisfied. crw_agu turns FENCE.TSO into the sets of FENCE RW,RW.
 ------------------------
 
 crw_amo has one ALU per bank for swap, add, and, or, xor, min, max, minu and
-maxu. It holds one reservation per hart on a 64-bit granule (``dwaddr``). An
-LR sets the reservation of its hart when it is granted. An SC succeeds,
+maxu. The ALU computes in the cycle of the AMO grant from the fill register
+of the lane (``amo_old``) and the operand, and the bank encodes and writes
+the result in the same cycle. An AMO whose fill register holds a UE writes
+nothing but is still reported as a write (``wr_gnt``), so it clears the
+reservation of the other hart and ends a guard of its own hart like any
+write. crw_amo holds one reservation per hart on a 64-bit granule
+(``dwaddr``). An LR sets the reservation of its hart when it is granted. An SC succeeds,
 writes and answers 0 when the reservation of its hart is valid for the
 granule at the start of its grant cycle, and otherwise answers 1 without a
 write. Either outcome clears the reservation. A write of the other hart or of
-DMA to the granule clears the reservation.
+DMA to the granule clears the reservation. An LR that reads a UE
+(``lr_ue``) ends the reservation and the guard of its hart in its response
+cycle, so no SC can succeed on it.
 
 A write granted in the same cycle as an LR to the granule is ordered before
 the LR and leaves the new reservation valid. Such a write always goes to the
@@ -399,6 +672,18 @@ misalignment of an atomic above an access fault when it picks the cause.
 Response cycles, data and causes are given in sections 4.5 and 4.6 of the
 interface specification.
 
+Uncorrectable words are faulted in WB from the UE flags that come with the
+bank data. crw_wb faults a load with cause 5 and zero data when a byte it
+takes from the bank comes from a word with its ``ld_rue`` set, and bytes
+forwarded from the store buffer never fault. A misaligned load whose first
+word was granted in an earlier pass keeps the UE flag of that word with the
+kept data in the load queue. With ``st_rue`` an LR answers cause 5 and an
+AMO cause 7. Such an LR or AMO has left the store buffer at its grant, so the
+squash from its tag that the hart sends finds no entry of it and removes only
+younger operations. The barrier of an aq LR or AMO ends as for a response
+without a fault, when the store-buffer head has passed the tail recorded by
+crw_ord, which happens at its grant.
+
 11. PMP
 =======
 
@@ -420,7 +705,10 @@ returns their data in acceptance order. Write bursts are processed in order
 and B is sent when every beat of the burst has been granted. The read and
 write engines share the DMA lane one beat at a time. A read beat is issued
 only when the read buffer has room for its data, so RREADY low stalls the
-engine without loss.
+engine without loss. A read beat with ``dma_rue`` set on either half returns
+SLVERR and zero data for that beat. A write burst gets SLVERR on B when
+``dma_poison`` came with the grant of any of its halves, and SLVERR takes
+precedence over DECERR as for the other errors.
 
 13. Reset
 =========
@@ -430,9 +718,12 @@ flops with no asynchronous clear, on assertion and on release, so the SRAM
 inputs never change inside a setup window. The synchronized reset is the
 active-low asynchronous reset of every unit flop. It reaches the units two
 edges after ``rst_ni`` is first sampled low, so the units run on for two
-cycles. A write granted in those cycles is made at its grant edge, but an AMO
-granted in the second loses its write, because ``rmw_active_q`` of the bank
-is cleared before the write edge. Every ready and valid output of
+cycles. A write granted in those cycles is made at its grant edge, a MERGE
+or AMO grant included, because every grant writes at its own edge. A half
+whose FILL was granted and whose writing grant was not loses its phase and
+its fill register at reset and writes nothing. crw_ecc is reset with the
+other units, so an initialization stops after its write of the second cycle,
+and a pending write-back is dropped. Every ready and valid output of
 ``crw_top``, and every valid input, is gated with both the raw and the
 synchronized reset, so the ports are closed from the moment ``rst_ni`` falls
 until the units have left reset. The SRAM contents are not reset.
@@ -444,52 +735,67 @@ The bound holds for a load that waits on nothing but its bank, with the other
 hart requesting the same bank every cycle, DMA saturating that bank and the
 own store buffer full. Latency is counted from issue in C0. The load keeps
 the IS slot until granted (section 3.2), so no other operation of its own
-hart can take the bank from it except a drain half. The two words of a
-misaligned load wait in parallel at their own banks and follow the same
-bound.
+hart can take the bank from it except a drain half, and no AMO of its own
+hart can be offered. The two words of a misaligned load wait in parallel at
+their own banks and follow the same bound.
 
-With plain traffic the worst order of grants at the bank is listed below. The
-round-robin pointer starts past the hart, so both other agents go first.
+Every grant takes one bank cycle. A FILL and a writing grant are grants like
+a READ or a WRITE, so a partial store or AMO of the other hart, or a partial
+DMA write, uses the turn its agent would have had in the round robin and
+costs no further cycle. A bit error costs no cycle either. A CE is corrected
+in C1 of the read, and write-backs and scrub reads use only cycles in which
+the bank grants nothing. The worst order of grants at the bank, with AMOs,
+partial writes and bit errors, is listed below. The round-robin pointer
+starts past the hart, so both other agents go first.
 
-.. table:: Worst case with plain traffic
+.. table:: Worst case at the load's bank
 
    ====== ================ ===================================================
    Cycle  Granted          Reason
    ====== ================ ===================================================
    C0     other hart       Store buffer full, own drain half offered instead
-   C1     DMA              Round robin
-   C2     own drain half   The hart is next, and its half goes first
-   C3     other hart       Buffer no longer full, load offered, pointer past
-                           the hart
+                           (a load, FILL, WRITE, MERGE or AMO of the other
+                           hart)
+   C1     DMA              Round robin (a READ, FILL, WRITE or MERGE)
+   C2     own drain half   The hart is next, and its half goes first in
+                           either phase, which sets the own-turn flag
+   C3     other hart       Own-turn flag set, load offered, pointer past the
+                           hart
    C4     DMA              Round robin
    C5     load             The hart is next
    ====== ================ ===================================================
 
-The own drain can take only one turn. After its half is granted the entry
-frees once its other half is done, the buffer stays below full because the
-load holds the IS slot and no store can enter, and the next half in the bank
-has not given way, because the load was never granted ahead of it. The load
-is granted by C5 and answers in C7.
-
-An AMO of the other hart adds one cycle, because the bank grants nothing in
-the second cycle of the RMW. The AMO uses the grant the other hart would have
-had, so it costs no further turn. A hart offers an AMO only 6 or more cycles
-after its previous AMO was granted, so at most one AMO falls in the six
-cycles C0 to C5. The load is then granted by C6 and answers in C8, which
-meets the specification's limit of 8 cycles.
+The own drain takes only one turn. A partial half keeps its entry, and so the
+full buffer, after its FILL, and its MERGE is requested from C4. The
+own-turn flag set in C2 keeps that MERGE, and every other half of the hart
+at the bank, behind the load until the load is granted. The load is granted
+by C5 and answers in C7, with or without AMOs, partial writes and bit
+errors. This meets the specification's limit of 8 cycles with one cycle to
+spare, where release 1.0 needed C8 with AMOs of the other hart.
 
 The bound does not cover a load that waits for missing store data, an
-overlapping atomic or a barrier, because those waits depend on the hart. The
-latency is measured by ``make test`` (tests ``latency`` and ``latency_amo``).
-The figures above are derived and were not measured for this document.
+overlapping atomic or a barrier, because those waits depend on the hart, nor
+a load that waits while an initialization runs, because the crossbar grants
+nothing then. A FILL of a fill-ahead candidate changes none of this,
+because it is requested only when neither a load nor the head of its hart
+requests the bank and it is a grant of its hart like any other.
 
-15. Throughput estimate
-=======================
+``make test`` measured a worst case of C7 (7 cycles) in each of the tests
+``latency``, ``latency_amo`` and ``latency_ecc``, against the
+specification's limit of 8. The grant order of the table above is derived
+and was not traced in simulation.
 
-Throughput is set by the IS slot. A hart loses a slot for each replay and
-each atomic. With both harts issuing aligned accesses to uniformly random
-banks and DMA at one beat per four cycles, a load meets another request at
-its bank with a probability near 0.2:
+15. Throughput
+==============
+
+15.1 Loads and mixed traffic
+----------------------------
+
+Throughput is set by the IS slot as long as the store buffer drains as fast
+as stores arrive. A hart loses a slot for each replay and each atomic. With
+both harts issuing aligned accesses to uniformly random banks and DMA at one
+beat per four cycles, a load meets another request at its bank with a
+probability near 0.2:
 
 * the other hart, 1/8;
 * DMA, 1/4 of the cycles with two of eight banks, 1/16;
@@ -498,10 +804,61 @@ its bank with a probability near 0.2:
 A load loses about half of these meetings, so it replays with a probability
 near 0.1 and a hart sustains about 1/1.1, or 0.9, accesses per cycle. Stores
 enter the store buffer at issue without a bank request and never replay, so
-with 30% stores the replays fall to about 0.07 per access and the rate rises
-to about 0.93. The specification's target is 0.85. These are estimates and
-were not measured for this document. The measurement is ``make test`` (test
-``throughput``).
+with 30% stores the replays fall and the rate rises a little. A partial
+store takes two grants at its bank, which raises the share of cycles in
+which a load meets another request, and the estimate for 30% stores, every
+one partial, is about 0.88.
+
+15.2 Streams of stores
+----------------------
+
+The store lane writes one store at a time in program order. Without
+fill-ahead a partial word holds the lane for at least three cycles (FILL,
+the cycle after it and MERGE), so a stream in which a share p of the words
+written is partial drains at about 1/(1 + 2p) stores per cycle once the
+store buffer is full. Release 1.0 wrote a partial word in one grant through
+the bit mask of the macro and drained one store per cycle in such a stream.
+Fill-ahead (section 4) makes the FILLs of the next two entries while the
+head waits for its write, so a partial store whose fill is ready writes in
+the cycle after the previous write.
+
+The rates measured by ``make test`` with the test ``throughput_widths``
+(seed 516) before and after fill-ahead are listed below, for hart 0 and
+hart 1. The stores are aligned bytes, halfwords and words in equal shares,
+or bytes and halfwords only in the last row. The specification's target is
+0.85 accesses per cycle per hart.
+
+.. table:: Measured throughput
+
+   ================================= ================= ===================
+   Mix                               Before fill-ahead Fill-ahead, depth 2
+   ================================= ================= ===================
+   Loads                             0.891 / 0.891     0.891 / 0.891
+   30% stores                        0.908 / 0.904     0.913 / 0.911
+   Stores only                       0.395 / 0.400     0.705 / 0.704
+   Stores only, every store partial  0.314 / 0.313     0.620 / 0.635
+   ================================= ================= ===================
+
+Release 1.0 measured 0.897 for the stores-only mix of the test
+``throughput``, whose partial words then took one grant.
+
+A second attempt was measured on a copy of the design and is not part of
+it. With two fill registers per lane and bank and four candidates, the
+stores-only mix reached 0.816 / 0.810 and the mix of partial stores
+0.770 / 0.782. It costs about 1,100 flops (about 0.11 mm2) and one more
+multiplexer level, about 0.3 ns, on the write-grant path, and it still
+misses the target. Three candidates with one register per lane and bank
+gave 0.728 / 0.714 for the stores-only mix. The product keeps two
+candidates and one register.
+
+The target is therefore met for loads and for the mix with 30% stores, and
+missed for streams of stores only with partial stores. What limits such a
+stream is the following:
+
+* a hart writes at most one store per cycle, in program order;
+* a head whose FILL is made late, because another agent took the bank,
+  costs its wait in full;
+* the other agents take the banks of the FILLs and MERGEs.
 
 16. Protocol models
 ===================
@@ -578,7 +935,8 @@ byte lanes. The model measures no latency, so the give-way rule of section 4
 is not checked by it.
 
 The model leaves out squash, faults and dead entries, misaligned and
-byte-sized accesses, the two-cycle RMW (an AMO performs in one step), IS-slot
+byte-sized accesses, the fill and writing grants (an AMO performs in one
+step), fill-ahead, bit errors, scrubbing and initialization, IS-slot
 competition with woken loads beyond the stated priority, PMP and the AXI
 protocol. It checks progress as reachability of the end of every program,
 not as a bound, and the choice at a bank is free rather than round robin.

@@ -7,9 +7,11 @@ Crowthorne-LSU interface specification
 
 Crowthorne-LSU (``crw_top``) is the load-store unit and 128 KiB data TCM of a
 dual-hart RV32IMAC MCU. Two hart ports and one 64-bit AXI4 slave port share
-eight 32-bit SRAM banks. Bank ``b`` holds every word whose address bits [4:2]
-equal ``b``. The whole block runs on one clock (``clk``) and one active-low
-reset (``rst_ni``). The reference implementation runs at 64 MHz on IHP SG13G2.
+eight SRAM banks of 32-bit words. Every word is stored with seven check bits,
+which correct one flipped bit and detect two (section 10). Bank ``b`` holds
+every word whose address bits [4:2] equal ``b``. The whole block runs on one
+clock (``clk``) and one active-low reset (``rst_ni``). The reference
+implementation runs at 64 MHz on IHP SG13G2.
 
 Everything in this document is seen at the ports of ``crw_top`` and is
 sufficient to verify the block. The microarchitecture is described in the
@@ -57,7 +59,8 @@ The clock and reset ports are listed below.
 --------------
 
 There are two identical hart ports, prefixed ``h0_`` and ``h1_``. Each has five
-channels and a PMP CSR channel. All inputs are sampled at the rising edge of
+channels and a CSR channel, which reaches the PMP registers (section 6) and
+the ECC registers (section 10.9). All inputs are sampled at the rising edge of
 ``clk``. ``X`` stands for ``h0`` or ``h1``.
 
 .. table:: Hart port signals
@@ -87,7 +90,7 @@ channels and a PMP CSR channel. All inputs are sampled at the rising edge of
    X_rsp_data           out   32    Load data, SC result or AMO old value, else 0
    X_rsp_fault          out   1     The operation ended with a fault
    X_rsp_cause          out   4     Exception cause when X_rsp_fault is set, else 0
-   X_csr_req_valid      in    1     PMP CSR request valid
+   X_csr_req_valid      in    1     CSR request valid
    X_csr_req_ready      out   1     CSR request accepted (low only in reset)
    X_csr_req_write      in    1     1 = write, 0 = read
    X_csr_req_addr       in    12    CSR number, section 6
@@ -168,6 +171,20 @@ The data bus is 64 bits wide and the ID width is the parameter ``AXI_ID_W``
    s_axi_rready                                 in    1
    ============================================ ===== ===========================
 
+3.4 Interrupt
+-------------
+
+The interrupt output is listed below.
+
+.. table:: Interrupt
+
+   ========== ===== ===== ==========================================================
+   Port       Dir   Width Description
+   ========== ===== ===== ==========================================================
+   ecc_irq    out   1     An error is recorded and its kind is enabled, registered
+                          (section 10.10)
+   ========== ===== ===== ==========================================================
+
 4. Hart port operation
 ======================
 
@@ -215,8 +232,11 @@ has been granted in every 32-bit word it writes (section 5.6). The slot of an
 LR, SC or AMO is free from the cycle after its grant, which is the cycle
 before its response. A store merged into an earlier one (section 5.1) frees
 its slot together with that store. The slots of a store, LR, SC or AMO that
-faulted stay taken until the squash that follows the fault and are free from
-the cycle after it.
+answered a fault in C2 (section 4.6) stay taken until the squash that follows
+the fault and are free from the cycle after it. A committed LR or AMO that
+answers with a fault for an uncorrectable word (section 10.5) has been
+granted, and its slot is free from the cycle after its grant like that of
+any other LR, SC or AMO.
 
 A barrier is pending from the cycle after the acceptance of a FENCE with R
 in its successor set, or of an LR, SC or AMO with aq. It stops being pending
@@ -228,8 +248,9 @@ operation.
    ================================ ==========================================================
    Barrier operation                No longer pending from
    ================================ ==========================================================
-   LR, SC or AMO with aq            Its response cycle (for a fault response, the cycle after
-                                    the squash that follows it)
+   LR, SC or AMO with aq            Its response cycle, also when a committed LR or AMO answers
+                                    with a fault for an uncorrectable word (10.5). For a fault
+                                    answered in C2, the cycle after the squash that follows it
    FENCE with R in its succ set     The second cycle after the latest of these: its
                                     acceptance, the grant of every older store in every word
                                     it writes and of every older LR, SC and AMO, and, when R
@@ -269,11 +290,13 @@ arrive in the same cycle the commit takes effect first, and a squash never
 removes a committed operation.
 
 A commit is given in a cycle after the one in which its operation was
-accepted. A commit of an operation whose response is a fault is ignored,
-also when it arrives before that response, so such an LR, SC or AMO never
-takes the issue slot (section 4.7). After a fault response the hart must
-squash from the faulting tag before it issues anything younger that depends
-on it.
+accepted. A commit of an operation that answers a fault in C2 (section 4.6)
+is ignored, also when it arrives before that response, so such an LR, SC or
+AMO never takes the issue slot (section 4.7). After any fault response the
+hart must squash from the faulting tag before it issues anything younger that
+depends on it. When the faulting operation is an LR or AMO that answered
+after its commit (section 10.5), that squash removes only the operations
+younger than it, because a squash never removes a committed operation.
 
 4.5 Response channel
 --------------------
@@ -305,7 +328,9 @@ which the request is accepted.
 
 A load to free banks answers in C2, also when it is misaligned, takes bytes
 from the store buffer or is checked by the PMP. A load that must wait answers
-later, and loads complete out of order.
+later, and loads complete out of order. A load, LR or AMO that meets an
+uncorrectable word answers with a fault in the cycle in which its data would
+have come (section 10.5).
 
 A load returns the TCM contents read in the cycle two before its response. A
 misaligned load that spans two words reads each of them in the cycle in which
@@ -320,12 +345,13 @@ what it has read and reads both words again when it replays.
 4.6 Faults
 ----------
 
-A faulting operation answers with zero data and changes no state: a
-faulting store never becomes visible, and a faulting load returns no data.
-A store, LR, SC or AMO answers a fault in C2. A load answers a fault two
-cycles after the first grant of either of its words, which is C2 when a word
-is granted at once. A load that faults never waits. The causes are listed
-below.
+An operation that fails its access checks answers with zero data and
+changes no state, so a faulting store never becomes visible and a faulting
+load returns no data. A store, LR, SC or AMO answers such a fault in C2. A
+load answers it two cycles after the first grant of either of its words,
+which is C2 when a word is granted at once, and it never waits. A load, LR
+or AMO that meets an uncorrectable word answers with a fault as section 10.5
+states. The causes are listed below.
 
 .. table:: Fault causes (X_rsp_cause)
 
@@ -334,15 +360,18 @@ below.
    ======================================================= =====
    LR not aligned to 4 bytes                               4
    Load or LR denied by PMP or outside the TCM window      5
+   Load or LR taking a byte from a word with a UE (10.5)   5
    SC or AMO not aligned to 4 bytes                        6
    Store, SC or AMO denied by PMP or outside the window    7
+   AMO to an uncorrectable word (10.4)                     7
    ======================================================= =====
 
 Misalignment is checked before the access check, so a misaligned LR outside
 the window answers with cause 4. Misaligned plain loads and stores never
 fault for alignment. They are carried out as two word accesses, and both words
 are checked. The operation faults if either word is denied, including the
-case in which only the upper word is denied.
+case in which only the upper word is denied. A load that fails its access
+checks answers as such, also when a word it reads holds a UE.
 
 4.7 Issue slot
 --------------
@@ -352,8 +381,8 @@ operations that the block issues again on its own. A new request is accepted
 only in a cycle in which none of them takes the slot. Each of them takes the
 slot in every cycle from the cycle listed below up to and including the cycle
 two before its response (R - 2), because its response follows its bank grant
-by two cycles. Ready is high again in R - 1 unless another of them takes the
-slot.
+by two cycles. For an AMO that grant is its write grant (section 5.6). Ready
+is high again in R - 1 unless another of them takes the slot.
 
 .. table:: Operations that take the issue slot
 
@@ -372,22 +401,26 @@ arbitration, then to the LR, SC or AMO, then to the oldest woken load, and
 then to a new request. An operation of lower priority that is waiting for
 the slot is offered as soon as the slot is free, so ready stays low until
 every one of them has been granted. A load that is squashed gives up the
-slot from the cycle after the squash.
+slot from the cycle after the squash. An AMO is offered for its fill grant
+first and, from the second cycle after that grant, for its write grant, and
+it keeps the slot from its first offer to its write grant.
 
 A committed LR, SC or AMO is first offered in the latest of these cycles:
 
 * the cycle after its commit;
 * the cycle after the grant of the write of every older store of its hart,
   and after the grant of every older LR, SC or AMO of its hart;
-* for an AMO, the sixth cycle after the grant of the previous AMO of its
-  hart, which is the fourth cycle after that AMO's response;
 * for an SC or AMO held by a guard of the other hart (section 5.4), the cycle
   after the guard ends.
 
-An SC or AMO does not take the slot while it is held. For example, an LR, SC
-or AMO committed in cycle t, with no older store, LR, SC or AMO of its hart
-left to write and not held, takes the slot from t + 1. When it is granted at
-once it answers in t + 3, and ready is low in t + 1 only for this reason.
+An SC or AMO does not take the slot while it is held. An AMO whose fill was
+granted before it was held keeps that fill and is offered for its write
+grant after the hold. For example, an LR, SC or AMO committed in cycle t,
+with no older store, LR, SC or AMO of its hart left to write and not held,
+takes the slot from t + 1. An LR or SC granted at once answers in t + 3, and
+ready is low in t + 1 only for this reason. An AMO whose fill is granted in
+t + 1 and whose write is granted in t + 3 answers in t + 5, and ready is low
+from t + 1 to t + 3 only for this reason.
 
 A load that waits drops its read in C1 and replays in the cycle listed
 below, or later while the slot is taken by an operation of higher priority.
@@ -478,44 +511,59 @@ program order with the stores of their hart and only after their commit
 -------------
 
 Each hart has one reservation on a 64-bit granule. LR sets it when it
-performs. SC succeeds when the reservation of its hart is valid for its
-granule when it performs, writes its word and answers 0. Otherwise it writes
-nothing and answers 1. Either outcome clears the reservation. A write of the
-other hart or of the DMA port to the granule clears the reservation. A write
-performed in the same cycle as an LR to the granule is ordered before the LR
-and leaves the new reservation valid. Such a write always goes to the other
-word of the granule, because the LR occupies the bank of its own word. A
-write performed in the same cycle as an SC to the granule is ordered after
-the SC.
+performs. The reservation of an LR that answers with a fault for an
+uncorrectable word (section 10.5) ends in its response cycle. SC succeeds when
+the reservation of its hart is valid for its granule when it performs, writes
+its word and answers 0. Otherwise it writes nothing and answers 1. Either
+outcome clears the reservation. A write of the other hart or of the DMA port
+to the granule clears the reservation. A write performed in the same cycle as
+an LR to the granule is ordered before the LR and leaves the new reservation
+valid. Such a write always goes to the other word of the granule, because the
+LR occupies the bank of its own word. A write performed in the same cycle as
+an SC to the granule is ordered after the SC.
 
 An LR also arms a guard on its granule when it performs. The guard holds
 back every write of the other agents to that granule (a store, SC or AMO of
 the other hart, or a DMA write beat, with both of its 32-bit words) in each
 cycle from the cycle after the LR's grant, which is the cycle before the LR's
-response. The guard ends in the first cycle in which one of these occurs:
+response. A partial write or AMO is held in both of its grants, so neither
+its fill nor its write is granted while it is held. The fill of a later
+store made ahead of its offer (section 5.6) is not held, because it writes
+nothing, so a held store may already have its fill. The guard ends in the
+first cycle in which one of these occurs:
 
 * the SC of its hart is granted, whether it succeeds or not;
 * any other write, LR or AMO of its hart is granted;
+* the LR answers with a fault for an uncorrectable word, in its response
+  cycle;
 * the 64th cycle of the guard is reached.
 
 A write is still held in the cycle in which the guard ends. With L the
 response cycle of the LR and R the response cycle of the SC, LR or AMO that
-ends the guard, the guard ends in cycle R - 2, or in L + 62 when it runs out.
+ends the guard, the guard ends in cycle R - 2, in L when the LR answers with
+a fault, or in L + 62 when it runs out.
 When a plain store of its hart ends the guard, the end is the first grant of
 that store's write, which the ports do not show, and never later than L + 62.
 
 A held write is offered again from the cycle after the guard ends and is then
-granted within the bounds of section 5.6, counted from that cycle. With E the
-cycle in which the guard ends, the worst cases are listed below.
+granted within the bounds of section 5.6, counted from that cycle. A partial
+word whose fill was granted before the hold is offered for its write grant
+only, so the bound for a partial word, which counts the fill as well, covers
+it. With E the cycle in which the guard ends, the worst cases are listed
+below. The last column puts E at R - 2 and at L + 62. When the LR answers
+with a fault, E is L.
 
 .. table:: Held write after the guard
 
    ==================================== ============================== ===============
    Held write                           Granted in every word by       Seen from ports
    ==================================== ============================== ===============
-   DMA write beat                       E + 5                          R + 3, L + 67
-   Store of the other hart (one write   E + 7                          R + 5, L + 69
-   of section 5.1)
+   DMA write beat, whole words          E + 3                          R + 1, L + 65
+   DMA write beat with a partial word   E + 7                          R + 5, L + 69
+   Store of the other hart (one write   E + 6                          R + 4, L + 68
+   of section 5.1), whole words
+   Store of the other hart with a       E + 13                         R + 11, L + 75
+   partial word
    ==================================== ============================== ===============
 
 An LR does not arm a guard in any of these cases:
@@ -572,30 +620,68 @@ is free.
    Two barrier operations                                   4.2
    CSR write and a request of the same hart                 6
    Write granted around a reset                             9
+   Partial write or AMO cut by reset between its grants     9
+   Committed LR or AMO answering a fault, and the squash    4.4, 10.5
+   Write in the cycle after a fill grant to the word        10.4
+   Write between the fill and write grant of another write  10.4
+   Partial write or AMO to a poisoned or UE word            10.4, 10.5
+   Whole-word write to a poisoned or UE word                10.4
+   Store made whole by a merge after its fill, over a UE    10.4
+   Fill made ahead and a write or guard on its word         5.4, 5.6, 10.4
+   Bit error between a fill read and its write grant        10.4
+   LR answering a fault and a write held by its guard       5.4
+   Scrub read or write-back and an agent grant at one bank  10.6, 10.7
+   Write to a word waiting in the write-back register       10.7
+   CE found while the write-back register is taken          10.7
+   Initialization and requests of the agents                10.8
+   Initialization and a pending partial write or AMO        10.8
+   Initialization and a reservation or guard                10.8
+   Write of INIT while an initialization runs               10.8
+   Both harts writing one ECC register in one cycle         10.9
+   CSR write and errors applied in the same cycle           10.10
+   Several errors found in one cycle                        10.10
+   Injection and the next write of the hart                 10.11
+   Both words of a store granted with an injection armed    10.11
+   Write of eccinj in the cycle its injection is applied    10.11
+   Reset during an initialization                           10.12
    ======================================================== ===========
 
 5.6 Bank arbitration and write timing
 -------------------------------------
 
-Each bank grants at most one access per cycle. A write granted in cycle t is
-in the TCM at the end of t, so a read granted at that bank in t + 1 or later
-returns it. An AMO reads in its grant cycle t and writes at the end of t + 1,
-and its bank grants nothing in t + 1.
+Each bank grants at most one access per cycle, and every grant takes one
+bank cycle, so no bank cycle is ever blocked. A read (a word of a load, an
+LR, a word of a DMA read beat) and a whole-word write (section 10.4) take one
+grant. A partial write and an AMO take a fill grant and then a write grant,
+which is requested from the second cycle after the fill grant. The write
+grant of a write is its only grant for a whole word and its second grant
+otherwise, and wherever this document speaks of the grant of a write it
+means the write grant. A write granted in cycle t is in the TCM at the end
+of t, so a read granted at that bank in t + 1 or later returns it.
 
 The three agents are hart 0, hart 1 and the AXI port, in that order. Each
-bank serves them round robin. The agent granted has the lowest priority at
-that bank from the next cycle, and the agent after it in that order (hart 1
-after hart 0, the AXI port after hart 1, hart 0 after the AXI port) has the
-highest. A cycle without a grant leaves the order unchanged. After reset hart 0 has the highest priority at every bank. An
-agent that keeps requesting a bank is therefore granted within two grants to
-the others.
+bank serves them round robin, and a fill grant and a write grant each count
+as a grant. The agent granted has the lowest priority at that bank from the
+next cycle, and the agent after it in that order (hart 1 after hart 0, the
+AXI port after hart 1, hart 0 after the AXI port) has the highest. A cycle
+without a grant leaves the order unchanged. After reset hart 0 has the
+highest priority at every bank. An agent that keeps requesting a bank, for a
+fill or for a write, is therefore granted within two grants to the others.
 
 A hart offers one access per bank per cycle. When one of its loads and the
 write of its oldest store both need a bank, the load is offered, except that
-the write is offered when the hart's store buffer is full, or when one of the
-hart's loads has already been granted at that bank while that write was
-waiting there. LR, SC and AMO are first offered as section 4.7 states, and
-held writes as section 5.4 states.
+the write (for either of its grants) is offered in two cases:
+
+* the hart's store buffer is full;
+* a load of the hart has been granted at that bank while the write was
+  waiting there for its present grant.
+
+Once a write of a hart has been granted at a bank, for its fill or its
+write, while a load of that hart requested the bank, no write of the hart is
+offered ahead of its loads there until a load of the hart is granted at that
+bank or no load of the hart requests it. A load therefore loses at most one
+turn to the writes of its own hart while it waits. LR, SC and AMO are first
+offered as section 4.7 states, and held writes as section 5.4 states.
 
 A hart writes its committed stores one at a time in program order. A write
 (section 5.1) is first offered in the later of the cycle after its commit and
@@ -604,42 +690,88 @@ or AMO, and it is offered until every word it writes has been granted. The
 AXI port likewise offers one write beat at a time, in the order of its bursts
 and beats (section 8), each until every word it writes has been granted. The
 worst case from the first offer is listed below, for every traffic the
-design allows on the same banks.
+design allows on the same banks. A write with a partial word counts its fill
+as a write with whole words does its only grant, and its write grant is
+first requested two cycles after the fill.
 
 .. table:: Worst-case grant of a write
 
-   ================ ====================== ============================================
-   Write            Every word granted by  Worst case at one bank
-   ================ ====================== ============================================
-   Hart store       7th cycle of offer     Other hart, AXI port, own load, other hart,
-                                           AXI port, with one AMO of the other hart
-   DMA write beat   5th cycle of offer     Hart 0 and hart 1, each with an AMO
-   ================ ====================== ============================================
+   ======================== ====================== ============================================
+   Write                    Every word granted by  Worst case at one bank
+   ======================== ====================== ============================================
+   Hart store, whole words  6th cycle of offer     Other hart, AXI port, own load, other hart,
+                                                   AXI port
+   Hart store with a        13th cycle of offer    Fill by the 6th cycle as above, write grant
+   partial word                                    requested from the 8th and granted by its
+                                                   6th cycle of request
+   DMA beat, whole words    3rd cycle of offer     Hart 0, hart 1
+   DMA beat with a partial  7th cycle of offer     Fill by the 3rd cycle, write grant requested
+   word                                            from the 5th and granted by its 3rd cycle
+                                                   of request
+   ======================== ====================== ============================================
 
 A plain store committed in cycle t, when every older store, LR, SC and AMO
 of its hart has been written or performed and the store is not held by a
-guard, is therefore written in cycle t + 1 at the earliest and t + 7 at the
-latest. It is written in t + 1 when in t + 1 no other agent and no load of
-its hart requests its banks and no AMO was granted at them in t. Every
-older write of the hart still buffered comes first and adds up to 7 cycles
-of its own, and an older LR, SC or AMO adds the time to its grant (section
-4.7).
+guard, is therefore written in t + 1 at the earliest and t + 6 at the latest
+when it writes whole words, and in t + 3 at the earliest and t + 13 at the
+latest when it writes a partial word. It is written at the earliest when no
+other agent and no load of its hart requests its banks in t + 1, and for a
+partial word also in t + 3. Every older write of the hart still buffered
+comes first and adds up to 6 or 13 cycles of its own, and an older LR, SC or
+AMO adds the time to its grant (section 4.7). The bounds of this section do
+not apply while an initialization runs (section 10.8).
 
-6. PMP registers
-================
+A committed plain store that waits behind an older write of its hart can
+have its fill grants made before it is first offered (fill-ahead). The
+candidates are the two store-buffer slots that follow the slot of the
+hart's oldest unwritten store, LR, SC or AMO (section 4.2). A slot is a
+candidate only while it and every slot between it and the oldest one hold
+committed plain stores, none of them merged into an earlier store (section
+5.1). The oldest operation itself may be of any kind. A candidate requests
+the fill grant of a 32-bit word in which it writes one to three bytes, at
+the bank of that word, in a cycle in which all of these hold:
 
-Each hart port has its own PMP with 16 entries and a grain of 4 bytes. The
-CSR numbers are those of the RISC-V privileged specification and are listed
-below. The register header ``sw/crw_lsu_regs.h`` gives the same numbers and
-fields to software.
+* the oldest operation of the hart is offered (a plain store held by a
+  guard counts as offered, an LR, SC or AMO that waits for its slot or is
+  held does not);
+* neither a load of the hart nor the oldest operation of the hart requests
+  that bank in the cycle;
+* the word has no fill yet, and neither the oldest operation nor an
+  earlier candidate has a word at that bank that needs a fill (a partial
+  word or an AMO) and has not been written;
+* no initialization runs.
 
-.. table:: PMP CSR map
+The fill grant of a candidate is the lowest request of its hart at that
+bank, so it never delays a load or the oldest operation of its hart. It is
+not held by a guard, because it writes nothing. Under the round robin it is
+a grant of the hart like any other, so the bound of two grants for every
+agent and the worst-case load latency of section 7 stay as they are. The
+write grant of the store remains its write and works on the value the word
+has at that grant (section 10.4).
+
+A store whose fills were all made ahead needs only its write grants when it
+is first offered. A write grant is requested from the later of the first
+offer and the second cycle after the fill grant of its word, so such a store
+can be written in the cycle after the previous write of its hart. The worst
+cases of the table above are unchanged.
+
+6. CSR map and PMP registers
+============================
+
+The CSR channel of each hart port reaches the PMP of that hart, with 16
+entries and a grain of 4 bytes, and the ECC registers shared by both harts
+(section 10.9). The CSR numbers are listed below, those of the PMP as in the
+RISC-V privileged specification. The register header ``sw/crw_lsu_regs.h``
+gives the same numbers and fields to software.
+
+.. table:: CSR map
 
    =============== ============== =====================================================
    CSR             Number         Content
    =============== ============== =====================================================
    pmpcfg0..3      0x3A0..0x3A3   Four configuration bytes each, entry 4n+k in byte k
    pmpaddr0..15    0x3B0..0x3BF   Address bits [33:2] of the region bound
+   ECC registers   0x7C0..0x7C5   Error correction and scrubbing, section 10.9
    =============== ============== =====================================================
 
 The fields of a configuration byte are listed below.
@@ -669,9 +801,9 @@ W.
 A CSR request is answered one cycle later, with the value the register held
 before the request, so a write returns the old value. A number outside the
 table answers with ``X_csr_rsp_error`` and changes nothing. Reset clears every
-entry to OFF, unlocked, with address 0. A new value applies to every request
-accepted after the cycle of the CSR request. The hart writes PMP registers
-only while it has no LSU operation in flight.
+PMP entry to OFF, unlocked, with address 0. A new value applies to every
+request accepted after the cycle of the CSR request. The hart writes PMP
+registers only while it has no LSU operation in flight.
 
 7. Latency and throughput
 =========================
@@ -691,12 +823,45 @@ figures that verification measures are listed below.
 
 The worst-case load latency holds for a load that waits on nothing but its
 banks, with the other hart accessing the same bank every cycle, the DMA port
-saturating that bank and the own store buffer full, and with AMOs of the
-other hart to that bank. It does not cover a load waiting for missing store
-data, for an overlapping atomic or for a barrier.
+saturating that bank and the own store buffer full. It also holds with AMOs
+and partial stores of either hart, partial DMA writes and bit errors in any
+word read at that bank. It does not cover a load waiting for missing store
+data, for an overlapping atomic or for a barrier, nor a load that waits while
+an initialization runs (section 10.8).
 
-The throughput figure holds with both harts issuing every cycle to uniformly
-random banks and DMA at one beat per four cycles.
+The throughput figure applies with both harts issuing every cycle to
+uniformly random banks and DMA at one beat per four cycles.
+
+The figures measured by ``make test`` on the present design are listed
+below, for hart 0 and hart 1. The throughput mixes are those of the test
+``throughput_widths`` (seed 516), in which the stores are aligned bytes,
+halfwords and words in equal shares, or bytes and halfwords only in the
+last row. The latency figures are the maxima over 100,000 loads of the
+tests named.
+
+.. table:: Measured timing
+
+   ============================================ ======== =============== ==========================
+   Figure                                       Target   Measured        Test
+   ============================================ ======== =============== ==========================
+   Worst-case load latency                      8        7               latency
+   Worst-case load latency, AMOs of other hart  8        7               latency_amo
+   Worst-case load latency, partial stores,     8        7               latency_ecc
+   AMOs, DMA writes and a stuck bit
+   Accesses per cycle, loads                    0.85     0.891 / 0.891   throughput_widths
+   Accesses per cycle, 30% stores               0.85     0.913 / 0.911   throughput_widths
+   Accesses per cycle, stores only              0.85     0.705 / 0.704   throughput_widths
+   Accesses per cycle, stores only, every       0.85     0.620 / 0.635   throughput_widths
+   store partial
+   ============================================ ======== =============== ==========================
+
+The throughput target is met for loads and for the mix with 30% stores. It
+is missed for streams of stores only in which stores write partial words.
+This is a known issue of the design against the target of this section,
+which stays at 0.85. A partial word takes a fill grant and a write grant,
+and a hart writes its stores one at a time in program order (section 5.6),
+so such a stream is limited by the drain of the store buffer and not by the
+issue slot.
 
 8. AXI4 slave operation
 =======================
@@ -724,11 +889,16 @@ The error responses are listed below.
    Length over 16 beats                               SLVERR       None
    Size over 8 bytes                                  SLVERR       None
    Beat outside the TCM window                        DECERR       None for that beat
+   Read beat that reads a word with a UE (10.5)       SLVERR       Read made, zero data
+                                                                   for that beat
+   Write burst that wrote a word poisoned (10.4)      SLVERR on B  Every beat written
    Exclusive access (lock)                            OKAY         Normal access
    ================================================== ============ =====================
 
 A burst refused with SLVERR still takes all its write data, and a read burst
-refused with SLVERR returns all its beats with zero data. SLVERR takes
+refused with SLVERR returns all its beats with zero data. The two cases of
+uncorrectable words refuse nothing. Only the beat that read the word returns
+SLVERR, and a write burst is carried out in full before its B. SLVERR takes
 precedence over DECERR, and an exclusive burst with an error is answered as
 any other. A burst that is partly outside the window is carried out for its
 beats inside the window. A read beat outside the window returns DECERR with
@@ -747,8 +917,10 @@ inputs never change close to a clock edge.
 
 Reset empties every queue, drops every operation in flight without a
 response, returns the PMP registers to their reset values (section 6), clears
-reservations and guards, and drops AXI transactions in flight. The TCM
-contents are kept, except after power-up, when they are undefined.
+reservations and guards, and drops AXI transactions in flight. What it does to
+the ECC registers, the scrubber and an initialization is stated in section
+10.12. The TCM contents are kept, except after power-up, when they are
+undefined.
 
 Cycle r is the first cycle at whose end ``rst_ni`` is low. Every request,
 store data, commit, squash and CSR request and every AXI transfer presented
@@ -757,13 +929,15 @@ the block goes on for cycles r and r + 1 with what it already holds, and from
 r + 2 it grants nothing until reset ends. A write granted at its bank in r or
 r + 1 completes (section 5.6), and a write not granted by r + 1 is dropped,
 each 32-bit word on its own, so a store or DMA beat can be left half written.
-An AMO writes in the cycle after its grant, so an AMO granted in r is carried
-out, and an AMO granted in r + 1 is dropped whole and leaves its word
-unchanged. A committed store is therefore certainly written when section 5.6
-puts its grant at r + 1 or earlier. Examples are a store followed by an
-accepted FENCE with W in its predecessor set, and a store committed in r - 6
-or earlier that was not held and had no older write, LR, SC or AMO of its
-hart left.
+For a partial word or an AMO the write grant counts. One whose write grant
+falls in r or r + 1 completes, although its fill was granted earlier, so an
+AMO whose write is granted in r + 1 is carried out. One whose fill was
+granted but whose write was not granted by r + 1 writes nothing and leaves
+its word unchanged. A committed store is therefore certainly written when
+section 5.6 puts its grant at r + 1 or earlier. Examples are a store followed
+by an accepted FENCE with W in its predecessor set, and a store that was not
+held, had no older write, LR, SC or AMO of its hart left and was committed in
+r - 5 or earlier, or in r - 12 or earlier when it writes a partial word.
 
 The first cycle after reset is the one that ends at the first rising edge of
 ``clk`` after ``rst_ni`` rises. Every ready and valid output is low while
@@ -771,3 +945,661 @@ The first cycle after reset is the one that ends at the first rising edge of
 or presents a transfer while the logic behind it is in reset. Any port may
 present a request from the first cycle, and a request is accepted from the
 third cycle on, as section 4.2 states.
+
+10. Error correction and scrubbing
+==================================
+
+10.1 Code
+---------
+
+Every 32-bit word of the TCM is stored as a 39-bit codeword of a Hsiao
+(39,32) code, which corrects one flipped bit and detects two. Codeword bits
+31:0 hold the data and bits 38:32 hold check bits 0 to 6. Every codeword bit
+has a 7-bit column. The column of check bit ``j`` has only bit ``j`` set. The
+columns of the data bits are the 32 values of weight 3 in increasing order,
+without 0x07, 0x38 and 0x49. The columns of all 39 bits are listed below.
+
+.. table:: Check matrix by codeword bit
+
+   ===== ======== ===== ======== ===== ======== ===== ======== ===== ========
+   Bit   Column   Bit   Column   Bit   Column   Bit   Column   Bit   Column
+   ===== ======== ===== ======== ===== ======== ===== ======== ===== ========
+   0     0x0B     8     0x1C     16    0x32     24    0x52     32    0x01
+   1     0x0D     9     0x23     17    0x34     25    0x54     33    0x02
+   2     0x0E     10    0x25     18    0x43     26    0x58     34    0x04
+   3     0x13     11    0x26     19    0x45     27    0x61     35    0x08
+   4     0x15     12    0x29     20    0x46     28    0x62     36    0x10
+   5     0x16     13    0x2A     21    0x4A     29    0x64     37    0x20
+   6     0x19     14    0x2C     22    0x4C     30    0x68     38    0x40
+   7     0x1A     15    0x31     23    0x51     31    0x70
+   ===== ======== ===== ======== ===== ======== ===== ======== ===== ========
+
+Check bit ``j`` is the even parity of the data bits whose column has bit
+``j`` set. Read by rows, the matrix gives the data bits of each check bit as
+the masks listed below.
+
+.. table:: Data bits of each check bit
+
+   ========= ============= ============
+   Check bit Codeword bit  Data mask
+   ========= ============= ============
+   0         32            0x088C_965B
+   1         33            0x1135_2AAD
+   2         34            0x225A_4D36
+   3         35            0x4460_71C7
+   4         36            0x8783_81F8
+   5         37            0xF803_FE00
+   6         38            0xFFFC_0000
+   ========= ============= ============
+
+A read computes the check bits again from the data bits read. The syndrome
+is the computed check bits XOR the stored check bits, and it decides the
+result as listed below.
+
+.. table:: Syndromes
+
+   ================================ ===== ==================================================
+   Syndrome                         Class Result of the read
+   ================================ ===== ==================================================
+   0                                Clean Data as stored
+   Column of data bit ``i``         CE    Data with bit ``i`` inverted (corrected)
+   Column of check bit ``j``        CE    Data as stored
+   Any other value                  UE    No usable data (section 10.5)
+   ================================ ===== ==================================================
+
+The UE syndromes are the 63 nonzero values of even weight, the three unused
+values of weight 3 and the 22 values of weight 5 or 7. One flipped bit is
+therefore always corrected and two flipped bits are always detected.
+
+A poisoned word is written with the check bits of its data inverted in all
+seven positions. As long as it is not written again it reads with syndrome
+0x7F, and with one more flipped bit it still reads as a UE. The zero codeword
+(all 39 bits 0) holds data 0 and reads clean.
+
+10.2 Storage and power-up
+-------------------------
+
+Each row of a bank holds one codeword. After power-up the TCM contents are
+undefined and most rows are not codewords. A read of a word that has not
+been written since power-up may therefore return any data, with or without a
+CE, or find a UE. Software initializes the TCM (section 10.8) before it
+relies on its contents. Reset keeps the contents (section 9).
+
+The simulation model of the RAM wrapper powers up with random rows. For the
+testbench it can read and write all 39 bits of a row and flip one bit of a
+row, through tasks that exist only in simulation.
+
+10.3 Reads
+----------
+
+Every read that a bank makes is decoded. These are the reads of loads, LRs and
+DMA read beats, the fill reads of partial writes and AMOs (section 10.4) and
+the scrub reads (section 10.6). A read is made in the cycle of its grant, and
+a scrub read in the cycle in which the bank takes it. A CE is corrected in the
+data that the read passes on. Every read that finds a CE or a UE is counted
+and offered to the error record (section 10.10), also when its data is not
+used, as for a load that waits and reads again (section 4.5) or bytes that a
+load takes from the store buffer. A read leaves the stored word as it is. A CE
+stays in the TCM until a write-back (section 10.7) or a write replaces the
+word.
+
+A load or LR answers with a load access fault (cause 5) and zero data when
+its response would take any byte from a bank word whose read found a UE. The
+fault is answered in the cycle in which the data would have come, which is
+C2 for a free bank. The words that count are those of the reads the response
+is built from (section 4.5). Bytes taken from the store buffer are not bank
+bytes, so a load whose bytes all come from the store buffer never faults for
+a UE, and either word of a misaligned load can cause the fault.
+
+An LR that answers with this fault has performed, and its reservation and
+guard end as section 5.4 states.
+
+A DMA read beat reads only the 32-bit words that hold its byte lanes. When
+the read of either of them finds a UE, the beat returns SLVERR and zero in
+all 64 bits of ``s_axi_rdata`` (section 8), and the other beats of the burst
+are not affected.
+
+10.4 Writes
+-----------
+
+A whole-word write is one grant at its bank. It is a 32-bit word of a store
+or DMA write beat with all four bytes written, or an SC. It writes a fresh
+codeword over whatever the word held, a UE or a poisoned word included.
+
+A write of one to three bytes of a word (a partial write) and every AMO take
+two grants at the bank:
+
+* the fill grant, which reads the word for the writing agent;
+* the write grant, at the earliest in the second cycle after the fill grant,
+  which merges the new bytes over the word, or computes the AMO result from
+  it, and writes the result as a fresh codeword.
+
+The write grant is the write. Visibility, the write order of section 5.2,
+reservations and guards (section 5.4), the grant bounds (section 5.6) and
+the response of an AMO all refer to it. The fill grant takes a turn in the
+arbitration and reports an error found by its read, and has no other effect
+at the ports. Each grant takes one bank cycle.
+
+The write grant works on the value that the word has at that grant. Every
+write granted to the word before it is included, also a write of any agent
+granted in the cycle after the fill grant or between the two grants. The
+word is uncorrectable for the write grant in these cases:
+
+* the fill read found a UE and no write to the word was granted between the
+  fill grant and the write grant;
+* the last write to the word granted between them wrote a poisoned word, or
+  a codeword with two bits flipped by an injection (section 10.11).
+
+A change of the stored bits between the fill read and the write grant that
+is not a write, such as a bit error, is not seen by the write grant. Writes
+of an initialization count as writes of the zero word here (section 10.8).
+
+A partial write to an uncorrectable word writes the merged word poisoned, so
+its new bytes are stored and the word keeps reading as a UE until a
+whole-word write replaces it. What counts is the set of bytes that the write
+has in the word at its write grant. A store whose fill was granted while it
+had one to three bytes of the word, and which became whole through a merge
+at the commit of a later store (section 5.1), keeps its two grants but
+writes all four bytes. It writes a fresh codeword, as a whole-word write
+does, also over an uncorrectable word. An AMO to an uncorrectable word
+writes nothing.
+It still counts as a write of its hart for reservations and guards, and it
+answers as section 10.5 states. Otherwise the write grant uses the corrected
+value of the word, and an AMO returns that value as its old value two cycles
+after its write grant.
+
+10.5 Outcome by operation
+-------------------------
+
+The outcome of every operation kind when a word it reads has a CE or a UE is
+listed below. Every read counts as section 10.3 states, and the agent in the
+error record is the hart of the operation, the DMA port or the scrubber.
+
+.. table:: Outcomes of bit errors
+
+   ======================== ========================================= ================================================
+   Operation                Word read with a CE                       Word read with a UE
+   ======================== ========================================= ================================================
+   Load                     Corrected data                            Load access fault (5), zero data
+   Misaligned load          Corrected data                            Fault (5) when a byte comes from either word
+                                                                      with a UE
+   Partly forwarded load    Corrected bank bytes                      Fault (5) when a byte comes from that word
+   Fully forwarded load     Forwarded data                            Forwarded data, no fault
+   LR                       Corrected word                            Fault (5), zero data, reservation and guard
+                                                                      end in the response cycle (section 5.4)
+   SC                       No read, fresh codeword written           No read, fresh codeword written
+   AMO                      Corrected old value returned, result      Nothing written, store/AMO access fault (7),
+                            computed from it                          zero data, counts as a write
+   Partial store            Merged over the corrected word            Written poisoned, no fault
+   Whole store              No read, fresh codeword written           No read, fresh codeword written
+   DMA read beat            Corrected data, OKAY                      SLVERR and zero data for that beat
+   DMA partial write beat   Merged over the corrected word            Written poisoned, SLVERR on B of the burst
+   DMA whole write beat     No read, fresh codeword written           No read, fresh codeword written
+   Scrub read               Corrected word written back when the      Recorded and left in place
+                            write-back register is free (10.7)
+   ======================== ========================================= ================================================
+
+For the AMO and the partial writes, the UE column applies when the word is
+uncorrectable for the write grant (section 10.4). A partial store that a
+merge made whole after its fill is written as a whole store. A store never
+answers with a fault for a UE, because it answers in C2, before its write.
+
+An LR or AMO that answers with a fault for a UE has been committed and has
+performed. The squash that follows it is described in section 4.4, and the
+end of its barrier in section 4.2.
+
+10.6 Scrubbing
+--------------
+
+While SCRUB (``eccctl``) is set, a scrub read falls due at every bank every
+INTERVAL + 1 cycles (``eccscrub``). A bank makes a due scrub read in the
+first cycle in which it grants nothing to an agent, has no write-back to make
+(section 10.7) and no initialization runs. Scrubbing therefore never delays
+an access, and a bank that grants an access in every cycle is not scrubbed
+until it has an idle cycle. At most one scrub read is due per bank, so a read
+that falls due while the previous one has not been made is not added.
+
+Each bank reads its rows in order, from row 0 after reset to row 4095 and
+then from row 0 again. Clearing SCRUB drops the due reads and stops the
+interval count, and the rows reached are kept. The first scrub read after
+a request in cycle c that sets SCRUB falls due in cycle c + INTERVAL + 2, and
+the next ones every INTERVAL + 1 cycles after it. A new
+INTERVAL applies from the next time a scrub read falls due.
+
+PASSES (``eccscrub``) counts the completed passes. It is incremented when
+every bank has read its row 4095 since the last increment, or since reset
+for the first one, and a CSR request in the second cycle after the scrub
+read that completes the pass, or later, returns the new count. It saturates
+at 0xFFFF.
+
+A scrub read that finds a CE loads the write-back register like any other
+read. A UE found by a scrub read is recorded and counted and stays in the
+TCM.
+
+10.7 Write-back
+---------------
+
+Each bank has a write-back register for one word. When a read made in cycle
+``t`` (of an agent, a fill or a scrub read) finds a CE, the corrected
+word is loaded into the register at the end of ``t + 1``, provided that the
+register holds no word in ``t + 1`` and no write to the word is made in
+``t + 1``. A CE found while the register is taken stays in the TCM.
+
+The register writes its word back as a fresh codeword in the first cycle
+from ``t + 2`` on in which the bank grants nothing to an agent and no
+initialization runs. The write-back goes before a due scrub read. A read of
+the word made after the write-back finds no error.
+
+A write to the word while the register holds it empties the register without
+a write-back. This covers a write grant of any agent and an initialization
+write. The write stores a fresh codeword, so the stale value is never
+written back and an error injected by the write (section 10.11) stays in
+place. A write-back does not change the value of the word. It is not a
+write in the sense of section 5, so it clears no reservation, is not held by
+a guard and takes no part in the arbitration.
+
+10.8 Initialization
+-------------------
+
+Software starts an initialization by writing 1 to INIT (``eccctl``). With
+the CSR request in cycle ``c``, every bank writes the zero codeword to row
+``k`` in cycle ``c + 1 + k``, for ``k`` from 0 to 4095, so the
+initialization runs from ``c + 1`` to ``c + 4096``. A CSR request in these
+cycles reads INIT as 1, and a write of 1 to INIT in them is ignored.
+
+While the initialization runs the crossbar grants nothing to an agent, and
+no write-back and no scrub read is made. The ports keep their flow control.
+Requests, store data, commits and AXI transfers are accepted as sections 4
+and 8 allow, and what was accepted waits. The bounds of sections 5.4, 5.6
+and 7 do not apply to a request that waits while an initialization runs. The
+CSR channels work as usual.
+
+A partial write or AMO whose fill was granted before an initialization
+merges over zero (section 10.4), and an initialization write empties a
+write-back register that holds a word of its row. An initialization write is
+not a write of an agent. It clears no reservation, is not held by a guard
+and takes no place in the write order of section 5.2.
+
+10.9 ECC registers
+------------------
+
+The ECC registers are reached from the CSR channel of either hart with the
+protocol of section 6. A request is answered one cycle later with the value
+the register held before the request, and a new value applies from the
+cycle after the request. Any other number with bits [11:4] equal to 0x7C
+answers with ``X_csr_rsp_error`` and changes nothing. A write to a field
+marked RO is ignored and answers without an error, and bits not listed read
+as 0. The ECC registers may be written at any time, also while operations
+are in flight. The registers are listed below.
+
+.. table:: ECC CSR map
+
+   ======= ========== =============================================================
+   CSR     Name       Content
+   ======= ========== =============================================================
+   0x7C0   eccctl     Scrub enable, interrupt enables, initialization
+   0x7C1   eccscrub   Scrub interval and completed passes
+   0x7C2   eccrec     Error record
+   0x7C3   eccaddr    Address of the recorded word
+   0x7C4   ecccnt     CE and UE counters
+   0x7C5   eccinj     Error injection, one register per hart
+   ======= ========== =============================================================
+
+When both harts write one register in the same cycle, the write of hart 0 is
+applied first and then the write of hart 1, and each response returns the
+value from before that cycle. The two writes to ``eccinj`` go to the two
+harts' own registers, so both apply in full. A write in the same cycle as
+an event of the block is ordered as sections 10.10 and 10.11 state.
+
+In the field tables below, RW fields are read and written, RO fields are
+read only, a W1S field is set by writing 1 and a W1C field is cleared by
+writing 1. The fields of ``eccctl`` are listed below.
+
+.. table:: eccctl (0x7C0)
+
+   ===== ========== ====== ======= ==========================================================
+   Bits  Field      Access Reset   Meaning
+   ===== ========== ====== ======= ==========================================================
+   0     SCRUB      RW     0       Scrubbing enabled (section 10.6)
+   1     CEIE       RW     0       ``ecc_irq`` enabled for a recorded CE
+   2     UEIE       RW     0       ``ecc_irq`` enabled for a recorded UE
+   31    INIT       W1S    0       Writing 1 starts an initialization unless one runs.
+                                   Writing 0 has no effect. Reads 1 while an
+                                   initialization runs (section 10.8)
+   ===== ========== ====== ======= ==========================================================
+
+The fields of ``eccscrub`` are listed below.
+
+.. table:: eccscrub (0x7C1)
+
+   ===== ========== ====== ======= ==========================================================
+   Bits  Field      Access Reset   Meaning
+   ===== ========== ====== ======= ==========================================================
+   15:0  INTERVAL   RW     0x03FF  Cycles between two scrub reads of a bank, minus one
+   31:16 PASSES     RO     0       Completed scrub passes, saturating at 0xFFFF
+   ===== ========== ====== ======= ==========================================================
+
+The fields of ``eccrec`` are listed below. A write with bit 0 set clears the
+whole record and ``eccaddr``, and a write with bit 0 clear changes nothing.
+
+.. table:: eccrec (0x7C2)
+
+   ===== ========== ====== ======= ==========================================================
+   Bits  Field      Access Reset   Meaning
+   ===== ========== ====== ======= ==========================================================
+   0     VALID      W1C    0       An error is recorded
+   1     UE         RO     0       The recorded error is a UE (0 = CE)
+   2     OVF        RO     0       A further error was found while VALID was set
+   4:3   AGENT      RO     0       Agent of the read: 0 hart 0, 1 hart 1, 2 DMA port,
+                                   3 scrubber
+   14:8  SYNDROME   RO     0       Syndrome of the recorded read
+   ===== ========== ====== ======= ==========================================================
+
+The fields of ``eccaddr`` are listed below.
+
+.. table:: eccaddr (0x7C3)
+
+   ===== ========== ====== ======= ==========================================================
+   Bits  Field      Access Reset   Meaning
+   ===== ========== ====== ======= ==========================================================
+   16:2  ADDR       RO     0       Address bits 16:2 of the recorded word, so the register
+                                   reads as its byte address
+   ===== ========== ====== ======= ==========================================================
+
+The fields of ``ecccnt`` are listed below.
+
+.. table:: ecccnt (0x7C4)
+
+   ===== ========== ====== ======= ==========================================================
+   Bits  Field      Access Reset   Meaning
+   ===== ========== ====== ======= ==========================================================
+   15:0  CECOUNT    RW     0       Reads that found a CE, saturating at 0xFFFF
+   31:16 UECOUNT    RW     0       Reads that found a UE, saturating at 0xFFFF
+   ===== ========== ====== ======= ==========================================================
+
+Each hart sees its own ``eccinj`` at 0x7C5. Its fields are listed below.
+
+.. table:: eccinj (0x7C5)
+
+   ===== ========== ====== ======= ==========================================================
+   Bits  Field      Access Reset   Meaning
+   ===== ========== ====== ======= ==========================================================
+   5:0   BIT_A      RW     0       Codeword bit flipped
+   13:8  BIT_B      RW     0       Second codeword bit flipped when DOUBLE is set
+   16    DOUBLE     RW     0       Flip BIT_B as well
+   30    DONE       RO     0       Set when the injection is applied, cleared by any write
+                                   of ``eccinj``
+   31    ARM        RW     0       Writing 1 arms the injection and writing 0 disarms it.
+                                   Reads 1 until the injection is applied
+   ===== ========== ====== ======= ==========================================================
+
+10.10 Error record, counters and interrupt
+------------------------------------------
+
+An error found by a read made in cycle ``t`` is applied to the record and
+the counters at the end of ``t + 2``, so a CSR request in ``t + 3`` or later
+sees it. A CSR write in ``t + 2`` is applied before it, both for a clearing
+write of ``eccrec`` and for a write of ``ecccnt``. The agent of a read is
+the hart for its loads, its LRs and the fill reads of its stores and AMOs,
+the DMA port for its read beats and the fill reads of its write beats, and
+the scrubber for scrub reads. The address recorded is the byte address of
+the word read.
+
+Every read that finds an error adds one to CECOUNT or UECOUNT, so the reads
+of several banks in one cycle add several. The record takes one error at a
+time by the rules listed below. Of the errors applied in one cycle, the UE of
+the lowest-numbered bank is the candidate, or the CE of the lowest-numbered
+bank when there is no UE.
+
+.. table:: Error record update
+
+   ====================================== ===================================================
+   Record before the update               Result
+   ====================================== ===================================================
+   VALID = 0                              The candidate is recorded (VALID, UE, AGENT,
+                                          SYNDROME and ``eccaddr``). OVF is set when more
+                                          than one error is applied in the cycle
+   VALID = 1 with a CE, candidate is a UE The candidate replaces the record, and OVF is set
+   VALID = 1, any other case              The record is kept, and OVF is set
+   ====================================== ===================================================
+
+``ecc_irq`` is registered. It is high in cycle ``n + 1`` exactly when in
+cycle ``n`` VALID is set and the enable of the recorded kind is set (CEIE for
+a CE, UEIE for a UE). With the enable set, an error found by a read made in
+``t`` raises ``ecc_irq`` in ``t + 4``, and a clearing write of ``eccrec``
+in cycle ``c`` lowers it in ``c + 2``.
+
+10.11 Injection
+---------------
+
+The injection of a hart flips chosen codeword bits of one write of that
+hart, so that software can test its error handlers on its own data. The flip
+mask holds bit BIT_A, and bit BIT_B when DOUBLE is set. A bit number over 38
+flips nothing, and BIT_A equal to BIT_B flips one bit.
+
+While ARM is set, the mask is applied to the first write grant of the hart
+in a cycle after the request that set ARM, with the fields as they are in
+that cycle. The write grants of a hart are those of a whole word of a store,
+of a successful SC, of a partial word of a store and of an AMO. A write
+that is written poisoned and an AMO to an uncorrectable word (section 10.4)
+do not take the injection and leave it armed. A store made whole by a merge
+after its fill writes a fresh codeword and takes it. The codeword written
+has the mask bits inverted, so a read of the word finds a CE when one bit
+was flipped and returns the data written, and finds a UE when two were. When
+both words of a store are granted in one cycle, the even word (the lower
+address) takes the injection. Writes of the other hart and of the DMA port
+never take it.
+
+In the cycle of the write grant that takes the injection, ARM is cleared and
+DONE is set. A write of ``eccinj`` by the hart in that cycle is applied after
+the injection.
+
+10.12 Reset
+-----------
+
+Reset returns the ECC registers of section 10.9 to their reset values, for
+``eccinj`` of both harts too. It clears the record and the counters, returns
+the scrub of every bank to row 0 with no read due, and drops a word waiting
+in a write-back register, which keeps its CE in the TCM. What reset leaves of
+a partial write or AMO between its two grants is stated in section 9.
+
+Reset stops an initialization. Its writes in cycles up to and including
+``r + 1`` are made and the rows not yet written keep their contents, so
+with the start request in cycle ``c`` rows 0 to ``r - c`` hold the zero
+codeword. Reset does not start an initialization. ``ecc_irq`` is low from
+``r + 2`` until an error is recorded after reset.
+
+11. Unit interfaces
+===================
+
+This section fixes the signals between the units that the SECDED change
+adds or alters. They are not seen at the ports of ``crw_top``. Widths come
+from the include files (``crw_geometry.vh``, ``crw_ops.vh``,
+``crw_ecc.vh``, ``crw_csr.vh``). Buses over several banks or lanes are packed
+with bank or lane 0 in the lowest bits. Every signal is valid in the cycle
+named, and ``t`` is the grant cycle.
+
+11.1 Bank request
+-----------------
+
+The crossbar drives one request per bank and cycle. The operation codes are
+``CRW_BOP_*`` and are listed below.
+
+.. table:: Bank operations
+
+   ========= ======================================================================
+   Operation Meaning
+   ========= ======================================================================
+   READ      Read for a load, LR or DMA read beat. Data and UE flag in the output
+             register in t + 2.
+   FILL      Read into the fill register of ``lane``. Loaded at the end of t + 1.
+   WRITE     Whole-word write of ``wdata``, encoded in t.
+   MERGE     Write of the ``wmask`` bytes of ``wdata`` over the fill register of
+             ``lane``. Written with every check bit inverted (poison) when the fill
+             register holds a UE and ``wmask`` is not all ones. Frees the fill
+             register.
+   AMO       Write of the ALU result of ``func`` over the fill register of
+             ``lane`` and ``wdata``. Nothing is written when the fill register
+             holds a UE. The old value and its UE flag are in the output register
+             in t + 2. Frees the fill register.
+   ========= ======================================================================
+
+.. table:: crw_bxb to crw_bank (per bank)
+
+   ============ ====== ==================== ==================================================
+   Signal       Dir    Width                Meaning
+   ============ ====== ==================== ==================================================
+   bank_req     out    1                    An agent access is granted in t
+   bank_op      out    CRW_BOP_W            Operation
+   bank_lane    out    CRW_LANE_W           Writing lane of FILL, MERGE, AMO (0, 1 hart, 2 DMA)
+   bank_agent   out    CRW_ERR_AGENT_W      Agent of the access, for the error record
+   bank_row     out    CRW_ROW_W            Row
+   bank_wdata   out    CRW_XLEN             Write data or AMO operand
+   bank_wmask   out    CRW_WORD_BYTES       Bytes of MERGE
+   bank_func    out    CRW_AMO_FN_W         AMO function
+   bank_inj     out    1                    Apply the injection of hart ``lane`` to this write
+   bank_rdata   in     CRW_XLEN             Output register (t + 2), corrected
+   bank_rue     in     1                    Output register holds an uncorrectable word
+   bank_fill_ue in     CRW_NUM_LANES        Fill register of each lane holds a UE (registered)
+   ============ ====== ==================== ==================================================
+
+A FILL of a lane is followed by its MERGE or AMO at the earliest in t + 2.
+The crossbar keeps one fill register per lane at a bank busy from the FILL
+grant to the MERGE or AMO grant. The FILL may be made for the head of a
+hart or for a fill-ahead candidate (section 11.6). A failed SC raises no
+``bank_req``.
+
+11.2 AMO ALU
+------------
+
+The ALU of each bank in crw_amo computes in the cycle of the AMO grant.
+
+.. table:: crw_bank and crw_bxb to crw_amo (per bank)
+
+   ============ ====== ==================== ==================================================
+   Signal       Dir    Width                Meaning
+   ============ ====== ==================== ==================================================
+   amo_old      bank   CRW_XLEN             Fill register of ``bank_lane``, from a register
+   amo_operand  bxb    CRW_XLEN             ``bank_wdata``
+   amo_func     bxb    CRW_AMO_FN_W         ``bank_func``
+   amo_result   amo    CRW_XLEN             New value, taken by the bank for an AMO grant
+   ============ ====== ==================== ==================================================
+
+11.3 Lane returns and flags
+---------------------------
+
+The crossbar returns the UE flag of every read with its data, two cycles after
+the grant, and the poison of a DMA MERGE with the grant.
+
+.. table:: crw_bxb to the harts and crw_axs
+
+   ============ ====== ==================== ==================================================
+   Signal       Dir    Width                Meaning
+   ============ ====== ==================== ==================================================
+   ld_rue       out    CRW_NUM_HARTS*2      UE flag with ``ld_rdata``, per hart and word
+   st_rue       out    CRW_NUM_HARTS        UE flag with ``st_rdata`` (LR or AMO)
+   dma_rue      out    CRW_DW_WORDS         UE flag with ``dma_rdata``, per half
+   dma_poison   out    CRW_DW_WORDS         With ``dma_gnt``: this half was written poisoned
+   lr_ue        out    CRW_NUM_HARTS        To crw_amo: the LR read returned now holds a UE
+   ============ ====== ==================== ==================================================
+
+``st_gnt`` is raised for the grant that writes (WRITE, MERGE, AMO) or reads
+an LR, never for a FILL, so the store buffer sees one grant per half as
+before. ``dma_gnt`` likewise. ``wr_gnt`` and ``wr_last`` follow the writing
+grant, and an AMO whose old word is uncorrectable still counts as a write for
+reservations and guards. crw_amo ends the reservation and the guard of a
+hart in a cycle with its ``lr_ue``.
+
+11.4 ECC unit
+-------------
+
+crw_ecc holds the ECC registers and drives the scrubber, the initialization
+and the injection.
+
+.. table:: crw_ecc signals
+
+   ================ ====== =========================== =============================================
+   Signal           Dir    Width                       Meaning
+   ================ ====== =========================== =============================================
+   csrN_req_valid   in     1                           CSR request of hart N in the ECC block
+   csrN_req_write   in     1                           1 = write
+   csrN_req_addr    in     CRW_CSR_ADDR_W              CSR number
+   csrN_req_wdata   in     CRW_XLEN                    Write data
+   csrN_rsp_valid   out    1                           Response, one cycle after the request
+   csrN_rsp_rdata   out    CRW_XLEN                    Value before the request, 0 when not valid
+   csrN_rsp_error   out    1                           Number not implemented
+   err_ce           in     CRW_NUM_BANKS               Bank output register holds a corrected read
+   err_ue           in     CRW_NUM_BANKS               Bank output register holds a UE read
+   err_syndrome     in     CRW_NUM_BANKS*CRW_SYND_W    Syndrome of that read
+   err_row          in     CRW_NUM_BANKS*CRW_ROW_W     Row of that read
+   err_agent        in     CRW_NUM_BANKS*2             Agent of that read (CRW_ERR_*)
+   scrub_req        out    CRW_NUM_BANKS               A scrub read is due at the bank (registered)
+   scrub_row        out    CRW_NUM_BANKS*CRW_ROW_W     Row of the scrub read (registered)
+   scrub_ack        in     CRW_NUM_BANKS               The bank reads ``scrub_row`` in this cycle
+   init_busy        out    1                           Initialization runs, the crossbar grants nothing
+   init_row         out    CRW_ROW_W                   Row every bank writes with zero in this cycle
+   inj_armed        out    CRW_NUM_HARTS               Injection of hart N armed
+   inj_flip         out    CRW_NUM_HARTS*CRW_CW_W      Codeword bits to flip
+   inj_double       out    CRW_NUM_HARTS               The flip has two bits
+   inj_used         in     CRW_NUM_HARTS               The injection of hart N was applied in this cycle
+   ecc_irq          out    1                           Top-level interrupt
+   ================ ====== =========================== =============================================
+
+The err signals of a bank are registered with its output register, so an
+error found by a read granted in t is seen by crw_ecc in t + 2. A scrub read
+is made by the bank only in a cycle with no ``bank_req``, no pending
+write-back and no initialization, and ``scrub_ack`` is combinational. The
+crossbar raises ``inj_used`` for the first writing grant of the hart's store
+lane while ``inj_armed`` is high (the even word when both words are granted
+in one cycle), and ``bank_inj`` at that bank, except for an AMO whose fill
+register holds a UE and for a MERGE whose fill register holds a UE and whose
+mask is not all ones. ``dma_poison`` follows the same rule.
+
+11.5 Hart side
+--------------
+
+crw_hart takes ``ld_rue_wb`` (two bits) with ``ld_rdata_wb`` and ``st_rue_wb``
+with ``st_rdata_wb``. The CSR port of the top level is split by number in
+crw_top: numbers whose bits [11:4] equal ``CRW_CSR_ECC_BLOCK`` go to crw_ecc,
+the others to the hart, and the two responses are ORed. crw_axs takes
+``dma_rue`` with ``dma_rvalid`` and ``dma_poison`` with ``dma_gnt``.
+
+11.6 Fill-ahead
+---------------
+
+Each store buffer presents the next ``CRW_PF_DEPTH`` entries after its head
+(2, from ``crw_geometry.vh``) to the crossbar as fill-ahead candidates.
+Candidate ``i`` is entry head + 1 + ``i``. The signals are listed below.
+
+.. table:: crw_stb through crw_hart to crw_bxb (per hart)
+
+   ============ ====== ================================ ==============================================
+   Signal       Dir    Width                            Meaning
+   ============ ====== ================================ ==============================================
+   pf_valid     out    CRW_PF_DEPTH*2                   Half ``w`` of candidate ``i`` has bytes, bit
+                                                        ``2i + w``
+   pf_dwaddr    out    CRW_PF_DEPTH*CRW_DWADDR_W        64-bit word address of each candidate
+   pf_wmask     out    CRW_PF_DEPTH*CRW_DW_BYTES        Byte mask of each candidate
+   ============ ====== ================================ ==============================================
+
+crw_stb drives them as ``pf_valid_is``, ``pf_dwaddr_is`` and
+``pf_wmask_is`` from registered state, crw_hart passes them out under the
+same names, and crw_top joins the two harts into the crossbar inputs
+``pf_valid``, ``pf_dwaddr`` and ``pf_wmask``, hart 0 in the low bits. A
+candidate is valid only when it and every entry after the head up to it
+are committed plain stores that are neither dead nor merged slots. The head
+itself may be of any kind. The fields follow later merges into the
+candidate.
+
+The crossbar keeps a fill phase for every half of every candidate, like
+that of the head. The fill register of a lane at a bank belongs to the
+earliest entry, in the order head, candidate 0, candidate 1, that has a half
+at that bank that needs a fill (a partial mask or an AMO) and is not yet
+written, and only that entry may request a FILL there. A candidate half
+requests a FILL only while the head of its hart is presented on the store
+lane, when neither a load nor the head of the hart requests that bank and no
+initialization runs. When the head leaves (its remaining halves are all
+granted in one cycle, whatever its kind), the phases move up by one entry
+and the last candidate starts with none. A head half whose FILL was granted
+two or more cycles before is requested as a MERGE at once. Reset clears
+every phase.

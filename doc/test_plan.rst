@@ -12,8 +12,17 @@ a transaction-level reference model written from the interface specification
 checks every load, LR, SC, AMO and DMA read against RVWMO. A scoreboard checks
 the response rules of the hart ports, a cycle watchdog ends a test that hangs,
 and every test ends by reading back each word it wrote. Bound checkers add
-concurrent assertions and cover points inside the units. Three unit
-testbenches, proofs on five units and two Murphi models complete the set.
+concurrent assertions and cover points inside the units. Five unit
+testbenches, proofs on seven units and two Murphi models complete the set.
+
+Every test fills every row of every bank with codewords of random data
+through the backdoor of the RAM model before reset ends, unless it asks for
+the random power-up contents (``ecc_init_random`` and the tests that
+initialize the TCM first). The reference model keeps the error state of
+every word (clean, CE, or UE with the syndromes it may read with over time)
+and from it expects the faults, SLVERR responses, poisoned words, error
+record, counters and interrupt. Bit errors are planted through the
+backdoor, which can flip one bit of a row.
 
 The kinds of check and the make target that runs each are listed below.
 
@@ -23,12 +32,14 @@ The kinds of check and the make target that runs each are listed below.
    Kind               Content                                                    Run by
    ================== ========================================================== ==============
    Top-level          Directed, random and measuring tests of ``crw_top``        ``make test``
-   Unit               Testbenches of ``crw_stb``, ``crw_mpu`` and ``crw_axs``    ``make test``
+   Unit               Testbenches of ``crw_stb``, ``crw_mpu``, ``crw_axs``,      ``make test``
+                      ``crw_ecc`` and ``crw_bank``
    Checker            Assertions and cover points bound into the units           ``make test``
    Netlist            Top-level tests of ``dv/gate/crw_gate_tests.list`` on the  ``make synth``
                       synthesized netlist, without the bound checkers
-   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bxb``,           ``make formal``
-                      ``crw_ldq``, ``crw_stb``
+   Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bank``,          ``make formal``
+                      ``crw_bxb``, ``crw_ecc_enc`` with ``crw_ecc_dec``,
+                      ``crw_ldq`` and ``crw_stb``
    Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
    ================== ========================================================== ==============
 
@@ -147,7 +158,9 @@ The top-level tests are listed below with the seed they run at.
    random_shared           38    The same at another seed
    latency                 39    Worst-case load latency over 100,000 loads
    latency_amo             40    The same with AMOs of the other hart (DR-7)
-   throughput              41    Accesses per cycle: loads, 30% stores, stores only (DR-10)
+   throughput              41    Accesses per cycle: loads, 30% stores, stores only (DR-10),
+                                 stores of random width. Prints the figures and a miss, and
+                                 fails on no figure
    r2_fence_w              51    FENCE W,W, W,O and TSO wait for the store buffer, later reads
                                  see the stores, also against an LR guard
    r2_dead_slot            52    Store, SC and AMO failing their BK check leave dead slots that
@@ -210,41 +223,49 @@ The top-level tests are listed below with the seed they run at.
    slot_busy               153   No request accepted while a load holds the slot at a busy bank.
                                  A load woken by store data given in cycle d is answered in d + 4
                                  and refuses requests in d + 2 only. A committed atomic refuses
-                                 them from its first offer to R - 2 only, also an AMO spaced six
-                                 cycles after the previous grant
+                                 them from its first offer to R - 2 only. An AMO whose fill and
+                                 write are granted at once answers four cycles after its first
+                                 offer, and at least 10 AMOs are committed within six cycles of
+                                 the previous write grant (4.7)
    pmp_next_cycle          154   Access in the cycle after a PMP CSR write checked against the
                                  new value, for grants, revocations, moves and locks
    guard_own_write         155   Own store, AMO or LR ends the guard, or the guard runs out, and
                                  the held write of hart 1 or DMA is granted after the guard end
-                                 and within the bounds of the held-write table, SC then fails
+                                 by E + 3 and E + 6, SC then fails. An own store committed in t
+                                 ends the guard in t + 1 to t + 6, or t + 3 to t + 13 when it
+                                 writes a partial word
    barrier_wait            156   Second barrier op (FENCE R in succ, LR.aq, AMO.aq) waits at the
                                  port until the first is released, other ops pass
    split_store_order       157   Hart 1 and DMA never see the upper half of a split store ahead
                                  of its lower half, also with the lower half held by a guard,
                                  for reads granted up to two cycles after the guard ends
    reset_exact             158   Writes held by a guard and writes behind them dropped at reset.
-                                 Writes answered before reset, stores committed by r - 6 and
-                                 stores ahead of a FENCE W accepted in r - 1 kept. An AMO granted
-                                 in r carried out, one granted in r + 1 dropped whole, one cut at
-                                 a busy bank whole, and unchanged when committed in r or later.
-                                 Every word read exactly
+                                 Writes answered before reset, a lone whole-word store committed
+                                 by r - 5 and stores ahead of a FENCE W accepted in r - 1 kept.
+                                 An AMO whose write is granted in r or r + 1 carried out, one
+                                 with only its fill granted by r + 1 dropped, one cut at a busy
+                                 bank whole. Every word read exactly (9)
    merged_store_event      159   Back-to-back stores to one word seen by hart 1 and DMA only as
                                  program-order prefixes
-   held_atomic_guard       200   AMO or SC of hart 1 held by hart 0's guard is granted in the
-                                 cycle after hart 0's next LR ends it, that LR arms no guard
+   held_atomic_guard       200   SC of hart 1 held by hart 0's guard is granted in the cycle
+                                 after hart 0's next LR ends the guard in E, a held AMO has its
+                                 fill in E + 1 and its write in E + 3, that LR arms no guard
    reset_commit            210   A store, AMO or SC committed in the first reset cycle r leaves
-                                 its word unchanged, one committed in r - 1 is granted in r and
-                                 carried out, every word read back exactly (9)
+                                 its word unchanged. A store or SC committed in r - 1 is granted
+                                 in r and carried out, an AMO committed in r - 1 has only its
+                                 fill granted and leaves its word unchanged. Every word read back
+                                 exactly (9)
    guard_held_worst        211   Held DMA beat and held store of hart 1 against the worst-case
                                  write traffic from the end of a guard that runs out, granted
-                                 after E and by E + 5 and E + 7, both bounds reached (5.4, 5.6)
+                                 after E and by E + 3 and E + 6, both bounds reached (5.4, 5.6)
    guard_next_write        212   Store of hart 1 behind its own held AMO or SC while hart 0 runs
                                  LR/SC loops, held by the next guard only when granted after
-                                 that guard's LR, then granted by E + 7 with the SC answering
-                                 0, otherwise by F + 6, always by F + 76 (5.4)
+                                 that guard's LR, then granted by E + 6 with the SC answering
+                                 0, otherwise by F + 5, always by F + 74 (5.4)
    guard_write_chain       213   Stores of hart 1 over both words of a granule, one a cycle,
-                                 behind one held by a guard that ran out, while LR/SC loops of
-                                 hart 0 never fail twice in a row (5.4)
+                                 behind one held by a guard that ran out in E0, while LR/SC
+                                 loops of hart 0 with LRs granted from E0 + 26 never fail twice
+                                 in a row (5.4)
    lrsc_write_stream       230   Constrained LR/SC loop of either hart succeeds by its second
                                  attempt while the DMA port streams writes to the granule with
                                  no gap, the other hart streams stores over both words of the
@@ -266,12 +287,14 @@ The top-level tests are listed below with the seed they run at.
                                  held by the other hart's guard, placed at 14 points across
                                  the end of the barrier: accepted before its last pending cycle
                                  it replays exactly in the cycle after the barrier ends, later
-                                 it does not wait, and it returns the atomic's value (4.2, 4.7)
+                                 it does not wait, and it returns the atomic's value. A held AMO
+                                 has its fill in E + 1 and its write in E + 3 (4.2, 4.7)
    fence_rw_atomic         242   The same with FENCE RW,RW, FENCE.TSO and FENCE W,R, accepted
                                  in the cycle after the atomic's grant (4.2, 4.7)
    guard_end_lr            243   An LR granted in the cycle the other hart's guard runs out or
                                  is ended by its SC arms a guard that holds a DMA beat until
-                                 the LR's SC, one granted a cycle earlier arms none (5.4)
+                                 the LR's SC is granted in E0, the beat then granted by E0 + 3.
+                                 An LR granted a cycle earlier arms none (5.4)
    bank_rotation           244   Grant order of hart 0, hart 1 and a DMA beat at one bank in
                                  every cycle from reset, across idle cycles (5.6)
    write_same_cycle        245   The same at another seed
@@ -279,6 +302,58 @@ The top-level tests are listed below with the seed they run at.
    fence_rw_atomic         247   The same at another seed
    guard_end_lr            248   The same at another seed
    bank_rotation           249   The same at another seed
+   ecc_init_random         500   Initialization from random power-up contents: loads and DMA
+                                 reads of words never written answer as the decoded row allows,
+                                 then every word reads zero with no error (10.2, 10.8)
+   ecc_init_traffic        501   Initialization started while both harts and the DMA port have
+                                 traffic in flight: requests wait, nothing is granted in the
+                                 4096 cycles, every access completes correctly after (10.8)
+   ecc_ops_ce              502   One flipped bit at a random data or check position reached by
+                                 every operation kind (load, misaligned, partly forwarded, LR,
+                                 SC, AMO, partial and whole store, DMA read, partial and whole
+                                 DMA write, scrub read): corrected data, no fault, record and
+                                 counters from t + 3, interrupt in t + 4, word clean after the
+                                 write-back (10.3 to 10.7, 10.10)
+   ecc_ops_ue              503   Two flipped bits reached by the same kinds: cause 5 for loads
+                                 and LRs, cause 7 for AMOs, none for a fully forwarded load or a
+                                 store, SLVERR on R for a read beat and on B for a poisoned
+                                 write, poison kept until a whole-word write, record, counters,
+                                 interrupt (10.4, 10.5, 10.10)
+   ecc_inject              504   Single and double injection by each hart through eccinj,
+                                 applied to its next write, DONE and ARM, the word then read
+                                 with a CE or a UE (10.11)
+   ecc_s4_inject_both      505   Both harts arm an injection in one cycle under DMA write
+                                 traffic, each lands in a write of its own hart only (S-4)
+   ecc_csr_same_cycle      506   Both harts write one ECC register in one cycle, for every
+                                 register: both answers hold the value before the cycle, hart
+                                 1's write applied after hart 0's (10.9)
+   ecc_s1_amo_writeback    507   AMO over a word with a CE: the write-back register is loaded
+                                 with the old corrected value and never writes it over the AMO's
+                                 result (S-1)
+   ecc_s1_store_loading    508   A load finds a CE in t, a store to the word is granted in t +
+                                 1, the loading cycle of the write-back register, and is not
+                                 lost (S-1)
+   ecc_s1_init_pending     509   A write-back pending when an initialization starts, the word
+                                 zero after it (S-1)
+   ecc_s2_scrub_after_amo  510   Scrubbing at the shortest interval, a scrub read in the cycle
+                                 after an AMO's write grant at an otherwise idle bank, no access
+                                 lost (S-2)
+   ecc_s2_scrub_after_fill 511   The same after a fill grant (S-2)
+   ecc_scrub_pass          512   A whole scrub pass at the shortest interval under random
+                                 traffic: planted CEs corrected in the TCM by write-backs, UEs
+                                 recorded and left, PASSES counted (10.6, 10.7)
+   ecc_writeback_hit       513   A write to the word of the write-back register in its loading
+                                 cycle and later, at random timing, empties it (10.7)
+   ecc_reset               514   Reset alone, in mid-traffic with fills granted and writes not
+                                 (partial stores and AMOs), during an initialization, and an
+                                 access in the first cycle after it, ECC registers back to reset
+                                 values (9, 10.12)
+   latency_ecc             515   Worst-case load latency over 100,000 loads with partial stores
+                                 and AMOs of both harts, narrow and sparse DMA writes and a
+                                 stuck bit in the hot word (S-3, 7)
+   throughput_widths       516   Accesses per cycle with stores of random width: loads, 30%
+                                 stores, stores only, and stores only with every store partial.
+                                 Fails when a mix misses 0.85 (7)
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -297,11 +372,25 @@ model and fails if a required case was never reached.
    Testbench    Seeds      What it checks
    ============ ========== ============================================================
    crw_stb_tb   1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
-                           squash, atomics at the head, reset
+                           squash, atomics at the head, fill-ahead candidates (also
+                           behind an atomic head and moving to the head), reset
    crw_mpu_tb   1, 2       TOR, NA4, NAPOT, locks, reserved encoding, both words of a
                            split access, CSR timing and errors, reset
    crw_axs_tb   1 to 3     INCR and WRAP bursts, sizes, strobes, errors, exclusive
                            accesses, backpressure, reset in a burst, first-cycle access
+   crw_ecc_tb   1 to 3     ECC registers against a register model: same-cycle writes of
+                           both harts and with an initialization, counter saturation,
+                           several errors in one cycle, record replacement and overflow,
+                           clear with errors, interrupt, injection of one and two bits,
+                           scrub pacing, row wrap and passes, initialization, reset in
+                           an initialization, CSR errors
+   crw_bank_tb  1 to 3     Bank against a bank model: the code for single and double
+                           flips, CE and UE reads, FILL with MERGE (also a whole mask
+                           over a UE) and AMO (also over a UE), injection, write in the
+                           loading cycle of a fill, fill registers following writes and
+                           initialization, write-back loaded, written, cancelled and
+                           emptied, scrub reads, backdoor writes and flips, reset with a
+                           fill held
    ============ ========== ============================================================
 
 2.3 Proofs
@@ -315,44 +404,81 @@ task holds in every reachable state, and its depth is the induction length.
 The unbounded task is proved by PDR. A bounded task holds for the stated number of cycles
 after reset only. A cover task shows, by a trace from reset, that the
 assumptions of the proofs of its unit let the unit reach the states listed
-in section 2.4. Every task finished within the time limit of 540 s per task
-of ``make formal`` (section 7).
+in section 2.4. In the release run every task finished within the time
+limit of 540 s per task of ``make formal`` (section 7). The state of the
+tasks for the SECDED change and fill-ahead is given after the table.
 
 .. table:: Proofs
 
-   ========== =========== ============== ====== ===========================================================
-   Unit       Task        Mode           Depth  Properties or cover points
-   ========== =========== ============== ====== ===========================================================
-   crw_amo    prove       k-induction    4      a_one_guard, a_guard_ends, a_no_arm_held, a_sc_reserved,
-                                                a_sc_exact, a_resv_state, a_guard_count, a_held_state,
-                                                a_wait_ends, a_arm_free, a_arm_tie
-   crw_axs    prove       k-induction    2      a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
-                                                a_r_in_burst, a_r_order, a_r_last, a_r_outst
-   crw_axs    reach       cover          24     c_w_outst, c_w_done, c_wb_full, c_r_outst, c_r_full
-   crw_bxb    prove       unbounded      --     a_ld_presented, a_st_presented, a_dma_presented,
-                                                a_st_held0, a_st_held1, a_dma_held, a_wr_valid0,
-                                                a_wr_valid1, a_one_grant,
-                                                a_rmw_quiet, a_fair_hart0, a_fair_hart1, a_fair_dma,
-                                                a_gave_way, a_load_first, a_full_first, a_ld_bound,
-                                                a_st_bound, a_wr_last0, a_wr_last1, a_wr_last_dma
-   crw_ldq    order       k-induction    1      a_order_read, a_order_free, a_alloc_free, a_free_once,
-                                                a_occupancy
-   crw_ldq    ready       k-induction    1      a_oldest, a_ready_bound
-   crw_stb    ctrl        k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
-                                                a_committed_kept, a_lane_live, a_slot_free,
-                                                a_slot_record, a_slot_tag, a_slot_three,
-                                                a_slot_pair
-   crw_stb    reach       cover          16     c_full, c_squash_full
-   crw_stb    bytes_ctrl  k-induction    3      The properties of ctrl, at four entries
-   crw_stb    slots       k-induction    1      Byte check invariants of the slot fields and the merge
-                                                target, at four entries
-   crw_stb    groups      k-induction    1      Byte check invariants of the merge groups, at four
-                                                entries
-   crw_stb    bytes       k-induction    1      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound,
-                                                b_queue, at four entries
-   crw_stb    bytes_reach cover          16     c_byte_full, c_byte_merged, c_byte_squash, at four
-                                                entries
-   ========== =========== ============== ====== ===========================================================
+   ============ =========== ============== ====== ===========================================================
+   Unit         Task        Mode           Depth  Properties or cover points
+   ============ =========== ============== ====== ===========================================================
+   crw_amo      prove       k-induction    4      a_one_guard, a_guard_ends, a_no_arm_held, a_sc_reserved,
+                                                  a_sc_exact, a_resv_state, a_guard_count, a_held_state,
+                                                  a_wait_ends, a_arm_free, a_arm_tie, a_lr_ue_resv,
+                                                  a_lr_ue_guard
+   crw_axs      prove       k-induction    2      a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
+                                                  a_r_in_burst, a_r_order, a_r_last, a_r_outst
+   crw_axs      reach       cover          24     c_w_outst, c_w_done, c_wb_full, c_r_outst, c_r_full
+   crw_bank     prove       k-induction    3      Fill and write-back registers equal the decoded macro word
+                                                  at their row (a_fill_data, a_fill_ue, a_wb_clean,
+                                                  a_wb_data), words written (a_write_word, a_merge_word,
+                                                  a_merge_poison, a_amo_word, a_amo_no_write, a_wb_word),
+                                                  read returns and error events, one macro cycle per grant,
+                                                  idle-cycle rules of write-back and scrub reads
+   crw_bank     reach       cover          8      c_poison, c_whole_ue, c_amo_ue, c_wb_write,
+                                                  c_fill_follow, c_fill_race, c_inj_double, c_init_fill
+   crw_bxb      grants      k-induction    3      Grant, phase, field, return and injection properties:
+                                                  a_one_grant, a_gnt_op, a_gnt_fields, a_bank_req,
+                                                  a_after_fill, a_fill_only, a_fill_agent, a_init_quiet,
+                                                  a_gave_way, a_load_first, a_full_first, a_ld_rue,
+                                                  a_st_rue, a_dma_rue, a_dma_poison, a_lr_ue, a_inj_*,
+                                                  a_wr_valid0, a_wr_valid1, a_wr_last0, a_wr_last1,
+                                                  a_wr_last_dma, the held and presented properties, and
+                                                  for fill-ahead a_cand_*, a_fill_owned, a_fill_free,
+                                                  a_fill_row, a_one_holder0 to 2, a_shift_head,
+                                                  a_shift_cand
+   crw_bxb      fair        unbounded      --     a_fair_hart0, a_fair_hart1, a_fair_dma
+   crw_bxb      bound       unbounded      --     a_ld_bound, a_st_bound
+   crw_bxb      turn        unbounded      --     a_own_turn
+   crw_bxb      reach       cover          12     c_merge, c_amo_held, c_dma_merge, c_ld_wait, c_own_turn,
+                                                  c_st_wait, c_lr_ue, c_cand_fill, c_ahead
+   crw_ecc_code prove       k-induction    1      Every single-bit error of every codeword corrected, every
+                                                  double-bit error detected, poison detected, columns and
+                                                  rows of the matrix (a_single, a_double, a_poison,
+                                                  a_columns, a_rows, a_encode, a_clean, a_any_*)
+   crw_ldq      order       k-induction    1      a_order_read, a_order_free, a_alloc_free, a_free_once,
+                                                  a_occupancy
+   crw_ldq      ready       k-induction    1      a_oldest, a_ready_bound
+   crw_stb      ctrl        k-induction    3      a_tail, a_order, a_commit_ptr, a_occupancy,
+                                                  a_committed_kept, a_lane_live, a_slot_free,
+                                                  a_slot_record, a_slot_tag, a_slot_three,
+                                                  a_slot_pair, a_pf_record, a_pf_step
+   crw_stb      reach       cover          16     c_full, c_squash_full
+   crw_stb      bytes_ctrl  k-induction    3      The properties of ctrl, at four entries
+   crw_stb      slots       k-induction    1      Byte check invariants of the slot fields and the merge
+                                                  target, at four entries
+   crw_stb      groups      k-induction    1      Byte check invariants of the merge groups, at four
+                                                  entries
+   crw_stb      bytes       k-induction    1      a_byte_order0, a_byte_order1, a_byte_kept, a_queue_bound,
+                                                  b_queue, at four entries
+   crw_stb      bytes_reach cover          16     c_byte_full, c_byte_merged, c_byte_squash, at four
+                                                  entries
+   ============ =========== ============== ====== ===========================================================
+
+The proofs of the SECDED change stand as follows. The crw_ecc_code task,
+which runs the encoder and decoder without state, and the crw_bank prove
+task, whose harness replaces the RAM wrapper by one watched row of any
+address and a free value for every other row, are complete. The crw_amo
+task is complete with the properties of an LR that reads a UE. The
+crossbar tasks grants, fair, bound and turn were complete by k-induction
+or PDR before fill-ahead. Their harness is being extended for fill-ahead,
+and this plan records no result of them on the crossbar with fill-ahead,
+nor of the crossbar reach task. The crw_ldq and crw_axs tasks are
+unchanged. The crw_stb ctrl task adds two properties of the fill-ahead
+candidates (a candidate is part of a run of committed plain stores after the
+head, and the head moves by at most one entry while candidate 0 is valid),
+and the other crw_stb tasks are unchanged.
 
 The load-queue tasks run at the shipped depth of eight entries. The harness
 drives ``crw_ldq`` through the issue-slot priority and the bank and writeback
@@ -440,6 +566,34 @@ which ``make formal`` reached the point.
    crw_stb    c_byte_squash  8     Squash that removes entries next to a dead entry, after the
                                    head wrapped, with watched bytes queued
    ========== ============== ===== ================================================================
+
+The reach tasks of crw_bank and crw_bxb are new with the SECDED change and
+their harnesses were still changing while this plan was written, so no step
+is recorded for them. Their cover points are listed below.
+
+.. table:: Proof reach of the SECDED change
+
+   ========== ============== ================================================================
+   Unit       Cover point    State to be reached
+   ========== ============== ================================================================
+   crw_bank   c_poison       MERGE with a partial mask over a UE written to the watched row
+   crw_bank   c_whole_ue     MERGE with a whole mask over a UE, with an injection
+   crw_bank   c_amo_ue       AMO grant over a UE at the watched row
+   crw_bank   c_wb_write     Write-back to the watched row
+   crw_bank   c_fill_follow  Fill register of lane 0 takes a DMA MERGE to its row
+   crw_bank   c_fill_race    Write to the watched row in the loading cycle of a fill
+   crw_bank   c_inj_double   Fill register of lane 1 takes a write with a two-bit injection
+   crw_bank   c_init_fill    Fill register of lane 2 takes an initialization write
+   crw_bxb    c_merge        MERGE of hart 0 that takes the injection
+   crw_bxb    c_amo_held     AMO of hart 1 past its FILL held by a guard, hart 0 buffer full
+   crw_bxb    c_dma_merge    Poisoned DMA half granted with the other half
+   crw_bxb    c_ld_wait      Load granted at its longest wait
+   crw_bxb    c_own_turn     Load granted after its own drain took its one turn
+   crw_bxb    c_st_wait      Drain half in its second phase granted at its longest wait
+   crw_bxb    c_lr_ue        LRs of both harts answer with a UE in one cycle
+   crw_bxb    c_cand_fill    FILL of the odd half of candidate 1 of hart 0, at bank 3
+   crw_bxb    c_ahead        MERGE of a head half of hart 0 whose FILL was made as a candidate
+   ========== ============== ================================================================
 
 2.5 Protocol models
 -------------------
@@ -613,7 +767,7 @@ The LR/SC features are listed below.
    F-38  Guard ended by own SC, own write, own LR or    r2_fence_w, lock_handoff,       --         crw_amo          --
          expiry (5.4)                                   guard_own_write
    F-97  Held write granted after the guard end, by     guard_own_write,                --         --               --
-         E + 5 for DMA and E + 7 for a store (5.4)      guard_held_worst
+         E + 3 for DMA and E + 6 for a store (5.4)      guard_held_worst
    F-99  Write behind a held write of its agent held by guard_next_write,               --         crw_amo          --
          one guard at most (5.4)                        guard_write_chain,
                                                         lrsc_write_stream
@@ -687,9 +841,10 @@ line with the figure and its target.
    F-59  Load-to-use of 2, also forwarded and           load_to_use                     --         --               --
          misaligned (7)
    F-60  Worst-case load latency of 8 (7)               latency, latency_amo,           --         crw_bxb          --
-                                                        r2_amo_window
+                                                        latency_ecc, r2_amo_window
    F-61  A waiting load keeps the issue slot (7)        latency, slot_busy              --         crw_ldq          --
-   F-62  0.85 accesses per cycle per hart (7)           throughput                      --         --               --
+   F-62  0.85 accesses per cycle per hart (7), missed   throughput, throughput_widths   --         --               --
+         for stores only with partial stores
    ===== ============================================== =============================== ========== ================ ============
 
 3.10 AXI slave
@@ -763,7 +918,7 @@ pins.
    F-80  DMA write to the granule between LR and SC                lrsc_dma                             crw_protocol
    F-81  Full store buffer with FENCE and AMO.rl, bank hammered    full_stb                             --
    F-82  DR-1 load against the drain of its own older store        dr1_drain, random_shared             crw_pipeline
-   F-83  DR-2 two-cycle read-modify-write                          amo_lw, amo_lrsc_counter             crw_bxb
+   F-83  DR-2 read and write of an AMO around other grants           amo_lw, amo_lrsc_counter             crw_bank
    F-84  DR-3 commit in the head's grant cycle                     dr3_merge                            crw_pipeline,
                                                                                                         crw_protocol
    F-85  DR-4 own drain behind own polling loads                   dr4_mailbox, dr4_mailbox_dma         crw_bxb
@@ -775,7 +930,7 @@ pins.
                                                                                                         crw_ldq
    F-89  DR-8 misaligned load in one issue slot                    load_to_use, latency                 --
    F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset, reset_late    ``make pnr``
-   F-91  DR-10 store-heavy throughput                              throughput                           --
+   F-91  DR-10 store-heavy throughput                              throughput, throughput_widths        --
    ===== ========================================================= ==================================== ===============
 
 3.13 Bound assertions
@@ -827,75 +982,213 @@ clock edge while the properties sample the state before it.
          a_rd_outst, a_wr_outst
    ===== ================================== ================================================ ==========================
 
+3.14 Error correction and fill-ahead
+------------------------------------
+
+The features of the SECDED change and of fill-ahead are listed below. The
+crossbar proofs named here were complete before fill-ahead and are being
+extended for it (section 2.3). Every top-level test also checks the error
+state of every word it reads through the reference model.
+
+.. table:: Error correction and fill-ahead
+
+   ===== ============================================== =============================== =========== ================ ============
+   No.   Feature (specification section)                Top-level                       Unit        Formal           Model
+   ===== ============================================== =============================== =========== ================ ============
+   F-101 SECDED code, one flipped bit corrected, two    ecc_ops_ce, ecc_ops_ue          crw_bank_tb crw_ecc_code     --
+         detected, poison read as a UE (10.1)
+   F-102 Load and misaligned load over a CE or a UE,    ecc_ops_ce, ecc_ops_ue          --          crw_bxb          --
+         fault 5 with zero data (10.3, 10.5)
+   F-103 Partly and fully forwarded load over a CE or a ecc_ops_ce, ecc_ops_ue          --          --               --
+         UE (10.5)
+   F-104 LR over a CE or a UE, reservation and guard    ecc_ops_ce, ecc_ops_ue          --          crw_amo, crw_bxb --
+         end in its response cycle (5.4, 10.5)
+   F-105 SC and whole store over a CE or a UE write a   ecc_ops_ce, ecc_ops_ue          crw_bank_tb crw_bank         --
+         fresh codeword (10.4)
+   F-106 AMO over a CE returns the corrected old value, ecc_ops_ce, ecc_ops_ue          crw_bank_tb crw_bank,        --
+         over a UE writes nothing, faults 7 and counts                                              crw_amo
+         as a write (10.4, 10.5)
+   F-107 Partial store over a CE merged, over a UE      ecc_ops_ce, ecc_ops_ue          crw_bank_tb crw_bank         --
+         written poisoned and kept until a whole-word
+         write (10.4)
+   F-108 Store made whole by a merge after its fill     --                              crw_bank_tb crw_bank         --
+         written clean over a UE (10.4)
+   F-109 DMA read beat over a CE or a UE, SLVERR and    ecc_ops_ce, ecc_ops_ue          crw_axs_tb  crw_bxb          --
+         zero data for that beat (8, 10.3)
+   F-110 DMA partial and whole write beats over a UE,   ecc_ops_ue                      crw_axs_tb  crw_bxb          --
+         poison and SLVERR on B (8, 10.4)
+   F-111 Fill and write grants, write grant from the    latency_ecc, guard_held_worst,  crw_bank_tb crw_bxb,         --
+         second cycle after the fill, each within two   slot_busy,                                  crw_bank
+         grants to others (5.6, 10.4)                   ecc_s2_scrub_after_fill
+   F-112 Write between the fill and the write grant     random_shared,                  crw_bank_tb crw_bank         --
+         included in the write (10.4)                   ecc_s1_store_loading
+   F-113 Scrub reads in idle bank cycles, interval, row ecc_scrub_pass,                 crw_ecc_tb, crw_bank         --
+         order, PASSES (10.6)                           ecc_s2_scrub_after_amo,         crw_bank_tb
+                                                        ecc_s2_scrub_after_fill
+   F-114 Write-back of a corrected word in an idle      ecc_s1_amo_writeback,           crw_bank_tb crw_bank         --
+         cycle, emptied by a write to its word or in    ecc_s1_store_loading,
+         its loading cycle (10.7)                       ecc_s1_init_pending,
+                                                        ecc_writeback_hit, ecc_ops_ce
+   F-115 Initialization of 4096 rows, nothing granted,  ecc_init_random,                crw_ecc_tb, crw_bxb,         --
+         requests wait, INIT read and write while it    ecc_init_traffic,               crw_bank_tb crw_bank
+         runs (10.8)                                    ecc_s1_init_pending
+   F-116 Undefined power-up contents read as data, CE   ecc_init_random                 --          --               --
+         or UE (10.2)
+   F-117 Injection per hart on its next write, DONE and ecc_inject, ecc_s4_inject_both  crw_ecc_tb, crw_bxb,         --
+         ARM, even word, none on a poisoned write or an                                 crw_bank_tb crw_bank
+         AMO over a UE (10.11)
+   F-118 ECC registers, fields, access, error for       ecc_csr_same_cycle, ecc_ops_ce  crw_ecc_tb  --               --
+         unused numbers, both harts writing in one
+         cycle (10.9)
+   F-119 Error record and counters from t + 3, lowest   ecc_ops_ce, ecc_ops_ue,         crw_ecc_tb  --               --
+         bank, UE over CE, OVF, write applied first     ecc_scrub_pass
+         (10.10)
+   F-120 Interrupt ecc_irq from t + 4, lowered two      ecc_ops_ce, ecc_ops_ue          crw_ecc_tb  --               --
+         cycles after a clear (3.4, 10.10)
+   F-121 Reset of the ECC state, a write granted in r   ecc_reset, reset_exact,         crw_ecc_tb, --               --
+         or r + 1 completes, a fill without its write   reset_commit                    crw_bank_tb
+         dropped, initialization stopped (9, 10.12)
+   F-122 Barrier and slot of a committed LR or AMO that --                              --          --               --
+         answers with a UE fault (4.2)
+   F-123 Fill-ahead FILL of a later committed store,    throughput_widths, random_*     crw_stb_tb  crw_bxb          --
+         lowest request of its hart, not held by a
+         guard (5.6)
+   F-124 Store whose fill was made ahead written in the throughput_widths               --          crw_bxb          --
+         cycle after the previous write of its hart
+         (5.6)
+   F-125 Candidates behind an LR, SC or AMO at the head --                              crw_stb_tb  crw_bxb          --
+         (5.6)
+   ===== ============================================== =============================== =========== ================ ============
+
 4. Cover points
 ===============
 
 The cover points are the ``cover property`` statements of the bound
 checkers. A checker bound into a per-hart unit has two instances, the bank
-checker eight, and the crossbar points inside the bank and hart loops one
-per bank or per bank and hart. There are 39 statements with 116 instances.
-The testbench has no covergroups. The simulator of ``make test`` does not
-report cover hits, so they are counted by the coverage run, which fails if a
-statement is never hit. A statement counts as hit when any of its instances
-is hit. The cover points are listed below.
+checker eight, and the crossbar points inside the bank, hart, half and
+candidate loops one per bank, hart or half. There are 75 statements with
+275 instances. The testbench has no covergroups, and the proof harnesses
+hold their own cover points (section 2.4). The simulator of ``make test``
+does not report cover hits, so they are counted by the coverage run, which
+fails if a statement is never hit. A statement counts as hit when any of its
+instances is hit. The coverage run has not been made with the cover points
+of the SECDED change and of fill-ahead (section 7.3). The cover points are
+listed below.
 
 .. table:: Cover points
 
-   ===== ============== ===================== ===== =============================================================
-   No.   Checker        Cover point           Inst. Event
-   ===== ============== ===================== ===== =============================================================
-   C-01  crw_agu_chk    c_split_load          2     New misaligned load granted at both banks at once
-   C-02  crw_agu_chk    c_half_granted        2     One word of a split load granted, the other replays
-   C-03  crw_agu_chk    c_retry               2     A load replays three cycles in a row
-   C-04  crw_agu_chk    c_atom_slot           2     Issue slot given to a committed atomic
-   C-05  crw_agu_chk    c_fault               2     Fault response
-   C-06  crw_agu_chk    c_squash_response     2     Response in the cycle of a squash that removes its tag
-   C-07  crw_amo_chk    c_tie                 1     LRs of both harts to one granule granted in one cycle
-   C-08  crw_amo_chk    c_same_cycle_write    1     LR of hart 0 and a DMA write to its granule in one cycle
-   C-09  crw_axs_chk    c_rready_low          1     Read data stalled by RREADY with the read buffer full
-   C-10  crw_axs_chk    c_both_halves_split   1     DMA beat with both halves offered and one granted
-   C-11  crw_bank_chk   c_rmw                 8     Read-modify-write followed by a read
-   C-12  crw_bank_chk   c_byte_write          8     Partial-word write
-   C-13  crw_bank_chk   c_read_after_w        8     Read in the cycle after a write
-   C-14  crw_bxb_chk    c_give_way            16    Drain half waits while the own load is granted
-   C-15  crw_bxb_chk    c_three_way           8     All three agents offer at one bank
-   C-16  crw_bxb_chk    c_rmw_block           8     Request offered in the second cycle of an RMW
-   C-17  crw_bxb_chk    c_held_store          1     Store-lane write held by a guard
-   C-18  crw_bxb_chk    c_held_dma            1     DMA write held by a guard
-   C-19  crw_ldq_chk    c_full                2     All eight load-queue entries in use
-   C-20  crw_ldq_chk    c_wait_load           2     Load waits on an older load after a BK hazard
-   C-21  crw_ldq_chk    c_two_ready           2     Two or more loads ready to replay
-   C-22  crw_ldq_chk    c_keep                2     Granted word kept for a split load
-   C-23  crw_mpu_chk    c_upper_only          2     Split access with only the upper word denied
-   C-24  crw_mpu_chk    c_lower_only          2     Split access with only the lower word denied
-   C-25  crw_mpu_chk    c_m_denied_inside     2     M-mode access denied inside the window
-   C-26  crw_mpu_chk    c_u_allowed           2     U-mode access allowed
-   C-27  crw_mpu_chk    c_csr_error           2     CSR answer with error
-   C-28  crw_ord_chk    c_fence_loads         2     FENCE R barrier set with loads in the queue
-   C-29  crw_ord_chk    c_block               2     Load held by the barrier
-   C-30  crw_ord_chk    c_release             2     Barrier released
-   C-31  crw_stb_chk    c_merge               2     Committed store merged
-   C-32  crw_stb_chk    c_merge_run           2     Three merges in a row
-   C-33  crw_stb_chk    c_split_drain         2     Drain halves granted in two cycles
-   C-34  crw_stb_chk    c_commit_and_squash   2     Commit and squash in one cycle
-   C-35  crw_stb_chk    c_squash_dead         2     Squash with a dead slot in the buffer
-   C-36  crw_stb_chk    c_full                2     Full buffer with the store lane busy
-   C-37  crw_stb_chk    c_fwd_wait            2     Load waits on a store entry
-   C-38  crw_wb_chk     c_two_word_load       2     Split load answered without fault
-   C-39  crw_wb_chk     c_split_sources       2     Split load with bank data and forwarded bytes
-   ===== ============== ===================== ===== =============================================================
+   ===== ============ ====================== ===== =============================================================
+   No.   Checker      Cover point            Inst. Event
+   ===== ============ ====================== ===== =============================================================
+   C-01  crw_agu_chk  c_split_load           2     New misaligned load granted at both banks at once
+   C-02  crw_agu_chk  c_half_granted         2     One word of a split load granted, the other replays
+   C-03  crw_agu_chk  c_retry                2     A load replays three cycles in a row
+   C-04  crw_agu_chk  c_atom_slot            2     Issue slot given to a committed atomic
+   C-05  crw_agu_chk  c_fault                2     Fault response
+   C-06  crw_agu_chk  c_squash_response      2     Response in the cycle of a squash that removes its tag
+   C-07  crw_amo_chk  c_tie                  1     LRs of both harts to one granule granted in one cycle
+   C-08  crw_amo_chk  c_same_cycle_write     1     LR of hart 0 and a DMA write to its granule in one cycle
+   C-09  crw_axs_chk  c_rready_low           1     Read data stalled by RREADY with the read buffer full
+   C-10  crw_axs_chk  c_both_halves_split    1     DMA beat with both halves offered and one granted
+   C-11  crw_axs_chk  c_read_ue              1     Read beat answered SLVERR for a UE
+   C-12  crw_axs_chk  c_write_poison         1     B answered SLVERR for a poisoned write
+   C-13  crw_bank_chk c_fill_merge           8     FILL followed two cycles later by its MERGE
+   C-14  crw_bank_chk c_fill_amo             8     FILL followed two cycles later by its AMO
+   C-15  crw_bank_chk c_write_in_load        8     Write to the row of a FILL in the cycle after it
+   C-16  crw_bank_chk c_poison               8     MERGE written poisoned
+   C-17  crw_bank_chk c_whole_over_ue        8     MERGE with a whole mask over a fill with a UE
+   C-18  crw_bank_chk c_amo_ue               8     AMO over a fill with a UE
+   C-19  crw_bank_chk c_wb_write             8     Write-back made
+   C-20  crw_bank_chk c_wb_cancel            8     Write-back register emptied by a write to its row
+   C-21  crw_bank_chk c_scrub                8     Scrub read made
+   C-22  crw_bank_chk c_init_follow          8     Initialization write while a fill register is valid
+   C-23  crw_bank_chk c_inj                  8     Write with a two-bit injection
+   C-24  crw_bank_chk c_read_after_w         8     Read of a row in the cycle after a write to it
+   C-25  crw_bxb_chk  c_fill_write           6     Half written two cycles after its FILL
+   C-26  crw_bxb_chk  c_fill_late            6     Half written three cycles after its FILL
+   C-27  crw_bxb_chk  c_shift_filled         2     Head leaves while a filled candidate moves up
+   C-28  crw_bxb_chk  c_cand_fill            16    FILL granted to a fill-ahead candidate
+   C-29  crw_bxb_chk  c_give_way             16    Drain half waits while the own load is granted
+   C-30  crw_bxb_chk  c_own_turn             16    Load passes the drain half of a full buffer after its turn
+   C-31  crw_bxb_chk  c_three_way            8     All three agents offer at one bank
+   C-32  crw_bxb_chk  c_init_offer           8     Agent offer at a bank during an initialization
+   C-33  crw_bxb_chk  c_inj                  2     Injection of a hart applied
+   C-34  crw_bxb_chk  c_lr_ue                2     LR returns a UE
+   C-35  crw_bxb_chk  c_held_store           1     Store-lane write held by a guard
+   C-36  crw_bxb_chk  c_held_dma             1     DMA write held by a guard
+   C-37  crw_bxb_chk  c_poison               1     DMA half written poisoned
+   C-38  crw_ecc_chk  c_scrub_wrap           8     Scrub read of row 4095
+   C-39  crw_ecc_chk  c_inj_applied          2     Injection applied
+   C-40  crw_ecc_chk  c_inj_write_same_cycle 2     Injection applied in the cycle of an eccinj write
+   C-41  crw_ecc_chk  c_init_done            1     Initialization ends
+   C-42  crw_ecc_chk  c_both_writes          1     Both harts write one ECC register in one cycle
+   C-43  crw_ecc_chk  c_several_err          1     Errors of several banks in one cycle
+   C-44  crw_ecc_chk  c_clear_and_err        1     Clearing write of eccrec and an error in one cycle
+   C-45  crw_ecc_chk  c_irq                  1     ecc_irq high
+   C-46  crw_ecc_chk  c_ce_saturated         1     CE found with CECOUNT saturated
+   C-47  crw_ldq_chk  c_full                 2     All eight load-queue entries in use
+   C-48  crw_ldq_chk  c_wait_load            2     Load waits on an older load after a BK hazard
+   C-49  crw_ldq_chk  c_two_ready            2     Two or more loads ready to replay
+   C-50  crw_ldq_chk  c_keep                 2     Granted word kept for a split load
+   C-51  crw_mpu_chk  c_upper_only           2     Split access with only the upper word denied
+   C-52  crw_mpu_chk  c_lower_only           2     Split access with only the lower word denied
+   C-53  crw_mpu_chk  c_m_denied_inside      2     M-mode access denied inside the window
+   C-54  crw_mpu_chk  c_u_allowed            2     U-mode access allowed
+   C-55  crw_mpu_chk  c_csr_error            2     CSR answer with error
+   C-56  crw_ord_chk  c_fence_loads          2     FENCE R barrier set with loads in the queue
+   C-57  crw_ord_chk  c_block                2     Load held by the barrier
+   C-58  crw_ord_chk  c_release              2     Barrier released
+   C-59  crw_stb_chk  c_merge                2     Committed store merged
+   C-60  crw_stb_chk  c_merge_run            2     Three merges in a row
+   C-61  crw_stb_chk  c_split_drain          2     Drain halves granted in two cycles
+   C-62  crw_stb_chk  c_commit_and_squash    2     Commit and squash in one cycle
+   C-63  crw_stb_chk  c_squash_dead          2     Squash with a dead slot in the buffer
+   C-64  crw_stb_chk  c_full                 2     Full buffer with the store lane busy
+   C-65  crw_stb_chk  c_fwd_wait             2     Load waits on a store entry
+   C-66  crw_stb_chk  c_pf_all               2     Both fill-ahead candidates valid
+   C-67  crw_stb_chk  c_pf_head_leaves       2     Head moves while candidate 0 is valid
+   C-68  crw_stb_chk  c_pf_after_atomic      2     Candidate 0 valid behind an atomic head
+   C-69  crw_stb_chk  c_amo_follows_amo      2     AMO on the lane one or two cycles after an AMO grant
+   C-70  crw_wb_chk   c_two_word_load        2     Split load answered without fault
+   C-71  crw_wb_chk   c_split_sources        2     Split load with bank data and forwarded bytes
+   C-72  crw_wb_chk   c_load_ue              2     Load answered with a fault for a UE
+   C-73  crw_wb_chk   c_kept_ue              2     Split load faulted by the UE of its kept word
+   C-74  crw_wb_chk   c_ue_forwarded         2     Load over a UE word with every byte forwarded
+   C-75  crw_wb_chk   c_amo_ue               2     AMO answered with a fault for a UE
+   ===== ============ ====================== ===== =============================================================
 
 5. Features without a test
 ==========================
 
-Every feature of section 3 has a check that aims at it.
+The features of sections 3.1 to 3.13 have a check that aims at them. Of
+section 3.14 the following have no top-level test that aims at them:
+
+* F-108, a store made whole by a merge after its fill and written over a UE.
+  The bank testbench and the bank proof check the clean write, but no
+  top-level test builds the merge after the fill over an uncorrectable
+  word.
+* F-122, the end of the barrier and the free slot of a committed LR or AMO
+  that answers with a fault for an uncorrectable word. No test issues an
+  LR or AMO with aq over a UE, and the slot rule is checked only by the
+  response rules of the scoreboard.
+* F-124, the cycle in which a store whose fill was made ahead is written.
+  The checkers hold that its MERGE uses the fill of its own entry, and
+  ``throughput_widths`` measures the rate, but no test checks the cycle.
+* F-125, candidates behind an LR, SC or AMO at the head. In the top-level
+  tests a store is committed only after every older operation has answered,
+  so no committed store waits behind an atomic at the head, and the case is
+  reached only by ``crw_stb_tb``.
 
 6. Known failures
 =================
 
-No test of the lists fails. A failing test would be named in
-``dv/tests/known_issues.list`` and in the known-issues document, and
-``make test`` would report it without failing.
+The test ``throughput_widths`` fails, because its two mixes of stores only
+miss the throughput target of section 7 of the interface specification
+(0.705 / 0.704 and 0.620 / 0.635 against 0.85). This is a known issue of the
+design. A failing test is named in ``dv/tests/known_issues.list`` and in the
+known-issues document, and ``make test`` then reports it without failing.
+The test ``throughput`` prints a miss of its stores-only mix but does not
+fail on it.
 
 7. Runs behind this plan
 ========================
@@ -970,3 +1263,23 @@ The following were not run for the release commit:
 - Seeds other than the listed ones, apart from the runs named above, which
   were made while the tests were added.
 - A complete rule check and LVS of the merged layout (known issues).
+
+7.3 Runs of the SECDED change
+-----------------------------
+
+The figures of this plan for the SECDED change and fill-ahead were measured
+by ``make test``: the worst-case load latency of 7 cycles in ``latency``,
+``latency_amo`` and ``latency_ecc``, and the throughput of
+``throughput_widths`` given in section 7 of the interface specification.
+The state of the proofs of ``make formal`` is given in section 2.3. This
+plan records no totals of ``make test``, ``make lint``, ``make elab`` or
+``make mutants`` for the change.
+
+The following were not run for the change:
+
+- ``make synth``, ``make pnr`` and the netlist tests, because the synthesis
+  script, the layout settings and the netlist macro models do not yet know
+  the 4096x8 check-bit macro.
+- ``make model``.
+- The coverage run with the cover points of the SECDED change and of
+  fill-ahead, so their hits are not known.
