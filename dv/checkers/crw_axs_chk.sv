@@ -252,7 +252,7 @@ module crw_axs_chk #(
       credits_used <= 0;
       step_q.delete();
       lane_q.delete();
-    end else begin
+    end else if (reset_seen) begin
       beat_open    <= lane_left != 2'b00;
       credits_used <= credits_used + int'(read_start) - int'(r_hs && r_from_lane);
 
@@ -339,7 +339,7 @@ module crw_axs_chk #(
     if (!rst_ni) begin
       poison_acc <= 1'b0;
       poison_q.delete();
-    end else begin
+    end else if (reset_seen) begin
       if (b_hs && poison_q.size() != 0) begin
         a_b_poison : assert (!poison_q[0] || s_axi_bresp == CRW_AXI_SLVERR)
         else $error("B of a burst with a poisoned write answered %0d", s_axi_bresp);

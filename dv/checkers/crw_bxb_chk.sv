@@ -602,13 +602,34 @@ module crw_bxb_chk #(
       && fill_ripe_q[2] == (pending_q[2] && pending_age_q[2] >= 2'd2)
       && fill_ripe_q[3] == (pending_q[3] && pending_age_q[3] >= 2'd2));
 
+  // The departure and the expected phases are registered here, so that the
+  // check compares registers only and samples alike in both simulators.
+  logic [1:0]    leave_q;
+  logic [1:0]    shift_head_q [0:1];
+  logic [CH-1:0] shift_pend_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      leave_q         <= '0;
+      shift_head_q[0] <= '0;
+      shift_head_q[1] <= '0;
+      shift_pend_q    <= '0;
+    end else begin
+      leave_q         <= head_leaves;
+      shift_head_q[0] <= shift_head[0];
+      shift_head_q[1] <= shift_head[1];
+      shift_pend_q    <= shift_pend;
+    end
+  end
+
   generate
     for (genvar h = 0; h < 2; h++) begin : g_shift
       wire [1:0] shift_next = shift_head[h];
+      wire [1:0] shift_prev = shift_head_q[h];
 
       a_phase_shift: assert property (
-          head_leaves[h] |=> fill_done_q[h*2+:2] == $past(shift_next)
-                          && pf_done_q[h*2*PF+:2*PF] == $past(shift_pend[h*2*PF+:2*PF]));
+          leave_q[h] |-> fill_done_q[h*2+:2] == shift_prev
+                      && pf_done_q[h*2*PF+:2*PF] == shift_pend_q[h*2*PF+:2*PF]);
       c_shift_filled: cover property (head_leaves[h] && shift_next != 2'b00);
     end
 

@@ -217,10 +217,24 @@ module crw_ldq_chk (
           sq_valid |=> !(valid_vec[i] && at_or_after(tag_q[i], $past(sq_from))))
         else $error("entry %0d at or after the squashed tag survived the squash", i);
 
+      // The condition is registered here, so that the check compares
+      // registers only and samples alike in both simulators.
+      logic                 spare_q;
+      logic [CRW_TAG_W-1:0] spare_tag_q;
+
+      always_ff @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          spare_q     <= 1'b0;
+          spare_tag_q <= '0;
+        end else begin
+          spare_q     <= sq_valid && valid_vec[i] && !at_or_after(tag_q[i], sq_from)
+                         && !(wb_free_valid && wb_free_idx == IW'(i));
+          spare_tag_q <= tag_q[i];
+        end
+      end
+
       a_squash_spares_older: assert property (
-          sq_valid && valid_vec[i] && !at_or_after(tag_q[i], sq_from)
-          && !(wb_free_valid && wb_free_idx == IW'(i))
-          |=> valid_vec[i] && $stable(entry_tag))
+          spare_q |-> valid_vec[i] && entry_tag == spare_tag_q)
         else $error("squash removed entry %0d, which is older than the squashed tag", i);
 
       a_entry_bound: assert property (
