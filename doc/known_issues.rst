@@ -6,18 +6,18 @@ Crowthorne-LSU known issues
 =============
 
 The open items of the design and its verification are listed below, one line
-and a reason each. No test of ``dv/tests/tests.list`` or
-``dv/tests/unit.list`` fails at present. A failing test would also be named
-in ``dv/tests/known_issues.list``, so that ``make test`` reports it without
+and a reason each. Two tests of ``dv/tests/tests.list`` fail at present,
+throughput and throughput_widths, both for item 13. They are named in
+``dv/tests/known_issues.list``, so that ``make test`` reports them without
 failing. The netlist tests of ``make synth`` (``dv/gate/crw_gate_tests.list``)
-pass as well. ``dv/tests/known_issues.list`` does not apply to them, so a
-failing netlist test would be listed here and would fail ``make synth``.
+were not run on the SECDED design (item 14).
 
-None of the items is a data corruption or a hang of the design. Each reason
-begins with the class of its item. A verification gap is a case that the
-tests or checkers do not see or do not reach, and a proof bound is a proof
-that holds only to a depth or under assumptions. A sign-off gap is a check of
-the netlist or the layout that was not made in full.
+None of the items is a data corruption or a hang of the design. Item 13 is a
+missed target. Each reason begins with the class of its item. A verification
+gap is a case that the tests or checkers do not see or do not reach, and a
+proof bound is a proof that holds only to a depth or under assumptions. A
+sign-off gap is a check of the netlist or the layout that was not made in
+full.
 
 .. table:: Known issues
 
@@ -28,46 +28,76 @@ the netlist or the layout that was not made in full.
         assume a grant within seven offers, and the ready bound restarts  the argument of section 14 of the microarchitecture document, not
         when a load is sent back to wait                                  by a proof. Simulation checks the grant bound and the stage
                                                                           timing but not the slot rules, and waits depend on the hart
-   2    Mutants M10 and M30 are waived                                    Verification gap. No proof at the level of the neighbouring unit
-                                                                          was run. Each is equivalent only together with that unit
+   2    Mutants M30 and M37 are waived                                    Verification gap. No proof at the level of the neighbouring unit
+                                                                          was run. Each is equivalent only together with that unit (M37:
+                                                                          the bank reads the byte mask of a grant only for a MERGE)
    3    The write order check skips reads whose write it cannot name      Verification gap. It leaves a read undecided where values repeat
-                                                                          or an AMO result matches the bytes of another write. The count
-                                                                          of the release run is given in section 7 of the test plan
-   4    The write order check links an AMO's write to the write it read   Verification gap. The model cannot name one write for such an
-        only when all four bytes came from that write, does not link a    AMO or SC. It matches the values a cut AMO may have written byte
-        successful SC to its LR, and accepts any value for an AMO cut by  by byte, and it accepts any value where the AMO's old word is
-        reset whose old word is unknown                                   unknown (power-up contents). The tests of ``make test`` cut no
-                                                                          AMO of that kind
+                                                                          or an AMO result matches the bytes of another write. The count of
+                                                                          the release run is given in section 7 of the test plan
+   4    The write order check links an AMO's write to the write it read   Verification gap. The model cannot name one write for such an AMO
+        only when all four bytes came from that write, does not link a    or SC. It matches the values a cut AMO may have written byte by
+        successful SC to its LR, and accepts any value for an AMO cut by  byte, and it accepts any value where the AMO's old word is
+        reset whose old word is unknown                                   unknown (power-up contents). The tests of make test cut no AMO of
+                                                                          that kind
    5    Merging is not seen at the ports                                  Verification gap. The merge test makes merges possible and checks
                                                                           what readers see, and only the coverage run counts the merges
    6    The wait record of a held two-word hart write or failed SC is     Verification gap. The design ends the record at the last grant
-        proved to end at its last grant, but no top-level test builds a   for every write kind (crw_amo a_wait_ends, crw_bxb a_wr_last0
-        chain of such writes                                              and a_wr_last1). In lrsc_write_stream the hart phases passed on
-                                                                          the earlier design too, so only the DMA phase shows the chain
+        proved to end at its last grant, but no top-level test builds a   for every write kind (crw_amo a_wait_ends, crw_bxb a_wr_last0 and
+        chain of such writes                                              a_wr_last1). In lrsc_write_stream the hart phases passed on the
+                                                                          earlier design too, so only the DMA phase shows the chain
    7    The split-store order assertion takes the lower word and byte     Verification gap. A fault in crw_agu that swaps the two parts of
-        mask of a store over a 64-bit boundary from the allocation        a split store at allocation would not be seen by a_split_order.
-        inputs of the store buffer                                        The scoreboard sees the written values
+        mask of a store over a 64-bit boundary from the allocation inputs a split store at allocation would not be seen by a_split_order.
+        of the store buffer                                               The scoreboard sees the written values
    8    The simulation form of the store-buffer byte property does not    Verification gap. p_byte_order checks every byte that the store
         check the part of a_byte_order0 and a_byte_order1 that looks      lane writes. The cross-word part is proved by the bytes task
         across the two watched words
    9    Throughput is not measured with misaligned accesses               Verification gap. The throughput target of section 7 of the
-                                                                          interface specification names uniformly random banks. The
-                                                                          latency and load-to-use tests time misaligned loads
+                                                                          interface specification names uniformly random banks. The latency
+                                                                          and load-to-use tests time misaligned loads
    10   The netlist tests run without cell delays and without the bound   Sign-off gap. Timing is left to the path reports, and the
         checkers                                                          checkers bind to units that the flat netlist does not have
-   11   The equivalence proof of the routed netlist pairs no registers,   Sign-off gap. A run with paired registers gives no answer: 66
-        and checks the form of clock and reset controls on a best-effort  constant register bits of the RTL, 36 that no output depends on
-        basis only                                                        and 2 merged into one have no partner in the netlist. A run
-                                                                          against a copy of the reference with its constant and unread
-                                                                          bits trimmed gave no answer either, because the trim removed 16
-                                                                          bits that the netlist keeps and kept the 36 unread bits
-   12   The merged GDS has been through neither a complete DRC nor LVS,   Sign-off gap. Not part of ``make pnr``. The PDK's rule check and
-        and it holds no metal fill                                        LVS, run by hand at low priority on a shared machine, were
-                                                                          stopped after 1 h 44 min. Nine rule tables found no violation,
-                                                                          the density rules found 83 violations because no fill is
-                                                                          inserted, and the other tables, the PDK's additional rules and
-                                                                          the LVS comparison gave no result. See section 14 of the
-                                                                          synthesis and layout results
+   11   The equivalence proof of the routed netlist pairs no registers,   Sign-off gap. Recorded for the release 1.0 layout. A run with
+        and checks the form of clock and reset controls on a best-effort  paired registers gave no answer, because constant and unread
+        basis only                                                        register bits of the RTL have no partner in the netlist
+   12   The merged GDS has been through neither a complete DRC nor LVS,   Sign-off gap. Recorded for the release 1.0 layout, and not part
+        and it holds no metal fill                                        of make pnr. See section 14 of the synthesis and layout results
+   13   Throughput of a store-only stream with partial stores misses the  Missed target. A partial word takes a fill grant two cycles
+        target of 0.85 accesses per cycle per hart: 0.705 and 0.704 with  before its write grant, and a hart writes one store per cycle in
+        random store widths, 0.620 and 0.635 with every store partial     program order. Two attempts were made: fills of the next two
+        (make test, throughput_widths; throughput measures the same mix)  committed stores made ahead (in the design, from 0.40 to 0.70),
+                                                                          and on a copy not in the design two fill registers per lane and
+                                                                          bank with four stores ahead, which gave 0.816 and 0.810 (0.770
+                                                                          and 0.782 with every store partial). Loads (0.891) and 30% stores
+                                                                          (0.913) meet the target. Both tests are in
+                                                                          dv/tests/known_issues.list
+   14   make synth, make pnr and the netlist tests have not been run on   Sign-off gap. The synthesis script, the layout settings and the
+        the SECDED design, so the write-grant path, the C1 decode path    netlist macro models do not yet know the 4096x8 check-bit macro,
+        and the C0 encode path have no report (design review S-5)         and the netlist testbench has no backdoor to preload codewords.
+                                                                          The layout figures of the README are those of release 1.0
+   15   make model was not run for the SECDED change, and the protocol    Verification gap. The ordering and LR/SC protocol the models
+        models leave out fill and write grants, fill-ahead and bit errors check is unchanged at the ports, and the top-level tests and
+                                                                          proofs cover the new grants
+   16   No top-level test reaches a store made whole by a merge after its Verification gap. The bank testbench and the bank proof check the
+        fill over an uncorrectable word, the barrier end and slot of an   first, crw_ord's checker the barrier rule, and the throughput
+        aq LR or AMO that answers with a UE fault, or the exact write     tests only the rate of the third
+        cycle of a store whose fill was made ahead
+   17   Fill-ahead candidates behind an LR, SC or AMO at the head are     Verification gap. At the top level a store is committed only
+        reached only by the store-buffer unit testbench                   after every older operation answered, so no committed store waits
+                                                                          behind an atomic head
+   18   The crossbar proof assumes store-buffer behaviour that is not     Proof bound. Read from crw_stb and checked in simulation by
+        proved against crw_stb: a candidate mask grows only while no      crw_stb_chk and crw_bxb_chk, not proved
+        younger candidate is shown, a filled AMO stays with its address
+        and half, and an entry leaves the head only with a grant
+   19   The reference model checks the error record, the counters and     Verification gap. A write-back is not seen at the ports, so after
+        ecc_irq exactly only where the write-backs cannot change them,    every corrected read the model allows one. Each test prints its
+        and gives up exact checks above 2,000 errors or 64 open events on count of exact and loose checks. latency_ecc spreads its stuck
+        one word                                                          bits over 16 hot words, and the hot word of the worst case allows
+                                                                          but does not require a fault
+   20   An initialization neither clears reservations nor is held by a    Specification limit. Section 10.8 of the interface specification.
+        guard, so an LR/SC sequence across an initialization can succeed  Software initializes the TCM before it uses it
+   21   A fill made ahead for a later store is not held by a guard, so it Found by reasoning. The turn stays within the two-grant bound,
+        can take a bank turn from an access of the guarding hart at the   and the fill writes nothing
+        granule's banks
    ==== ================================================================= =================================================================
 
 2. Items closed for release 1.0
@@ -105,4 +135,26 @@ proof, design change or run named.
    at some seeds                                                     seeds
    A load accepted in the last pending cycle of a barrier did not    Specification, section 4.2: such a load does not wait. Tests
    wait, against the wording of the specification                    fence_r_atomic and fence_rw_atomic
+   ================================================================= =================================================================
+
+3. Items closed by the SECDED change
+====================================
+
+The items below were open or arose during the SECDED change and are closed by
+the test, proof or design change named.
+
+.. table:: Items closed by the SECDED change
+
+   ================================================================= =================================================================
+   Item                                                              Closed by
+   ================================================================= =================================================================
+   Mutant M10 was waived                                             Its line left the design with the two-cycle read-modify-write of
+                                                                     the bank, so the row left the table
+   The hart-side wait bounds fired during an initialization, in      The bound checkers and properties of crw_agu, crw_ldq and crw_ord
+   which the crossbar grants nothing                                 do not count the cycles of an initialization
+   A filled half made whole by a later merge was written as a WRITE  A filled half is always written as a MERGE, and a MERGE is
+   over an uncorrectable fill and kept its fill register             poisoned only when its mask is partial (crw_bank proof,
+                                                                     crw_bank_chk)
+   A stream of partial stores drained one store in three cycles      Fills of the next two committed stores are made ahead (design
+                                                                     review S-6). Item 13 gives the figure that remains
    ================================================================= =================================================================
