@@ -5,6 +5,12 @@ Crowthorne-LSU synthesis and layout results
 1. Slow-corner synthesis
 ========================
 
+Every figure of this document was measured on the design of release 1.0,
+before the SECDED change, with 16 SRAM macros. The SECDED design adds eight
+``RM_IHPSG13_1P_4096x8_c3_bm_bist`` macros, which the synthesis script, the
+layout settings and the netlist macro models do not yet read, so ``make
+synth`` and ``make pnr`` have not been run on it (known issues, item 14).
+
 The whole design (``crw_top`` with both harts, the crossbar, eight banks, the
 AMO unit and the AXI slave) is synthesized by ``make synth`` at the slow
 corner of IHP SG13G2 (1.08 V, 125 C), with the Liberty and LEF views of the

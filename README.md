@@ -6,17 +6,22 @@ word-interleaved SRAM banks. The design is hand-written Verilog-2005 and the
 reference flow is IHP SG13G2 at 64 MHz.
 
 ```
- hart 0 port ─► crw_hart 0 ─┬─ load lane ──┐
-   (agu, mpu, ldq, stb,     └─ store lane ─┤
-    ord, wb)                               │
- hart 1 port ─► crw_hart 1 ─┬─ load lane ──┤
-                            └─ store lane ─┤
- AXI4 slave ──► crw_axs ────── DMA lane ───┤
-                                           ▼
-                     crw_bxb: 8 per-bank round-robin arbiters
-                                           ▼
-                crw_bank 0..7 (2 x 4096x16 SRAM macros each) ◄─► crw_amo
-                                           ▼
+ hart 0 port ─► crw_hart 0 ─┬─ load lane ──────────┐
+   (agu, mpu, ldq, stb,     ├─ store lane ─────────┤
+    ord, wb)                └─ fill-ahead lane ────┤
+ hart 1 port ─► crw_hart 1 ─┬─ load lane ──────────┤
+                            ├─ store lane ─────────┤
+                            └─ fill-ahead lane ────┤
+ AXI4 slave ──► crw_axs ────── DMA lane ───────────┤
+                                                   ▼
+         crw_bxb: 8 per-bank round-robin arbiters, fill and write phases
+                                                   ▼
+     crw_bank 0..7 (encoder, decoder, fill and write-back registers,
+                    2 x 4096x16 + 1 x 4096x8 SRAM macros each) ◄─► crw_amo
+                        ▲                          ▼
+ ECC CSRs (0x7C0) ─► crw_ecc (record, counters, scrubber, initialization,
+   ecc_irq ◄──────          injection)
+                                                   ▼
                    return routing to both harts and the DMA read buffer
 ```
 
@@ -30,23 +35,38 @@ reference flow is IHP SG13G2 at 64 MHz.
 - AMO*.W, LR.W and SC.W near the banks, with a guard that lets a constrained LR/SC loop succeed.
 - FENCE and aq/rl under RVWMO.
 - AXI4 slave with INCR and WRAP bursts up to 16 beats, narrow transfers, strobes and four outstanding reads.
+- SECDED on every bank word (Hsiao (39,32)): single-bit errors corrected, double-bit errors detected, load and AMO access faults and AXI SLVERR for uncorrectable words, poison for a partial write over an uncorrectable word.
+- Partial writes and AMOs as a fill grant and a write grant of one bank cycle each, with fills of later committed stores made ahead of the in-order writes.
+- Scrubbing with a programmable interval and pass count, a write-back register per bank, initialization of the whole TCM, a first-error record with saturating counters, the `ecc_irq` output, and per-hart error injection, all in ECC registers from CSR 0x7C0 on both hart ports.
 
 ## Measured results
 
-The figures below were printed by the top-level tests of `make test` (simulator
-run of `dv/tests/tests.list`).
+The figures below were printed by the top-level tests of `make test`
+(simulator run of `dv/tests/tests.list`) on the SECDED design. Two figures
+miss their target, and both tests are listed as known failures in
+`dv/tests/known_issues.list` and in the known issues.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Load-to-use, free bank (aligned, misaligned, forwarded) | 2 cycles | 2 cycles | load_to_use |
 | Worst-case load latency over 100,000 loads | 8 cycles | 7 cycles | latency |
-| Worst-case load latency with AMOs of the other hart | 8 cycles | 8 cycles | latency_amo |
-| Accesses per cycle per hart, loads | 0.85 | 0.893 / 0.895 | throughput |
-| Accesses per cycle per hart, 30% stores | 0.85 | 0.922 / 0.924 | throughput |
-| Accesses per cycle per hart, stores only | 0.85 | 0.897 / 0.897 | throughput |
+| Worst-case load latency with AMOs of the other hart | 8 cycles | 7 cycles | latency_amo |
+| Worst-case load latency with partial stores, AMOs, narrow DMA writes and stuck bits at the hot bank | 8 cycles | 7 cycles | latency_ecc |
+| Accesses per cycle per hart, loads | 0.85 | 0.894 / 0.900 | throughput |
+| Accesses per cycle per hart, 30% stores of random widths | 0.85 | 0.919 / 0.910 | throughput |
+| Accesses per cycle per hart, stores only of random widths | 0.85 | 0.697 / 0.715 (missed) | throughput |
+| Accesses per cycle per hart, stores only, every store partial | 0.85 | 0.620 / 0.635 (missed) | throughput_widths |
+
+A partial store takes a fill grant two cycles before its write grant, and a
+hart writes one store per cycle in program order, so store-only streams with
+partial stores miss the throughput target. Fills of the next two committed
+stores are made ahead of the writes, which raised the figure from 0.40. The
+two attempts and their figures are in the known issues.
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout with extracted wires, in the release run. The report reader
+routed layout of release 1.0, with 16 SRAM macros and without SECDED. They
+do not describe the current design: `make synth` and `make pnr` have not yet
+been run with the 4096x8 check-bit macros. The report reader
 `syn/pnr_report.py` printed all but the last two rows, which are the
 equivalence check and the reset check of the routed netlist.
 
@@ -64,8 +84,9 @@ equivalence check and the reset check of the routed netlist.
 | Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
 | Reset check of the routed netlist | pass | pass |
 
-Synthesis and layout figures, with the worst paths of each corner, are given
-in the synthesis and layout results in `doc/` (`make synth`, `make pnr`).
+Synthesis and layout figures of release 1.0, with the worst paths of each
+corner, are given in the synthesis and layout results in `doc/`
+(`make synth`, `make pnr`).
 
 ## Folders
 
@@ -92,12 +113,12 @@ make lint test elab formal coverage mutants
 | lint | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | test | Unit and top-level tests in the simulator, with bound assertions on |
 | elab | Whole-design elaboration refusing latches, loops, undriven and multiply driven nets |
-| formal | SymbiYosys proofs of the crossbar, AMO unit, load queue, store buffer and AXI slave |
+| formal | SymbiYosys proofs of the SECDED code, banks, crossbar, AMO unit, load queue, store buffer and AXI slave |
 | coverage | Line and branch coverage of the RTL over every test, built with Verilator |
 | mutants | The mutant table's rows of the enabled units, each against its catching test |
 | model | Murphi protocol models (outside CI) |
-| synth | Whole-design synthesis at the slow corner, then the netlist reset check and the netlist tests of `dv/gate/crw_gate_tests.list` (outside CI, needs `PDK_ROOT`, about one minute) |
-| pnr | Synthesis, layout at the slow and fast corners, report reader, equivalence and reset check of the routed netlist (outside CI, needs `PDK_ROOT` and `FLOW_HOME`) |
+| synth | Whole-design synthesis at the slow corner, then the netlist reset check and the netlist tests of `dv/gate/crw_gate_tests.list` (outside CI, needs `PDK_ROOT`; not yet updated for the 4096x8 check-bit macros, see the known issues) |
+| pnr | Synthesis, layout at the slow and fast corners, report reader, equivalence and reset check of the routed netlist (outside CI, needs `PDK_ROOT` and `FLOW_HOME`; not yet updated for the 4096x8 check-bit macros) |
 | isa | Rebuilds the instruction-set traces (outside CI) |
 | format | Verible formatting of the RTL with the alignment flags of the Makefile |
 
@@ -152,7 +173,7 @@ way. The commits after the release run change documents only.
 | mutants | 25 of 30 rows killed, 3 equivalent by their proofs, 2 waived | 1,322 s |
 | model | both Murphi models passed (87,273 and 113,489 states) | 551 s |
 | synth | slow-corner worst slack +2.52 ns, 77,555 cells, netlist reset check and 4 netlist tests passed | with pnr |
-| pnr | as in the layout table above | 586 s |
+| pnr | as in the layout table above (release 1.0 layout) | 586 s |
 
 Not run for the release: the whole top-level list on the netlist, netlist
 simulation with cell delays, an equivalence proof with paired registers, and a
