@@ -354,6 +354,9 @@ The top-level tests are listed below with the seed they run at.
    throughput_widths       516   Accesses per cycle with stores of random width: loads, 30%
                                  stores, stores only, and stores only with every store partial.
                                  Fails when a mix misses 0.85 (7)
+   ecc_kept_ue             517   A misaligned load whose first word, with two flipped bits, is
+                                 granted and kept while its second word loses its bank to the
+                                 other hart, faults with cause 5 (10.3)
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -997,8 +1000,8 @@ state of every word it reads through the reference model.
    ===== ============================================== =============================== =========== ================ ============
    F-101 SECDED code, one flipped bit corrected, two    ecc_ops_ce, ecc_ops_ue          crw_bank_tb crw_ecc_code     --
          detected, poison read as a UE (10.1)
-   F-102 Load and misaligned load over a CE or a UE,    ecc_ops_ce, ecc_ops_ue          --          crw_bxb          --
-         fault 5 with zero data (10.3, 10.5)
+   F-102 Load and misaligned load over a CE or a UE,    ecc_ops_ce, ecc_ops_ue,         --          crw_bxb          --
+         fault 5 with zero data (10.3, 10.5)            ecc_kept_ue
    F-103 Partly and fully forwarded load over a CE or a ecc_ops_ce, ecc_ops_ue          --          --               --
          UE (10.5)
    F-104 LR over a CE or a UE, reservation and guard    ecc_ops_ce, ecc_ops_ue          --          crw_amo, crw_bxb --
@@ -1182,13 +1185,14 @@ section 3.14 the following have no top-level test that aims at them:
 6. Known failures
 =================
 
-The test ``throughput_widths`` fails, because its two mixes of stores only
-miss the throughput target of section 7 of the interface specification
-(0.705 / 0.704 and 0.620 / 0.635 against 0.85). This is a known issue of the
-design. A failing test is named in ``dv/tests/known_issues.list`` and in the
-known-issues document, and ``make test`` then reports it without failing.
-The test ``throughput`` prints a miss of its stores-only mix but does not
-fail on it.
+The tests ``throughput_widths`` and ``throughput`` fail, because their mixes
+of stores only miss the throughput target of section 7 of the interface
+specification (0.705 / 0.704 and 0.620 / 0.635 in ``throughput_widths``,
+0.697 / 0.715 in ``throughput``, against 0.85). This is a known issue of the
+design. Both tests are named in ``dv/tests/known_issues.list`` and in the
+known-issues document, and ``make test`` then reports them without failing.
+Both tests, and ``latency``, ``latency_amo`` and ``latency_ecc``, fail when a
+figure misses its target.
 
 7. Runs behind this plan
 ========================

@@ -2830,6 +2830,54 @@ class crw_test_latency_ecc extends crw_test;
   endtask
 endclass
 
+// ---------------------------------------------------------------- kept word with a UE
+// Hart 1 loads from bank B in every cycle while hart 0 makes a load to bank
+// B and then a misaligned load over word W in bank A and a word in bank B,
+// with two bits of W flipped. When hart 1 wins bank B, W is granted first and
+// kept until the second word is granted in a later pass, and the load must
+// still fault for the UE of the kept word.
+class crw_test_ecc_kept_ue extends crw_test_ecc;
+  localparam int        ROUNDS = 32;
+  localparam bit [31:0] AREA   = ECC_AREA + 32'h5000;
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    settle(AREA, 8 * 64);
+    for (int k = 0; k < 2; k++) begin
+      h[k].gap_pct          = 0;
+      h[k].commit_delay_max = 0;
+    end
+    for (int n = 0; n < ROUNDS; n++) begin
+      int        bank_a = n % 7;
+      bit [31:0] w      = word_at(bank_a, row_of(AREA) + n);
+      bit [38:0] planted;
+      crw_op     o;
+      int        a;
+      int        b;
+      a = $urandom_range(0, 38);
+      do b = $urandom_range(0, 38); while (b == a);
+      plant(w, a, b, planted);
+      // different rows, so that no load of hart 1 waits for an older one
+      for (int i = 0; i < 12; i++)
+        h[1].push(ld(CRW_OP_LW, word_at(bank_a + 1, row_of(AREA) + 32 + (n + i) % 32)));
+      env.cycles(2 + n % 3);
+      // A load of hart 0 to bank B just before moves the round-robin pointer
+      // past hart 0, so hart 1 has the turn at bank B in the next cycle.
+      h[0].push(ld(CRW_OP_LW, word_at(bank_a + 1, row_of(AREA) + 48 + n % 16)));
+      o = ld(CRW_OP_LW, w + 2);
+      h[0].exec(o);
+      check_fault($sformatf("round %0d: misaligned load over a UE", n), o, 1, CRW_CAUSE_LD_ACC);
+      if (o.t_rsp > o.t_issue + 2) count_case("first word kept with a UE");
+      h[1].wait_quiet();
+      repair(w);
+    end
+    expect_cases('{"first word kept with a UE"});
+  endtask
+endclass
+
 // ---------------------------------------------------------------- throughput with store widths
 // The throughput mixes with stores of random width, so partial stores take a
 // fill and a write grant, and a mix of partial stores only.
@@ -2923,6 +2971,7 @@ function automatic crw_test crw_make_test_ecc(string name, crw_env env);
     "ecc_reset":               begin crw_test_ecc_reset t = new(env);                return t; end
     "latency_ecc":             begin crw_test_latency_ecc t = new(env);              return t; end
     "throughput_widths":       begin crw_test_throughput_widths t = new(env);        return t; end
+    "ecc_kept_ue":             begin crw_test_ecc_kept_ue t = new(env);              return t; end
     default: return null;
   endcase
 endfunction
