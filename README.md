@@ -149,10 +149,31 @@ CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
 `build/ci`, and prints every log when all have ended. The coverage and mutant
 runs take a lower priority, so that the proofs stay inside their time limit.
-In the release run on a machine with 8 cores the whole run took 1,779 s, set
-by the coverage run, whose slowest test (latency_amo) takes about 1,000 s in
-the Verilator build. `make model` needs the Debian package `rumur`, which
+In the last run on a machine with 8 cores the whole run took 1,311 s, set by
+the coverage run, whose slowest tests (latency, latency_amo and latency_ecc)
+take several minutes each in the Verilator build. `make model` needs the Debian package `rumur`, which
 `.ci/run` does not install.
+
+## SECDED change
+
+The SECDED change with its fill-ahead of the drain is the first item of the
+later work. It is not yet a release: synthesis, layout and the netlist tests
+have not been run on it. The six CI targets were run by `.ci/run` on a clean
+clone of the commit that adds the last test, on a machine with 8 cores; the
+commits after that run change documents only.
+
+| Target | Result | Time |
+|---|---|---|
+| lint | passed | 26 s |
+| elab | passed | 1 s |
+| test | 135 of 137 passed (122 top-level, 15 unit), 2 known failures (throughput, throughput_widths), no write-order error in 1,271,447 named reads (1,752 undecided) | 183 s |
+| formal | 20 of 20 proof tasks passed | 222 s |
+| coverage | lines 99.9 % (1,520 of 1,521), branches 99.8 % (1,294 of 1,296) of `rtl/`, 75 of 75 cover points | 1,311 s |
+| mutants | 32 of 37 rows killed, 3 equivalent by their proofs, 2 waived | 1,097 s |
+
+The whole run took 1,311 s. Not run for the change: `make model`,
+`make synth`, `make pnr` and the netlist tests (known issues, items 14 and
+15).
 
 ## Release 1.0
 
