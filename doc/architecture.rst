@@ -368,10 +368,10 @@ The writing path starts at registers (the fill register, the lane data and
 the request registers of the arbitration) and holds the ALU and the encoder
 in the same cycle as the arbitration. It no longer holds the macro
 clock-to-output, which took 8.95 ns of the 13.89 ns of the release AMO path
-(synthesis and layout results, section 10). In t+1 the decoder comes after
-the clock-to-output, where the release layout had 5.43 ns of slack from the
-macro output to the output register in synthesis (synthesis and layout
-results, section 4).
+in the layout (synthesis and layout results, section 10). In t+1 the decoder
+comes after the clock-to-output, where release 1.0 had 5.43 ns of slack from
+the macro output to the output register in the path report of synthesis
+(synthesis and layout results, section 4).
 
 5.2 Fill registers
 ------------------
@@ -439,7 +439,8 @@ an agent grant, a write-back and a scrub read.
 crw_ecc holds the ECC registers of section 10.9 of the interface
 specification. crw_top sends a CSR request of a hart whose number has bits
 [11:4] equal to ``CRW_CSR_ECC_BLOCK`` (0x7C) to crw_ecc and every other one
-to the PMP of the hart, and ORs the two responses. When both harts write one
+to the PMP of the hart. It ORs the two response valids and takes data and
+error from crw_ecc when crw_ecc answers. When both harts write one
 register in a cycle, the write of hart 0 is applied and then that of hart 1,
 and each response carries the value from before the cycle. ``eccinj`` is
 kept per hart.
@@ -457,8 +458,12 @@ every pending flag each INTERVAL + 1 cycles, and ``scrub_req`` is the
 registered pending flag. ``scrub_ack`` clears the flag of its bank and
 advances its pointer. A pointer that wraps from 4095 to 0 sets the wrapped
 flag of its bank, and when all eight are set PASSES is incremented and the
-flags are cleared. Clearing SCRUB clears the pending flags and holds the
-counter, and the pointers are kept.
+flags are cleared. Clearing SCRUB clears the pending flags and the
+counter, and the pointers are kept. The counter holds while an
+initialization runs, and the INIT write that starts one clears the pending
+flags at the end of its cycle. A new INTERVAL is compared with the running
+count at once, so a value below the count makes every bank due two cycles
+after the write.
 
 A write of INIT sets the registered ``init_busy`` and ``init_row`` for 4096
 cycles from the next cycle. The injection outputs (``inj_armed``,
@@ -637,9 +642,10 @@ An LR arms a guard of 64 cycles (``CRW_GUARD_CYCLES``) on its granule, at
 most one per granule, in the cases that section 5.4 of the interface
 specification gives. While the guard is active the crossbar holds back writes
 of other agents to the granule. The guard ends when its hart's SC is granted,
-when its hart performs any other write or another LR, or when the count runs
-out. A guard that ends in a cycle no longer counts as active for an LR of
-that cycle. The turn for same-cycle LRs alternates between the harts, and it
+when its hart performs any other write or another LR, when its LR returns a
+UE (``lr_ue``), or when the count runs out. A guard that ends in a cycle no
+longer counts as active for an LR of that cycle. The turn for same-cycle LRs
+alternates between the harts, and it
 changes only in a cycle in which one of two same-cycle LRs arms a guard.
 
 crw_amo keeps a wait record per agent with the granule of its blocking

@@ -15,10 +15,13 @@ document and the interface specification.
 The findings are listed below with their severity, their fix and the test or
 run that covers them. Tests are top-level tests of ``make test``, proofs are
 tasks of ``make formal``, and model runs are those of ``make model``. Every
-test named here is in the top-level test list and passed in the last CI run,
-as did the proofs. The timing named here was met in the last runs of
-``make synth`` and ``make pnr``. Both models passed in the last run of
-``make model``, which was made on their present files.
+test named here is in the top-level test list, and every one except
+``throughput`` (DR-10) passed in the last CI run, as did the proofs. The
+stores-only mix of ``throughput`` has missed its target since the SECDED
+change, and the test is a listed known failure. The timing named here was
+met in the runs of ``make synth`` and ``make pnr`` on release 1.0, which
+have not been repeated on the SECDED design (section 2). Both models passed
+in the last run of ``make model``, which was made on their present files.
 
 .. list-table:: Design-review findings
    :header-rows: 1
@@ -315,7 +318,7 @@ form.
      - Fills of the next two committed stores are made ahead of the
        in-order writes (microarchitecture, section 4). This raises the
        figure to 0.70, still below 0.85. A copy with two fill registers per
-       lane and bank reached 0.82 and is not in the design. The miss is in
-       the known-issues list.
+       lane and bank and four candidates reached 0.816 / 0.810 and is not
+       in the design. The miss is in the known-issues list.
      - Test ``throughput_widths``
 

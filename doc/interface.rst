@@ -70,7 +70,7 @@ the ECC registers (section 10.9). All inputs are sampled at the rising edge of
    ==================== ===== ===== =====================================================
    X_req_valid          in    1     Request valid
    X_req_ready          out   1     Request accepted in a cycle with valid and ready
-   X_req_op             in    5     Operation, table 3
+   X_req_op             in    5     Operation code (table below)
    X_req_tag            in    6     Sequence number of the operation
    X_req_addr           in    32    Byte address (ignored for FENCE)
    X_req_priv           in    1     Privilege of the access, 1 = M, 0 = U
@@ -1092,7 +1092,10 @@ word is uncorrectable for the write grant in these cases:
 
 A change of the stored bits between the fill read and the write grant that
 is not a write, such as a bit error, is not seen by the write grant. Writes
-of an initialization count as writes of the zero word here (section 10.8).
+of an initialization count as writes of the zero word here (section 10.8),
+and a write-back between the two grants (section 10.7) counts as a write of
+the corrected word it holds, so a UE found by the fill after the write-back
+register was loaded is replaced by that word.
 
 A partial write to an uncorrectable word writes the merged word poisoned, so
 its new bytes are stored and the word keeps reading as a UE until a
@@ -1160,11 +1163,19 @@ until it has an idle cycle. At most one scrub read is due per bank, so a read
 that falls due while the previous one has not been made is not added.
 
 Each bank reads its rows in order, from row 0 after reset to row 4095 and
-then from row 0 again. Clearing SCRUB drops the due reads and stops the
+then from row 0 again. Clearing SCRUB drops the due reads and clears the
 interval count, and the rows reached are kept. The first scrub read after
 a request in cycle c that sets SCRUB falls due in cycle c + INTERVAL + 2, and
-the next ones every INTERVAL + 1 cycles after it. A new
-INTERVAL applies from the next time a scrub read falls due.
+the next ones every INTERVAL + 1 cycles after it.
+
+A new INTERVAL applies at once to the running count. A scrub read falls due
+in the cycle after the count reaches the new value, so after a request in
+cycle w that writes INTERVAL with a value that the count has already reached
+or passed, the next scrub read falls due in cycle w + 2.
+
+An initialization drops the due reads, and the interval count holds while it
+runs and goes on from its held value after it. A scrub read that was due when
+the initialization started is not made.
 
 PASSES (``eccscrub``) counts the completed passes. It is incremented when
 every bank has read its row 4095 since the last increment, or since reset
@@ -1503,12 +1514,12 @@ the grant, and the poison of a DMA MERGE with the grant.
    lr_ue        out    CRW_NUM_HARTS        To crw_amo: the LR read returned now holds a UE
    ============ ====== ==================== ==================================================
 
-``st_gnt`` is raised for the grant that writes (WRITE, MERGE, AMO) or reads
-an LR, never for a FILL, so the store buffer sees one grant per half as
-before. ``dma_gnt`` likewise. ``wr_gnt`` and ``wr_last`` follow the writing
-grant, and an AMO whose old word is uncorrectable still counts as a write for
-reservations and guards. crw_amo ends the reservation and the guard of a
-hart in a cycle with its ``lr_ue``.
+``st_gnt`` is raised for the grant that writes (WRITE, MERGE, AMO), reads
+an LR or ends a failed SC, never for a FILL, so the store buffer sees one
+grant per half as before. ``dma_gnt`` likewise. ``wr_gnt`` and ``wr_last``
+follow the writing grant, and an AMO whose old word is uncorrectable still
+counts as a write for reservations and guards. crw_amo ends the reservation
+and the guard of a hart in a cycle with its ``lr_ue``.
 
 11.4 ECC unit
 -------------
@@ -1561,7 +1572,8 @@ mask is not all ones. ``dma_poison`` follows the same rule.
 crw_hart takes ``ld_rue_wb`` (two bits) with ``ld_rdata_wb`` and ``st_rue_wb``
 with ``st_rdata_wb``. The CSR port of the top level is split by number in
 crw_top: numbers whose bits [11:4] equal ``CRW_CSR_ECC_BLOCK`` go to crw_ecc,
-the others to the hart, and the two responses are ORed. crw_axs takes
+the others to the hart. The response valids are ORed, and data and error
+are taken from crw_ecc in a cycle in which it answers. crw_axs takes
 ``dma_rue`` with ``dma_rvalid`` and ``dma_poison`` with ``dma_gnt``.
 
 11.6 Fill-ahead

@@ -197,8 +197,8 @@ module crw_ecc (
   wire [       NUM_BANKS-1:0] wrapped_seen;
   wire                        pass_done;
 
-  // The interval counter holds while scrubbing is off or an initialization
-  // runs. A new interval below the count takes effect at once.
+  // The interval counter clears while scrubbing is off and holds while an
+  // initialization runs. A new interval below the count takes effect at once.
   assign ivl_run      = scrub_en_q && !init_busy_q;
   assign ivl_tick     = ivl_run && (ivl_count_q >= interval_q);
 
@@ -233,8 +233,10 @@ module crw_ecc (
         interval_q <= req_wdata[0][CRW_SCRUB_IVL_W-1:0];
       end
 
-      if (ivl_run) begin
-        ivl_count_q <= ivl_tick ? {CRW_SCRUB_IVL_W{1'b0}} : ivl_count_q + 1'b1;
+      if (!scrub_en_q || ivl_tick) begin
+        ivl_count_q <= {CRW_SCRUB_IVL_W{1'b0}};
+      end else if (ivl_run) begin
+        ivl_count_q <= ivl_count_q + 1'b1;
       end
 
       // A tick in the cycle of an acknowledge sets the flag again, so a

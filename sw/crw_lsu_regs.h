@@ -82,7 +82,9 @@
 
 /* ---------------------------------------------------------------- ECC CSR numbers */
 /* Both harts reach the same ECC registers, except eccinj, of which each hart
- * has its own. A number from 0x7C6 to 0x7CF is refused with an error. */
+ * has its own. A number from 0x7C6 to 0x7CF is refused with an error. Every
+ * field resets to 0, except INTERVAL. Writes to read-only fields are ignored
+ * without an error. */
 #define CRW_CSR_ECCCTL           0x7C0u
 #define CRW_CSR_ECCSCRUB         0x7C1u
 #define CRW_CSR_ECCREC           0x7C2u
@@ -101,10 +103,11 @@
 #define CRW_ECCCTL_UEIE_MASK     (1u << CRW_ECCCTL_UEIE)
 #define CRW_ECCCTL_INIT_MASK     (1u << CRW_ECCCTL_INIT)
 
-/* Writing INIT starts the initialization of every TCM row with a zero
- * codeword, which takes CRW_ECC_INIT_CYCLES cycles from the cycle after the
- * write. INIT reads 1 until it has finished, and a write of INIT while it
- * runs is ignored. */
+/* SCRUB, CEIE and UEIE are read-write and INIT is write-1-to-set. Writing 1
+ * to INIT starts the initialization of every TCM row with a zero codeword,
+ * which takes CRW_ECC_INIT_CYCLES cycles from the cycle after the write.
+ * INIT reads 1 until it has finished, and a write of 1 to INIT while it runs
+ * is ignored, as is a write of 0. */
 #define CRW_ECC_INIT_CYCLES      4096u
 
 /* ---------------------------------------------------------------- eccscrub */
@@ -115,9 +118,10 @@
 #define CRW_ECCSCRUB_PASSES_MASK    (0xFFFFu << CRW_ECCSCRUB_PASSES_LO)
 #define CRW_ECCSCRUB_INTERVAL_RESET 0x03FFu
 
-/* Each bank gets one scrub read every INTERVAL + 1 cycles while SCRUB is
- * set, in a cycle in which it grants nothing. PASSES counts the times every
- * bank has read all its rows and stops at 0xFFFF. */
+/* INTERVAL is read-write and PASSES read-only. While SCRUB is set, a scrub
+ * read falls due at every bank every INTERVAL + 1 cycles and is made in a
+ * cycle in which the bank grants nothing. PASSES counts the times every bank
+ * has read all its rows and stops at 0xFFFF. */
 #define CRW_ECCSCRUB_INTERVAL(n) (((n) & 0xFFFFu) << CRW_ECCSCRUB_INTERVAL_LO)
 #define CRW_ECCSCRUB_PASSES(v)   (((v) >> CRW_ECCSCRUB_PASSES_LO) & 0xFFFFu)
 
@@ -143,12 +147,14 @@
 #define CRW_ECC_AGENT_DMA        2u
 #define CRW_ECC_AGENT_SCRUB      3u
 
-/* The record is read-only. A write with VALID set clears the record and
- * eccaddr, and errors found in the same cycle are recorded after the clear. */
+/* VALID is write-1-to-clear and the other fields are read-only. A write
+ * with VALID set clears the whole record and eccaddr. Errors applied to the
+ * record in the cycle of that write, which were found by reads two cycles
+ * earlier, are recorded after the clear. */
 #define CRW_ECCREC_CLEAR         CRW_ECCREC_VALID_MASK
 
 /* ---------------------------------------------------------------- eccaddr */
-/* Byte address of the recorded word in the TCM, bits 1:0 zero. */
+/* Read-only. Byte address of the recorded word in the TCM, bits 1:0 zero. */
 #define CRW_ECCADDR_MASK         0x0001FFFCu
 
 /* ---------------------------------------------------------------- ecccnt */
@@ -158,8 +164,9 @@
 #define CRW_ECCCNT_CE_MASK       (0xFFFFu << CRW_ECCCNT_CE_LO)
 #define CRW_ECCCNT_UE_MASK       (0xFFFFu << CRW_ECCCNT_UE_LO)
 
-/* Both counts stop at 0xFFFF. A write sets them, and the errors of the same
- * cycle are counted on top of the written value. */
+/* Both counts are read-write and stop at 0xFFFF. A write sets them, and
+ * the errors applied in the cycle of the write are counted on top of the
+ * written value. */
 #define CRW_ECCCNT_CE(v)         (((v) >> CRW_ECCCNT_CE_LO) & 0xFFFFu)
 #define CRW_ECCCNT_UE(v)         (((v) >> CRW_ECCCNT_UE_LO) & 0xFFFFu)
 
@@ -176,10 +183,13 @@
 #define CRW_ECCINJ_DONE_MASK     (1u << CRW_ECCINJ_DONE)
 #define CRW_ECCINJ_ARM_MASK      (1u << CRW_ECCINJ_ARM)
 
-/* Codeword bits 31:0 hold the data and bits 38:32 the check bits. A bit
- * number above 38 flips nothing. The armed flip applies to the next writing
- * grant of the hart's own store, then ARM reads 0 and DONE reads 1. Any
- * write of eccinj clears DONE. */
+/* BIT_A, BIT_B, DOUBLE and ARM are read-write, DONE is read-only. Codeword
+ * bits 31:0 hold the data and bits 38:32 the check bits. A bit number above
+ * 38 flips nothing. The armed flip applies to the next write grant of the
+ * hart (a store word, a successful SC or an AMO) that writes a fresh
+ * codeword, then ARM reads 0 and DONE reads 1. A write poisoned over an
+ * uncorrectable word and an AMO to one leave it armed. Any write of eccinj
+ * clears DONE. */
 #define CRW_ECC_CODEWORD_BITS    39u
 #define CRW_ECCINJ_SINGLE(a) \
   (CRW_ECCINJ_ARM_MASK | (((a) & 0x3Fu) << CRW_ECCINJ_BIT_A_LO))

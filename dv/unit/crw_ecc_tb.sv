@@ -55,10 +55,10 @@ module crw_ecc_tb;
 
   // ================================================================ reference model
   // Registers as the ECC register table gives them. Scrub pacing follows
-  // the unit's stated choices: the interval counter runs while SCRUB is set
-  // and no initialization runs, every bank is made due when it reaches
-  // INTERVAL, and a due flag drops when SCRUB is cleared or an
-  // initialization starts.
+  // the specification: the interval counter runs while SCRUB is set and no
+  // initialization runs and clears while SCRUB is clear, every bank is made
+  // due when it reaches INTERVAL, and a due flag drops when SCRUB is cleared
+  // or an initialization starts.
   class ecc_model;
     bit        scrub_en;
     bit        ceie;
@@ -315,6 +315,8 @@ module crw_ecc_tb;
         end else begin
           ivl_count++;
         end
+      end else if (!was_scrub) begin
+        ivl_count = 0;
       end
       // a pass counts in the cycle after the last bank wrapped
       all_wrapped = 1;
