@@ -169,6 +169,12 @@ run_row() {
   if [ "$verdict" = survived ] && [ "$waiver" != "-" ]; then verdict=waived; fi
   echo "$id $unit $kind $verdict $caught" >"$dir/result"
   cat "$dir/result"
+
+  # The RTL copy and the proof folder are dropped once decided, and the logs
+  # are compressed, to keep a whole-table run within a few hundred megabytes.
+  if [ "$verdict" = equivalent ]; then rm -rf "$dir/eqy"; fi
+  rm -rf "$dir/rtl"
+  find "$dir" -name '*.log' -size +1M -exec gzip -f {} + || true
 }
 export -f run_row simulate point_lists test_list baseline
 export POPPY OUT EQUIV EQY_JOBS UNIT_LIST TOP_LIST TOP_F
