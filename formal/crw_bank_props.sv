@@ -76,51 +76,16 @@ module crw_bank_props (
   // Reference code
   // ==========================================================================
 
-  // The columns are built from the rule of the specification: the weight-3
-  // values in increasing order except 0x07, 0x38 and 0x49, then one bit per
-  // check bit.
-  function automatic logic [39*7-1:0] build_columns();
-    logic [39*7-1:0] columns;
-    int              next;
-    columns = '0;
-    next    = 0;
-    for (int value = 1; value < 128; value++) begin
-      if ($countones(7'(value)) == 3 && value != 'h07 && value != 'h38 && value != 'h49) begin
-        columns[next*7+:7] = 7'(value);
-        next++;
-      end
-    end
-    for (int j = 0; j < 7; j++) begin
-      columns[(32+j)*7+:7] = 7'(1 << j);
-    end
-    return columns;
-  endfunction
-
-  localparam logic [39*7-1:0] COLUMNS = build_columns();
-
-  function automatic logic [6:0] reference_check(input logic [31:0] value);
-    logic [6:0] check;
-    check = '0;
-    for (int i = 0; i < 32; i++) begin
-      if (value[i]) check = check ^ COLUMNS[i*7+:7];
-    end
-    return check;
-  endfunction
+  `include "crw_ecc_ref.svh"
 
   logic [6:0]  ref_syndrome;
   logic        ref_match;
   logic [31:0] ref_data;
 
   always_comb begin
-    ref_syndrome = reference_check(ram_rdata[31:0]) ^ ram_rdata[38:32];
-    ref_match    = 1'b0;
-    ref_data     = ram_rdata[31:0];
-    for (int i = 0; i < 39; i++) begin
-      if (ref_syndrome == COLUMNS[i*7+:7]) begin
-        ref_match = 1'b1;
-        if (i < 32) ref_data[i] = !ram_rdata[i];
-      end
-    end
+    ref_syndrome = crw_ecc_ref_syndrome(ram_rdata);
+    ref_match    = crw_ecc_ref_ce(ram_rdata);
+    ref_data     = crw_ecc_ref_data(ram_rdata);
   end
 
   // ==========================================================================
@@ -266,7 +231,7 @@ module crw_bank_props (
   p_decode_ue:    assert property (any_read_q |-> dec_ue == (ref_syndrome != 7'h00 && !ref_match));
   p_decode_data:  assert property (any_read_q |-> dec_ue || dec_data == ref_data);
   p_encode:       assert property (is_write |-> ram_wdata[38:32] ==
-                                                (reference_check(wdata) ^ flip[38:32]));
+                                                (crw_ecc_ref_check(wdata) ^ flip[38:32]));
 
   // ---------------------------------------------------------------- write-back register
   p_wb_copy:      assert property (wb_valid_q |-> wb_copy_valid_q);

@@ -528,6 +528,9 @@ module crw_bxb_formal (
     dma_we_q     <= dma_we;
   end
 
+  // The lane task of the store-buffer proofs proves the store-lane rules
+  // below at the ports of crw_stb. The load, full-buffer and DMA rules are
+  // assumed only.
   always_comb begin
     if (rst_ni) begin
       for (int h = 0; h < 2; h++) begin
@@ -595,7 +598,8 @@ module crw_bxb_formal (
   // and its mask only grows. Candidate c + 1 becomes candidate c, and
   // candidate 0 the head, when the head leaves. A store merges only into the
   // youngest committed entry with bytes, so a mask grows only while no
-  // younger candidate is presented.
+  // younger candidate is presented. The lane task of the store-buffer proofs
+  // proves these rules at the ports of crw_stb.
   logic [1:0]  head_act_q;
   logic [13:0] head_addr_q  [0:1];
   logic [1:0]  head_kind_q  [0:1];

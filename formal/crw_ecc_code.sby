@@ -23,6 +23,7 @@ prep -top crw_ecc_code_formal
 include/crw_geometry.vh ../rtl/include/crw_geometry.vh
 include/crw_ops.vh      ../rtl/include/crw_ops.vh
 include/crw_ecc.vh      ../rtl/include/crw_ecc.vh
+include/crw_ecc_ref.svh ../dv/checkers/crw_ecc_ref.svh
 crw_ecc_enc.v           ../rtl/crw_ecc_enc.v
 crw_ecc_dec.v           ../rtl/crw_ecc_dec.v
 crw_ecc_code_formal.sv

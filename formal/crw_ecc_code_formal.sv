@@ -10,31 +10,15 @@ module crw_ecc_code_formal (
 );
 
   `include "crw_ecc.vh"
+  `include "crw_ecc_ref.svh"
 
   // ==========================================================================
   // Reference code
   // ==========================================================================
 
-  // The columns are built here from the rule of the specification, not taken
-  // from the include file, so a wrong constant there fails the proof.
-  function automatic logic [39*7-1:0] build_columns();
-    logic [39*7-1:0] columns;
-    int              next;
-    columns = '0;
-    next    = 0;
-    for (int value = 1; value < 128; value++) begin
-      if ($countones(7'(value)) == 3 && value != 'h07 && value != 'h38 && value != 'h49) begin
-        columns[next*7+:7] = 7'(value);
-        next++;
-      end
-    end
-    for (int j = 0; j < 7; j++) begin
-      columns[(32+j)*7+:7] = 7'(1 << j);
-    end
-    return columns;
-  endfunction
-
-  localparam logic [39*7-1:0] COLUMNS = build_columns();
+  // The reference builds its columns from the rule of the specification, not
+  // from the RTL include file, so a wrong constant there fails the proof.
+  localparam logic [39*7-1:0] COLUMNS = CRW_ECC_REF_COLUMNS;
 
   function automatic logic [7*32-1:0] build_rows();
     logic [7*32-1:0] rows;
@@ -47,19 +31,6 @@ module crw_ecc_code_formal (
   endfunction
 
   localparam logic [7*32-1:0] ROWS = build_rows();
-
-  function automatic logic [6:0] column(input logic [5:0] index);
-    return COLUMNS[index*7+:7];
-  endfunction
-
-  function automatic logic [6:0] reference_check(input logic [31:0] value);
-    logic [6:0] check;
-    check = '0;
-    for (int i = 0; i < 32; i++) begin
-      if (value[i]) check = check ^ COLUMNS[i*7+:7];
-    end
-    return check;
-  endfunction
 
   function automatic logic [38:0] one_hot(input logic [5:0] index);
     return 39'(1) << index;
@@ -139,15 +110,9 @@ module crw_ecc_code_formal (
   logic [31:0] any_expect_data;
 
   always_comb begin
-    any_expect_syndrome = reference_check(any_word[31:0]) ^ any_word[38:32];
-    any_match           = 1'b0;
-    any_expect_data     = any_word[31:0];
-    for (int i = 0; i < 39; i++) begin
-      if (any_expect_syndrome == COLUMNS[i*7+:7]) begin
-        any_match = 1'b1;
-        if (i < 32) any_expect_data[i] = !any_word[i];
-      end
-    end
+    any_expect_syndrome = crw_ecc_ref_syndrome(any_word);
+    any_match           = crw_ecc_ref_ce(any_word);
+    any_expect_data     = crw_ecc_ref_data(any_word);
   end
 
   // ==========================================================================
@@ -161,7 +126,7 @@ module crw_ecc_code_formal (
                             CRW_ECC_ROW2, CRW_ECC_ROW1, CRW_ECC_ROW0} == ROWS);
 
     // ---------------------------------------------------------------- encoder
-    a_encode:      assert (check == reference_check(data));
+    a_encode:      assert (check == crw_ecc_ref_check(data));
 
     // ---------------------------------------------------------------- no flip
     a_clean:       assert (clean_data == data && !clean_ce && !clean_ue && clean_syndrome == 7'h00);
@@ -172,18 +137,18 @@ module crw_ecc_code_formal (
     // ---------------------------------------------------------------- any word
     a_any_synd:    assert (any_syndrome == any_expect_syndrome);
     a_any_ce:      assert (any_ce == any_match);
-    a_any_ue:      assert (any_ue == (any_expect_syndrome != 7'h00 && !any_match));
+    a_any_ue:      assert (any_ue == crw_ecc_ref_ue(any_word));
     a_any_data:    assert (any_ue || any_data == any_expect_data);
 
     if (bit_a < 6'd39) begin
       // ---------------------------------------------------------------- one flipped bit
       a_single:      assert (single_data == data && single_ce && !single_ue);
-      a_single_synd: assert (single_syndrome == column(bit_a));
+      a_single_synd: assert (single_syndrome == crw_ecc_ref_column(bit_a));
 
       if (bit_b < 6'd39 && bit_b != bit_a) begin
         // ---------------------------------------------------------------- two flipped bits
         a_double:      assert (double_ue && !double_ce);
-        a_double_synd: assert (double_syndrome == (column(bit_a) ^ column(bit_b)));
+        a_double_synd: assert (double_syndrome == (crw_ecc_ref_column(bit_a) ^ crw_ecc_ref_column(bit_b)));
       end
     end
   end

@@ -2,25 +2,37 @@
 # crw_stb.sby : Store-buffer proofs
 # ============================================================================
 #
-# ctrl and reach run on the shipped eight slots. The byte tasks run on four
-# slots, where a full buffer after a head wrap with queued bytes is reached at
-# step 9, and allow squash and failed checks. They take stores only, so they
-# narrow the assumptions of ctrl and nothing else. Every prove task is a
-# complete proof by k-induction. The byte check builds on the control
-# invariants of bytes_ctrl, then the slot fields and merge target of slots,
-# then the merge groups of groups, each task taking the invariants before it
-# as assumptions. The bytes task proves the queue of committed bytes and the
-# byte properties on top of all of them.
+# ctrl, lane and reach run on the shipped eight slots. The byte tasks run on
+# four slots, where a full buffer after a head wrap with queued bytes is
+# reached at step 9, and allow squash and failed checks. They take stores
+# only, so they narrow the assumptions of ctrl and nothing else. Every prove
+# task is a complete proof by k-induction. The byte check builds on the
+# control invariants of bytes_ctrl, then the slot fields and merge target of
+# slots, then the merge groups of groups, each task taking the invariants
+# before it as assumptions. The bytes task proves the queue of committed
+# bytes and the byte properties on top of all of them.
+#
+# The lane task proves the store-lane rules that the crossbar proof assumes
+# of each hart, with the control invariants of ctrl as assumptions. An entry
+# leaves the head only with a grant, a byte mask grows only while no younger
+# candidate is shown, and an AMO shown on the lane keeps its address and half
+# up to its grant. A store half also stays until granted, a granted half
+# stays off while the other waits, a store head shows every half with bytes
+# not yet written, an atomic uses one half, and the candidates form a run
+# from the head that shows every half with bytes.
 #
 # The reach tasks show that the assumptions let the buffer fill after its
 # head has passed the last slot, let a squash remove entries of a full
-# buffer, and let the byte check see a full wrapped buffer with queued bytes,
-# a drain that passes over merged bytes, and a squash next to a dead entry
-# while bytes are queued.
+# buffer, let a shown head and a candidate take merged bytes, let the head
+# leave with two candidates shown, let a held AMO come back to the lane, and
+# let the byte check see a full wrapped buffer with queued bytes, a drain
+# that passes over merged bytes, and a squash next to a dead entry while
+# bytes are queued.
 
 [tasks]
 ctrl        ctrl_side
 reach       ctrl_side
+lane        ctrl_side
 bytes_ctrl  bytes_side
 slots       bytes_side
 groups      bytes_side
@@ -32,6 +44,8 @@ ctrl: mode prove
 ctrl: depth 3
 reach: mode cover
 reach: depth 16
+lane: mode prove
+lane: depth 3
 bytes_ctrl: mode prove
 bytes_ctrl: depth 3
 slots: mode prove
@@ -50,6 +64,9 @@ smtbmc bitwuzla
 ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 prep -top crw_stb_formal
+ctrl: chformal -remove c:a_head_* c:a_cand*_* c:a_amo_* c:h_* c:*.h_*
+reach: chformal -assert -remove c:a_head_* c:a_cand*_* c:a_amo_* c:h_* c:*.h_*
+lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
 slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*
 slots: chformal -remove c:*.b_watched c:*.b_group c:b_queue c:a_byte_* c:a_queue_bound

@@ -583,6 +583,133 @@ module crw_stb_formal #(
     end
   end
 
+`ifndef CRW_FORMAL_BYTES
+  // ==========================================================================
+  // Lane seen by the crossbar
+  // ==========================================================================
+
+  // The records below are those the crossbar harness keeps for one hart, so
+  // each assertion is one of its lane assumptions, stated at these ports. An
+  // AMO is tracked from the first cycle it is shown rather than from its fill
+  // grant, because the crossbar fills only a half that is shown.
+  localparam logic [1:0] KIND_AMO = 2'd3;
+
+  logic        leave;
+  logic        head_act_q;
+  logic [13:0] head_addr_q;
+  logic [1:0]  head_kind_q;
+  logic [7:0]  head_mask_q;
+  logic [1:0]  head_half_q;
+  logic        head_grow_q;
+  logic [1:0]  cand_act_q;
+  logic [13:0] cand_addr_q [0:1];
+  logic [7:0]  cand_mask_q [0:1];
+  logic [1:0]  cand_grow_q;
+  logic        atom_phase_q;
+  logic        atom_half_q;
+  logic [13:0] st_dwaddr_q;
+  logic [1:0]  st_kind_q;
+  logic [1:0]  st_wait_q;
+  logic [1:0]  st_done_q;
+  logic        lane_idle_q;
+
+  assign leave = st_gnt_is != 2'b00 && (st_valid_is & ~st_gnt_is) == 2'b00;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      head_act_q   <= 1'b0;
+      cand_act_q   <= '0;
+      atom_phase_q <= 1'b0;
+      st_wait_q    <= 2'b00;
+      st_done_q    <= 2'b00;
+    end else begin
+      head_grow_q    <= pf_valid_is == 4'b0000;
+      cand_grow_q[0] <= pf_valid_is[3:2] == 2'b00;
+      cand_grow_q[1] <= 1'b1;
+      if (leave) begin
+        head_act_q     <= pf_valid_is[1:0] != 2'b00;
+        head_addr_q    <= pf_dwaddr_is[13:0];
+        head_kind_q    <= KIND_STORE;
+        head_mask_q    <= pf_wmask_is[7:0];
+        head_half_q    <= pf_valid_is[1:0];
+        cand_act_q     <= {1'b0, pf_valid_is[3:2] != 2'b00};
+        cand_addr_q[0] <= pf_dwaddr_is[27:14];
+        cand_mask_q[0] <= pf_wmask_is[15:8];
+        head_grow_q    <= pf_valid_is[3:2] == 2'b00;
+        cand_grow_q[0] <= 1'b1;
+      end else begin
+        if (st_valid_is != 2'b00) begin
+          head_act_q  <= 1'b1;
+          head_addr_q <= st_dwaddr_is;
+          head_kind_q <= st_kind_is;
+          head_mask_q <= st_wmask_is;
+          head_half_q <= st_valid_is;
+        end
+        for (int c = 0; c < 2; c++) begin
+          cand_act_q[c]  <= pf_valid_is[c*2+:2] != 2'b00;
+          cand_addr_q[c] <= pf_dwaddr_is[c*14+:14];
+          cand_mask_q[c] <= pf_wmask_is[c*8+:8];
+        end
+      end
+      atom_phase_q <= (atom_phase_q || (st_kind_is == KIND_AMO && st_valid_is != 2'b00)) &&
+                      st_gnt_is == 2'b00;
+      if (!atom_phase_q) atom_half_q <= st_valid_is[1];
+      st_wait_q <= st_kind_is == KIND_STORE ? st_valid_is & ~st_gnt_is : 2'b00;
+      for (int e = 0; e < 2; e++) begin
+        st_done_q[e] <= (st_done_q[e] || st_gnt_is[e]) && st_valid_is[1-e] && !st_gnt_is[1-e];
+      end
+    end
+    st_dwaddr_q <= st_dwaddr_is;
+    st_kind_q   <= st_kind_is;
+    lane_idle_q <= st_valid_is == 2'b00;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // an entry leaves the head only with a grant
+      a_head_kept:   assert (!head_act_q || st_valid_is == 2'b00 ||
+                             (st_dwaddr_is == head_addr_q && st_kind_is == head_kind_q &&
+                              (st_wmask_is & head_mask_q) == head_mask_q &&
+                              (head_kind_q == KIND_STORE || st_valid_is == head_half_q)));
+      a_cand0_kept:  assert (!cand_act_q[0] ||
+                             (pf_valid_is[1:0] != 2'b00 && pf_dwaddr_is[13:0] == cand_addr_q[0] &&
+                              (pf_wmask_is[7:0] & cand_mask_q[0]) == cand_mask_q[0]));
+      a_cand1_kept:  assert (!cand_act_q[1] ||
+                             (pf_valid_is[3:2] != 2'b00 && pf_dwaddr_is[27:14] == cand_addr_q[1] &&
+                              (pf_wmask_is[15:8] & cand_mask_q[1]) == cand_mask_q[1]));
+
+      // a mask grows only while no younger candidate is shown
+      a_head_grows:  assert (!head_act_q || st_valid_is == 2'b00 || head_grow_q ||
+                             st_wmask_is == head_mask_q);
+      a_cand0_grows: assert (!cand_act_q[0] || cand_grow_q[0] || pf_wmask_is[7:0] == cand_mask_q[0]);
+      a_cand1_grows: assert (!cand_act_q[1] || cand_grow_q[1] || pf_wmask_is[15:8] == cand_mask_q[1]);
+
+      // a filled AMO stays with its address and half
+      a_amo_kept:    assert (!atom_phase_q ||
+                             (st_dwaddr_is == st_dwaddr_q && st_kind_is == KIND_AMO &&
+                              !st_valid_is[!atom_half_q]));
+
+      // Further lane behaviour the crossbar proof assumes: a store half stays
+      // until granted, a granted half stays off while the other waits, a
+      // store head shows every half with bytes not yet written, an atomic
+      // uses one half, and candidates form a run that shows its halves.
+      a_head_waits:  assert ((st_wait_q & ~st_valid_is) == 2'b00 &&
+                             (st_wait_q == 2'b00 ||
+                              (st_dwaddr_is == st_dwaddr_q && st_kind_is == st_kind_q)));
+      a_head_once:   assert ((st_valid_is & st_done_q) == 2'b00);
+      a_head_halves: assert (st_kind_is != KIND_STORE || st_valid_is == 2'b00 ||
+                             st_valid_is == ({st_wmask_is[7:4] != 4'h0, st_wmask_is[3:0] != 4'h0} &
+                                             ~st_done_q));
+      a_head_single: assert (st_kind_is == KIND_STORE || st_valid_is != 2'b11);
+      a_cand_run:    assert ((pf_valid_is[3:2] == 2'b00 || pf_valid_is[1:0] != 2'b00) &&
+                             (pf_valid_is[1:0] == 2'b00 ||
+                              pf_valid_is[1:0] == {pf_wmask_is[7:4] != 4'h0, pf_wmask_is[3:0] != 4'h0}) &&
+                             (pf_valid_is[3:2] == 2'b00 ||
+                              pf_valid_is[3:2] == {pf_wmask_is[15:12] != 4'h0, pf_wmask_is[11:8] != 4'h0}));
+    end
+  end
+`endif
+
   // ---------------------------------------------------------------- induction helpers
   // Every slot between head and tail matches its record, every other slot is
   // free, and the uncommitted tags rise toward the next tag.
@@ -629,6 +756,98 @@ module crw_stb_formal #(
     end
   end
 
+`ifndef CRW_FORMAL_BYTES
+  // ---------------------------------------------------------------- lane helpers
+  // The records match the slots they name. The merge target is the youngest
+  // committed slot with bytes, so a slot with bytes behind it keeps its mask.
+  // A slot has only its empty halves done, and the head also the half granted
+  // while the other waits.
+  logic [IDX_W-1:0] lane_pos  [0:DEPTH-1];
+  logic [IDX_W-1:0] last_pos;
+  logic [1:0]       lane_run;
+  logic [IDX_W-1:0] cand_idx  [0:1];
+  logic [IDX_W-1:0] head_next;
+  logic [1:0]       bare      [0:DEPTH-1];
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      lane_pos[i] = IDX_W'(i) - head_idx;
+      bare[i]     = {dut.mask_q[i*8+4+:4] == 4'h0, dut.mask_q[i*8+:4] == 4'h0};
+    end
+    last_pos  = dut.last_idx_q - head_idx;
+    head_next = head_idx + IDX_W'(1);
+    for (int c = 0; c < 2; c++) begin
+      logic [IDX_W-1:0] idx;
+      idx         = head_idx + IDX_W'(c + 1);
+      cand_idx[c] = idx;
+      lane_run[c] = (c == 0 || lane_run[0]) && c + 1 < DEPTH && waiting[idx] &&
+                    !dut.empty_q[idx] && !dut.dead_q[idx] && dut.kind_q[idx*2+:2] == KIND_STORE;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_head:  assert (!head_act_q ||
+                       (waiting[head_idx] && !dut.empty_q[head_idx] && !dut.dead_q[head_idx] &&
+                        dut.dwaddr_q[head_idx*14+:14] == head_addr_q &&
+                        dut.kind_q[head_idx*2+:2] == head_kind_q &&
+                        (head_mask_q & ~dut.mask_q[head_idx*8+:8]) == 8'h00 &&
+                        (dut.mask_q[head_idx*8+:8] == head_mask_q ||
+                         (head_grow_q && head_kind_q == KIND_STORE && waiting[head_next] &&
+                          dut.empty_q[head_next])) &&
+                        (head_kind_q == KIND_STORE || head_half_q == ~dut.done_q[head_idx*2+:2])));
+      h_amo:   assert (!atom_phase_q ||
+                       (waiting[head_idx] && dut.kind_q[head_idx*2+:2] == KIND_AMO &&
+                        dut.dwaddr_q[head_idx*14+:14] == st_dwaddr_q &&
+                        dut.done_q[head_idx*2 + !atom_half_q]));
+      h_wait:  assert (st_wait_q == 2'b00 ||
+                       (waiting[head_idx] && dut.kind_q[head_idx*2+:2] == KIND_STORE &&
+                        st_kind_q == KIND_STORE && dut.dwaddr_q[head_idx*14+:14] == st_dwaddr_q &&
+                        (st_wait_q & dut.done_q[head_idx*2+:2]) == 2'b00));
+      h_once:  assert (st_done_q == 2'b00 ||
+                       (waiting[head_idx] && dut.kind_q[head_idx*2+:2] == KIND_STORE &&
+                        st_done_q != 2'b11 && dut.done_q[head_idx*2+:2] == st_done_q &&
+                        (st_done_q & bare[head_idx]) == 2'b00));
+      h_last:  assert (dut.last_valid_q ? waiting[dut.last_idx_q] && !dut.empty_q[dut.last_idx_q]
+                                        : waiting == '0);
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_lane_cand
+    always_comb begin
+      if (rst_ni) begin
+        h_cand: assert (!cand_act_q[c] ||
+                        (lane_run[c] &&
+                         dut.dwaddr_q[cand_idx[c]*14+:14] == cand_addr_q[c] &&
+                         (cand_mask_q[c] & ~dut.mask_q[cand_idx[c]*8+:8]) == 8'h00 &&
+                         (cand_grow_q[c] || dut.mask_q[cand_idx[c]*8+:8] == cand_mask_q[c])));
+      end
+    end
+  end
+
+  for (genvar i = 0; i < DEPTH; i++) begin : g_lane_slot
+    localparam int Next = (i + 1) % DEPTH;
+
+    always_comb begin
+      if (rst_ni) begin
+        h_behind: assert (!dut.last_valid_q || !waiting[i] || lane_pos[i] <= last_pos ||
+                          dut.empty_q[i]);
+        h_done:   assert (!live[i] || dut.empty_q[i] ||
+                          (dut.done_q[i*2+:2] != 2'b11 &&
+                           dut.done_q[i*2+:2] == (IDX_W'(i) == head_idx ? bare[i] | st_done_q
+                                                                       : bare[i])));
+        h_fresh:  assert (!live[i] || waiting[i] || !dut.empty_q[i]);
+        h_data:   assert (!waiting[i] || dut.dv_q[i]);
+        h_pair:   assert (!live[i] || !live[Next] || Next == int'(tail_q[IDX_W-1:0]) ||
+                          slot_tag_q[i] != slot_tag_q[Next] || slot_cmt_q[i] ||
+                          slot_dv_q[i] == slot_dv_q[Next]);
+        h_single: assert (!live[i] || dut.kind_q[i*2+:2] == KIND_STORE ||
+                          dut.mask_q[i*8+:8] == 8'h0f || dut.mask_q[i*8+:8] == 8'hf0);
+      end
+    end
+  end
+`endif
+
   // ---------------------------------------------------------------- reach
   // The head counts as wrapped once it has passed the last slot, so every
   // slot has been used and freed at least once.
@@ -644,6 +863,10 @@ module crw_stb_formal #(
     if (rst_ni) begin
       c_full:        cover (st_full && wrapped_q);
       c_squash_full: cover (st_full && wrapped_q && sq_valid && dut.squashed != '0);
+      c_head_grows:  cover (head_act_q && st_valid_is != 2'b00 && st_wmask_is != head_mask_q);
+      c_cand_grows:  cover (cand_act_q[0] && pf_wmask_is[7:0] != cand_mask_q[0]);
+      c_handover:    cover (leave && pf_valid_is[1:0] != 2'b00 && pf_valid_is[3:2] != 2'b00);
+      c_amo_back:    cover (atom_phase_q && st_valid_is != 2'b00 && lane_idle_q);
     end
   end
 `endif

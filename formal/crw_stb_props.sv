@@ -36,6 +36,8 @@ module crw_stb_props (
     input logic        st_full,
     input logic [1:0]  st_gnt_is,
     input logic [3:0]  pf_valid_is,
+    input logic [27:0] pf_dwaddr_is,
+    input logic [15:0] pf_wmask_is,
     input logic [3:0]  cmt_ptr_q,
     input logic [7:0]  valid_q,
     input logic [7:0]  committed_q
@@ -45,6 +47,7 @@ module crw_stb_props (
 
   localparam logic [1:0] KIND_STORE = 2'd0;
   localparam logic [1:0] KIND_LR    = 2'd1;
+  localparam logic [1:0] KIND_AMO   = 2'd3;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -323,6 +326,120 @@ module crw_stb_props (
                                  stb_head_ptr == $past(stb_head_ptr) ||
                                  stb_head_ptr == 4'($past(stb_head_ptr) + 4'd1));
 
+  // ---------------------------------------------------------------- lane seen by the crossbar
+  // The records are those the crossbar proof keeps for one hart, so each
+  // property is one of its lane assumptions. An AMO is tracked from the first
+  // cycle it is shown, because the crossbar fills only a half that is shown.
+  logic        leave;
+  logic        head_act_q;
+  logic [13:0] head_addr_q;
+  logic [1:0]  head_kind_q;
+  logic [7:0]  head_mask_q;
+  logic [1:0]  head_half_q;
+  logic        head_grow_q;
+  logic [1:0]  cand_act_q;
+  logic [13:0] cand_addr_q [0:1];
+  logic [7:0]  cand_mask_q [0:1];
+  logic [1:0]  cand_grow_q;
+  logic        atom_phase_q;
+  logic        atom_half_q;
+  logic [13:0] st_dwaddr_q;
+  logic [1:0]  st_kind_q;
+  logic [1:0]  st_wait_q;
+  logic [1:0]  st_done_q;
+
+  assign leave = st_gnt_is != 2'b00 && (st_valid_is & ~st_gnt_is) == 2'b00;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_act_q   <= 1'b0;
+      head_addr_q  <= '0;
+      head_kind_q  <= '0;
+      head_mask_q  <= '0;
+      head_half_q  <= '0;
+      head_grow_q  <= 1'b1;
+      cand_act_q   <= '0;
+      cand_addr_q  <= '{default: '0};
+      cand_mask_q  <= '{default: '0};
+      cand_grow_q  <= '1;
+      atom_phase_q <= 1'b0;
+      atom_half_q  <= 1'b0;
+      st_dwaddr_q  <= '0;
+      st_kind_q    <= '0;
+      st_wait_q    <= '0;
+      st_done_q    <= '0;
+    end else begin
+      head_grow_q    <= pf_valid_is == 4'b0000;
+      cand_grow_q[0] <= pf_valid_is[3:2] == 2'b00;
+      cand_grow_q[1] <= 1'b1;
+      if (leave) begin
+        head_act_q     <= pf_valid_is[1:0] != 2'b00;
+        head_addr_q    <= pf_dwaddr_is[13:0];
+        head_kind_q    <= KIND_STORE;
+        head_mask_q    <= pf_wmask_is[7:0];
+        head_half_q    <= pf_valid_is[1:0];
+        cand_act_q     <= {1'b0, pf_valid_is[3:2] != 2'b00};
+        cand_addr_q[0] <= pf_dwaddr_is[27:14];
+        cand_mask_q[0] <= pf_wmask_is[15:8];
+        head_grow_q    <= pf_valid_is[3:2] == 2'b00;
+        cand_grow_q[0] <= 1'b1;
+      end else begin
+        if (st_valid_is != 2'b00) begin
+          head_act_q  <= 1'b1;
+          head_addr_q <= st_dwaddr_is;
+          head_kind_q <= st_kind_is;
+          head_mask_q <= st_wmask_is;
+          head_half_q <= st_valid_is;
+        end
+        for (int c = 0; c < 2; c++) begin
+          cand_act_q[c]  <= pf_valid_is[c*2+:2] != 2'b00;
+          cand_addr_q[c] <= pf_dwaddr_is[c*14+:14];
+          cand_mask_q[c] <= pf_wmask_is[c*8+:8];
+        end
+      end
+      atom_phase_q <= (atom_phase_q || (st_kind_is == KIND_AMO && st_valid_is != 2'b00)) &&
+                      st_gnt_is == 2'b00;
+      if (!atom_phase_q) atom_half_q <= st_valid_is[1];
+      st_wait_q <= st_kind_is == KIND_STORE ? st_valid_is & ~st_gnt_is : 2'b00;
+      for (int e = 0; e < 2; e++) begin
+        st_done_q[e] <= (st_done_q[e] || st_gnt_is[e]) && st_valid_is[1-e] && !st_gnt_is[1-e];
+      end
+      st_dwaddr_q <= st_dwaddr_is;
+      st_kind_q   <= st_kind_is;
+    end
+  end
+
+  p_head_kept:   assert property (head_act_q && st_valid_is != 2'b00 |->
+                                  st_dwaddr_is == head_addr_q && st_kind_is == head_kind_q &&
+                                  (st_wmask_is & head_mask_q) == head_mask_q &&
+                                  (head_kind_q == KIND_STORE || st_valid_is == head_half_q));
+  p_cand0_kept:  assert property (cand_act_q[0] |->
+                                  pf_valid_is[1:0] != 2'b00 && pf_dwaddr_is[13:0] == cand_addr_q[0] &&
+                                  (pf_wmask_is[7:0] & cand_mask_q[0]) == cand_mask_q[0]);
+  p_cand1_kept:  assert property (cand_act_q[1] |->
+                                  pf_valid_is[3:2] != 2'b00 && pf_dwaddr_is[27:14] == cand_addr_q[1] &&
+                                  (pf_wmask_is[15:8] & cand_mask_q[1]) == cand_mask_q[1]);
+  p_head_grows:  assert property (head_act_q && st_valid_is != 2'b00 && !head_grow_q |->
+                                  st_wmask_is == head_mask_q);
+  p_cand0_grows: assert property (cand_act_q[0] && !cand_grow_q[0] |-> pf_wmask_is[7:0] == cand_mask_q[0]);
+  p_cand1_grows: assert property (cand_act_q[1] && !cand_grow_q[1] |-> pf_wmask_is[15:8] == cand_mask_q[1]);
+  p_amo_kept:    assert property (atom_phase_q |->
+                                  st_dwaddr_is == st_dwaddr_q && st_kind_is == KIND_AMO &&
+                                  !st_valid_is[!atom_half_q]);
+  p_head_waits:  assert property (st_wait_q != 2'b00 |->
+                                  (st_wait_q & ~st_valid_is) == 2'b00 &&
+                                  st_dwaddr_is == st_dwaddr_q && st_kind_is == st_kind_q);
+  p_head_once:   assert property ((st_valid_is & st_done_q) == 2'b00);
+  p_head_halves: assert property (st_kind_is == KIND_STORE && st_valid_is != 2'b00 |->
+                                  st_valid_is == ({st_wmask_is[7:4] != 4'h0, st_wmask_is[3:0] != 4'h0} &
+                                                  ~st_done_q));
+  p_head_single: assert property (st_kind_is != KIND_STORE |-> st_valid_is != 2'b11);
+  p_cand_run:    assert property ((pf_valid_is[3:2] == 2'b00 || pf_valid_is[1:0] != 2'b00) &&
+                                  (pf_valid_is[1:0] == 2'b00 ||
+                                   pf_valid_is[1:0] == {pf_wmask_is[7:4] != 4'h0, pf_wmask_is[3:0] != 4'h0}) &&
+                                  (pf_valid_is[3:2] == 2'b00 ||
+                                   pf_valid_is[3:2] == {pf_wmask_is[15:12] != 4'h0, pf_wmask_is[11:8] != 4'h0}));
+
   // ---------------------------------------------------------------- committed bytes
   p_byte_kept:  assert property (stb_head_ptr == cmt_q |-> pending_q == 8'h00);
   p_byte_order: assert property ((drained & ~drain_found) == 8'h00);
@@ -363,6 +480,8 @@ bind crw_stb crw_stb_props u_stb_props (
     .st_full        (st_full),
     .st_gnt_is      (st_gnt_is),
     .pf_valid_is    (pf_valid_is),
+    .pf_dwaddr_is   (pf_dwaddr_is),
+    .pf_wmask_is    (pf_wmask_is),
     .cmt_ptr_q      (cmt_ptr_q),
     .valid_q        (valid_q),
     .committed_q    (committed_q)

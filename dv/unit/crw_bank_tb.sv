@@ -38,26 +38,7 @@ module crw_bank_tb;
   endfunction
 
   // ---------------------------------------------------------------- reference code
-  // The check-bit rows of the specification, written out here so that the
-  // model shares nothing with the RTL or its include file.
-  localparam logic [31:0] SPEC_ROW[7] = '{32'h088c965b, 32'h11352aad, 32'h225a4d36, 32'h446071c7,
-                                          32'h878381f8, 32'hf803fe00, 32'hfffc0000};
-
-  function automatic logic [6:0] ref_check(input logic [31:0] data);
-    for (int j = 0; j < 7; j++) ref_check[j] = ^(data & SPEC_ROW[j]);
-  endfunction
-
-  function automatic logic [6:0] ref_column(input int i);
-    if (i < 32) begin
-      for (int j = 0; j < 7; j++) ref_column[j] = SPEC_ROW[j][i];
-    end else begin
-      ref_column = 7'(1 << (i - 32));
-    end
-  endfunction
-
-  function automatic logic [38:0] ref_encode(input logic [31:0] data);
-    ref_encode = {ref_check(data), data};
-  endfunction
+  `include "crw_ecc_ref.svh"
 
   typedef struct packed {
     logic        ce;
@@ -68,16 +49,10 @@ module crw_bank_tb;
 
   function automatic decoded_t ref_decode(input logic [38:0] cw);
     decoded_t d;
-    d.syndrome = ref_check(cw[31:0]) ^ cw[38:32];
-    d.data     = cw[31:0];
-    d.ce       = 1'b0;
-    for (int i = 0; i < 39; i++) begin
-      if (d.syndrome != 0 && ref_column(i) == d.syndrome) begin
-        d.ce = 1'b1;
-        if (i < 32) d.data[i] = ~d.data[i];
-      end
-    end
-    d.ue = d.syndrome != 0 && !d.ce;
+    d.syndrome = crw_ecc_ref_syndrome(cw);
+    d.data     = crw_ecc_ref_data(cw);
+    d.ce       = crw_ecc_ref_ce(cw);
+    d.ue       = crw_ecc_ref_ue(cw);
     return d;
   endfunction
 
@@ -132,8 +107,8 @@ module crw_bank_tb;
     for (int w = 0; w < words; w++) begin
       enc_data = (w == 0) ? 32'd0 : (w == 1) ? 32'hffff_ffff : $urandom;
       #1;
-      if (enc_check !== ref_check(enc_data))
-        fail($sformatf("encoder: data %h gave %h, expected %h", enc_data, enc_check, ref_check(enc_data)));
+      if (enc_check !== crw_ecc_ref_check(enc_data))
+        fail($sformatf("encoder: data %h gave %h, expected %h", enc_data, enc_check, crw_ecc_ref_check(enc_data)));
       cw = {enc_check, enc_data};
       check_decoder(cw, "clean");
       if (dec_ce || dec_ue || dec_data !== enc_data) fail($sformatf("clean word %h not clean", cw));
@@ -141,7 +116,7 @@ module crw_bank_tb;
       // every single flip
       for (int i = 0; i < 39; i++) begin
         check_decoder(cw ^ (39'd1 << i), "one flip");
-        if (!dec_ce || dec_ue || dec_data !== enc_data || dec_syndrome !== ref_column(i))
+        if (!dec_ce || dec_ue || dec_data !== enc_data || dec_syndrome !== crw_ecc_ref_column(i))
           fail($sformatf("flip of bit %0d in %h not corrected", i, cw));
         count("code: single flip");
       end
@@ -437,7 +412,7 @@ module crw_bank_tb;
       endcase
       if (w_valid) begin
         w_row = s.row;
-        w_cw  = ref_encode(w_data);
+        w_cw  = crw_ecc_ref_encode(w_data);
         // a merge whose mask has become whole replaces the word
         if (s.op == OP_MERGE && m_fill_ue[s.lane] && s.wmask != 4'hf) w_cw[38:32] = ~w_cw[38:32];
         if (s.inj) begin
@@ -449,7 +424,7 @@ module crw_bank_tb;
       w_valid = 1'b1;
       w_row   = m_wb_row;
       w_data  = m_wb_data;
-      w_cw    = ref_encode(m_wb_data);
+      w_cw    = crw_ecc_ref_encode(m_wb_data);
       count("write-back written");
     end else if (s.scrub_req) begin
       scrub_read = 1'b1;
@@ -680,7 +655,7 @@ module crw_bank_tb;
       s         = access(OP_FILL, 2, r);
       s.bd_row  = r;
       s.bd_put  = 1'b1;
-      s.bd_word = ref_encode($urandom);
+      s.bd_word = crw_ecc_ref_encode($urandom);
       plan.push_back(s);
       plan.push_back(access(OP_READ, 0, r));
       plan.push_back(access(OP_MERGE, 2, r));
