@@ -13,9 +13,10 @@ GATE_DIR    ?= $(SYNTH_DIR)/gate
 CELL_MODELS  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_4096x16_c3_bm_bist.v \
+               $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_4096x8_c3_bm_bist.v \
                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 
-# The traffic tests take the macro model of dv/gate from the test file list.
+# The traffic tests take the macro models of dv/gate from the test file list.
 GATE_MODELS  = $(foreach model,$(CELL_MODELS),$(if $(findstring /sg13g2_sram/,$(model)),,$(model)))
 
 .PHONY: synth

@@ -9,15 +9,19 @@ file mkdir $out_dir
 
 # ---------------------------------------------------------------- libraries
 set pdk_ref   $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
-set sram      RM_IHPSG13_1P_4096x16_c3_bm_bist
+set srams     {RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist}
 
 # Standard cells first, because the first Liberty file sets the units.
 read_liberty $pdk_ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty $pdk_ref/sg13g2_sram/lib/${sram}_slow_1p08V_125C.lib
+foreach sram $srams {
+    read_liberty $pdk_ref/sg13g2_sram/lib/${sram}_slow_1p08V_125C.lib
+}
 
 read_lef -tech    $pdk_ref/sg13g2_stdcell/lef/sg13g2_tech.lef
 read_lef -library $pdk_ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-read_lef -library $pdk_ref/sg13g2_sram/lef/${sram}.lef
+foreach sram $srams {
+    read_lef -library $pdk_ref/sg13g2_sram/lef/${sram}.lef
+}
 
 # ---------------------------------------------------------------- sources
 set sources {}
@@ -70,6 +74,19 @@ set mpu_clocks   [get_pins -hierarchical *.u_mpu.*/CLK]
 set mpu_data     [get_pins -hierarchical *.u_mpu.*/D]
 set bk_clocks    [get_pins -hierarchical *.u_agu.bk_*/CLK]
 set ldq_data     [get_pins -hierarchical *.u_ldq.*/D]
+set check_ins    [get_pins -hierarchical *.g_check.u_macro/A_DIN*]
+set fill_clocks  [get_pins -hierarchical *.u_bank.fill_*_q*/CLK]
+set fill_data    [get_pins -hierarchical *.u_bank.fill_*_q*/D]
+
+# Lane registers are those outside the banks and the reset synchronizer: the
+# crossbar, the store buffers and the AXI write lane.
+set lane_clocks {}
+foreach pin $reg_clocks {
+    set name [get_full_name $pin]
+    if {![string match *.u_bank.* $name] && ![string match u_rst_sync.* $name]} {
+        lappend lane_clocks $pin
+    }
+}
 
 proc stage_report {path title args} {
     set channel [open $path a]
@@ -81,10 +98,14 @@ proc stage_report {path title args} {
 report_estimate -path_count 4                                      > $out_dir/estimate.rpt
 report_worst_slack -max -as_given                                  > $rpt
 report_tns -max -as_given                                         >> $rpt
-stage_report $rpt "C1 macro to macro, AMO write"    -through $macro_outs -to $macro_ins
+stage_report $rpt "C0 write grant, fill to encoder" -from $fill_clocks -to $check_ins
+stage_report $rpt "C0 lanes to encoder"             -from $lane_clocks -to $check_ins
+stage_report $rpt "C0 inputs to encoder"            -from [all_inputs] -to $check_ins
+stage_report $rpt "C1 macro to macro"               -through $macro_outs -to $macro_ins
 stage_report $rpt "C0 inputs to macro"              -from [all_inputs] -to $macro_ins
 stage_report $rpt "C0 registers to macro"           -from $reg_clocks -to $macro_ins
 stage_report $rpt "C1 macro to output register"     -through $macro_outs -to $bank_out_d
+stage_report $rpt "C1 macro to fill registers"      -through $macro_outs -to $fill_data
 stage_report $rpt "C1 macro to other registers"     -through $macro_outs -to $reg_data
 stage_report $rpt "C1 BK stage to load queue"       -from $bk_clocks -to $ldq_data
 stage_report $rpt "C1 BK stage to registers"        -from $bk_clocks -to $reg_data
