@@ -5,7 +5,7 @@
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 CELL_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SRAM_DIR  = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-SRAM      = RM_IHPSG13_1P_4096x16_c3_bm_bist
+SRAMS     = RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist
 
 # ---------------------------------------------------------------- design
 export DESIGN_NAME      = crw_top
@@ -20,17 +20,18 @@ export CORNERS               = slow fast
 export SLOW_LIB_FILES        = $(CELL_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib $(ADDITIONAL_SLOW_LIBS)
 export FAST_LIB_FILES        = $(CELL_DIR)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib $(ADDITIONAL_FAST_LIBS)
 export TYP_LIB_FILES         = $(CELL_DIR)/lib/sg13g2_stdcell_typ_1p20V_25C.lib $(ADDITIONAL_TYP_LIBS)
-export ADDITIONAL_LEFS       = $(SRAM_DIR)/lef/$(SRAM).lef
-export ADDITIONAL_SLOW_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_slow_1p08V_125C.lib
-export ADDITIONAL_TYP_LIBS   = $(SRAM_DIR)/lib/$(SRAM)_typ_1p20V_25C.lib
-export ADDITIONAL_FAST_LIBS  = $(SRAM_DIR)/lib/$(SRAM)_fast_1p32V_m55C.lib
-export ADDITIONAL_GDS        = $(SRAM_DIR)/gds/$(SRAM).gds
+export ADDITIONAL_LEFS       = $(foreach sram,$(SRAMS),$(SRAM_DIR)/lef/$(sram).lef)
+export ADDITIONAL_SLOW_LIBS  = $(foreach sram,$(SRAMS),$(SRAM_DIR)/lib/$(sram)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS   = $(foreach sram,$(SRAMS),$(SRAM_DIR)/lib/$(sram)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS  = $(foreach sram,$(SRAMS),$(SRAM_DIR)/lib/$(sram)_fast_1p32V_m55C.lib)
+export ADDITIONAL_GDS        = $(foreach sram,$(SRAMS),$(SRAM_DIR)/gds/$(sram).gds)
 
 # ---------------------------------------------------------------- floorplan
-# Two rows of eight macros face a channel of standard cells 600 um high. The
-# core sits 20 um inside the die, which the power ring needs.
-export DIE_AREA             = 0 0 3600 1940
-export CORE_AREA            = 20 20 3580 1920
+# Two rows of four banks, three macros a bank, face a channel of standard
+# cells 600 um high. The core sits 20 um inside the die, which the power ring
+# needs.
+export DIE_AREA             = 0 0 4590 1940
+export CORE_AREA            = 20 20 4570 1920
 export MACRO_PLACE_HALO     = 20 20
 export MACRO_PLACEMENT_TCL  = $(SYN_DIR)/macro_place.tcl
 export TAPCELL_TCL          = $(SYN_DIR)/tapcell.tcl
@@ -63,4 +64,4 @@ export FILL_CELLS            = sg13g2_fill_1 sg13g2_fill_2
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
 
 # ---------------------------------------------------------------- netlist for LVS
-export CDL_FILE              = $(CELL_DIR)/cdl/sg13g2_stdcell.cdl $(SRAM_DIR)/cdl/$(SRAM).cdl
+export CDL_FILE              = $(CELL_DIR)/cdl/sg13g2_stdcell.cdl $(foreach sram,$(SRAMS),$(SRAM_DIR)/cdl/$(sram).cdl)

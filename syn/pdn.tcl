@@ -27,9 +27,11 @@ add_pdn_connect -grid {grid} -layers {TopMetal1 TopMetal2}
 
 # ---------------------------------------------------------------- macro grid
 # Metal5 straps cross the Metal4 supply pins of each macro (VDD!, VDDARRAY!
-# and VSS!) and reach the TopMetal1 straps of the core grid.
+# and VSS!) and reach the TopMetal1 straps of the core grid. Both macro cells
+# carry their supply pins alike.
 define_pdn_grid -name {sram} -voltage_domains {CORE} -macro \
-    -cells {RM_IHPSG13_1P_4096x16_c3_bm_bist} -grid_over_boundary -halo {2.0}
+    -cells {RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist} \
+    -grid_over_boundary -halo {2.0}
 add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.8} -pitch {30.0} -offset {8.0}
 add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
 add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}

@@ -8,8 +8,17 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
-# A_ADDR (12), A_DIN (16), A_BM (16), A_WEN, A_MEN and A_REN of each macro
-MACRO_TIMED_PINS = 47
+# A_ADDR (12), A_DIN and A_BM (16 or 8 each), A_WEN, A_MEN and A_REN
+MACRO_INPUT_PINS = {
+    "RM_IHPSG13_1P_4096x16_c3_bm_bist": 47,
+    "RM_IHPSG13_1P_4096x8_c3_bm_bist": 31,
+}
+# Only data and mask inputs may be tied to a constant.
+TIED_ALLOWED = ("A_DIN", "A_BM")
+BANK_PATHS = (("write_grant", "write grant, fill to encoder"),
+              ("encode", "encoder, lanes to check bits"),
+              ("encode_inputs", "encoder, inputs to check bits"),
+              ("decode", "decoder, macro to registers"))
 FIGURE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 SLACK = re.compile(r"^\s*(-?\d+\.\d+)\s+slack \((MET|VIOLATED)\)$")
 END_ROW = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+) \((MET|VIOLATED)\)$")
@@ -72,6 +81,19 @@ def endpoint_slacks(path):
     return slacks
 
 
+def tied_pins(path, count):
+    groups = {}
+    for number, line in enumerate(read(path), 1):
+        pin = line.strip().rsplit("/", 1)[-1]
+        group = pin.split("[", 1)[0]
+        if group not in TIED_ALLOWED:
+            raise ReportError(f"{path.name}:{number}: input {line.strip()} is tied")
+        groups[group] = groups.get(group, 0) + 1
+    if sum(groups.values()) != count:
+        raise ReportError(f"{path.name} lists {sum(groups.values())} pins, signoff.rpt {count}")
+    return groups
+
+
 def route_drc(report, log):
     violations = sum(1 for line in read(report) if line.startswith("violation type"))
     counts = [int(m.group(1)) for m in map(DRC_COUNT.search, read(log)) if m]
@@ -88,9 +110,16 @@ def main(reports, logs):
     drc = route_drc(reports / "5_route_drc.rpt", logs / "5_2_route.log")
     macros = int(figure(sections, "macro pins", "macros"))
     pins = int(figure(sections, "macro pins", "macro_input_pins"))
+    timed = int(figure(sections, "macro pins", "macro_timed_pins"))
+    tied = int(figure(sections, "macro pins", "macro_tied_pins"))
+    counts = {cell: int(figure(sections, "macro pins", cell)) for cell in MACRO_INPUT_PINS}
+    expected = sum(MACRO_INPUT_PINS[cell] * count for cell, count in counts.items())
+    tied_groups = tied_pins(reports / "signoff_macro_tied.rpt", tied)
     failures = []
-    if macros == 0 or pins != MACRO_TIMED_PINS * macros:
-        failures.append(f"{pins} timed input pins on {macros} macros")
+    if macros == 0 or macros != sum(counts.values()) or pins != expected:
+        failures.append(f"{pins} input pins on {macros} macros, {expected} expected")
+    if timed + tied != pins:
+        failures.append(f"{timed} timed and {tied} tied of {pins} macro input pins")
 
     rows = [
         ("Routed nets", "%d" % figure(sections, "nets", "routed_nets")),
@@ -99,6 +128,10 @@ def main(reports, logs):
         ("Core area (mm2)", "%.3f" % (figure(sections, "area", "core_area_um2") / 1e6)),
         ("Utilization (%)", "%.1f" % (100 * figure(sections, "area", "utilization"))),
         ("Cells", "%d" % figure(sections, "area", "cells")),
+        ("Macros", " + ".join("%d" % count for count in counts.values())),
+        ("Macro input pins, timed", "%d of %d" % (timed, pins)),
+        ("Macro input pins, tied", ", ".join("%s %d" % item for item in sorted(tied_groups.items()))
+         or "0"),
     ]
     if figure(sections, "nets", "unrouted_nets") != 0:
         failures.append("unrouted nets")
@@ -115,9 +148,9 @@ def main(reports, logs):
                 failures.append(f"{corner} {label}")
 
         hold = endpoint_slacks(reports / f"signoff_macro_hold_{corner}.rpt")
-        if len(hold) != pins:
-            failures.append(f"{corner} hold timed on {len(hold)} of {pins} macro pins")
-        rows.append((f"{corner} macro pins with hold", "%d of %d" % (len(hold), pins)))
+        if len(hold) != timed:
+            failures.append(f"{corner} hold timed on {len(hold)} of {timed} macro pins")
+        rows.append((f"{corner} macro pins with hold", "%d of %d" % (len(hold), timed)))
         if hold:
             rows.append((f"{corner} macro pin hold WNS (ns)", "%.3f" % min(hold.values())))
             if min(hold.values()) < 0:
@@ -131,8 +164,14 @@ def main(reports, logs):
             if worst < 0:
                 failures.append(f"{corner} {label}")
 
+        for name, label in BANK_PATHS:
+            worst = min(path_slacks(reports / f"signoff_{name}_{corner}.rpt"))
+            rows.append((f"{corner} {label} (ns)", "%.3f" % worst))
+            if worst < 0:
+                failures.append(f"{corner} {label}")
+
     for label, value in rows:
-        print(f"{label:<36} {value:>14}")
+        print(f"{label:<44} {value:>18}")
     if failures:
         print("pnr_report: sign-off fails: " + ", ".join(failures))
         return 1

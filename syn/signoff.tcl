@@ -18,20 +18,74 @@ proc section {title} {
 }
 
 # ---------------------------------------------------------------- pin groups
-set macros [get_cells -filter "ref_name == RM_IHPSG13_1P_4096x16_c3_bm_bist"]
+# The data and check-bit macros of a bank are counted by cell.
+set macro_cells {RM_IHPSG13_1P_4096x16_c3_bm_bist RM_IHPSG13_1P_4096x8_c3_bm_bist}
+set macros {}
+set macro_count [dict create]
+foreach cell $macro_cells {
+    set found [get_cells -quiet -filter "ref_name == $cell" *]
+    dict set macro_count $cell [llength $found]
+    set macros [concat $macros $found]
+}
 if {[llength $macros] == 0} {
     error "signoff: no SRAM macro found"
 }
+
+# A macro input tied to a constant has no path to time, so it is listed
+# apart. Every other address, data, mask and enable pin must be timed.
+proc tie_driven {pin} {
+    foreach net [get_nets -quiet -of_objects $pin] {
+        foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+            set cell [get_cells -of_objects $driver]
+            if {[string match sg13g2_tie* [get_property $cell ref_name]]} {
+                return 1
+            }
+        }
+    }
+    return 0
+}
+
 set macro_inputs {}
+set macro_timed  {}
+set macro_tied   {}
 foreach pin [get_pins -of_objects $macros] {
     set name [get_property $pin lib_pin_name]
     if {[regexp {^A_(ADDR|DIN|BM|WEN|MEN|REN)} $name]} {
         lappend macro_inputs $pin
+        if {[tie_driven $pin]} {
+            lappend macro_tied $pin
+        } else {
+            lappend macro_timed $pin
+        }
     }
 }
 set macro_outputs [get_pins -of_objects $macros -filter "direction == output"]
+set check_inputs  {}
+foreach pin $macro_timed {
+    if {[string match *.g_check.u_macro/A_DIN* [get_full_name $pin]]} {
+        lappend check_inputs $pin
+    }
+}
 set async_pins    [all_registers -async_pins]
 set sync_clocks   [get_pins u_rst_sync.sync_q*/CLK]
+
+# ---------------------------------------------------------------- bank paths
+# Write grant from the fill registers, encoder inputs from the lanes outside
+# the banks, and the decoder from the macro outputs to the output and fill
+# registers. The reset synchronizer is left out of the lanes, because its
+# paths through the flop clears have reports of their own.
+set fill_clocks [get_pins *.u_bank.fill_*_q*/CLK]
+set read_data   [concat [get_pins *.u_bank.rdata_q*/D] [get_pins *.u_bank.fill_*_q*/D]]
+set lane_clocks {}
+foreach pin [all_registers -clock_pins] {
+    set name [get_full_name $pin]
+    if {![string match *.u_bank.* $name] && ![string match u_rst_sync.* $name]} {
+        lappend lane_clocks $pin
+    }
+}
+if {[llength $check_inputs] == 0 || [llength $fill_clocks] == 0 || [llength $lane_clocks] == 0} {
+    error "signoff: bank path pins not found"
+}
 
 if {![info exists ::sta_preset_clear_arcs_enabled] || !$::sta_preset_clear_arcs_enabled} {
     error "signoff: the clear arcs are not timed"
@@ -102,21 +156,42 @@ foreach corner $corners {
 }
 
 # ---------------------------------------------------------------- macro pins
-# Every address, data, mask and enable pin of every macro is listed, so a pin
-# left untimed shows as a missing line.
+# Every address, data, mask and enable pin that is not tied is listed, so a
+# pin left untimed shows as a missing line.
 foreach corner $corners {
-    report_checks -corner $corner -path_delay min -to $macro_inputs \
+    report_checks -corner $corner -path_delay min -to $macro_timed \
         -group_path_count 100000 -endpoint_path_count 1 -format end \
         > $report_dir/signoff_macro_hold_$corner.rpt
-    report_checks -corner $corner -path_delay max -to $macro_inputs \
+    report_checks -corner $corner -path_delay max -to $macro_timed \
         -group_path_count 100000 -endpoint_path_count 1 -format end \
         > $report_dir/signoff_macro_setup_$corner.rpt
 }
+set tied_channel [open $report_dir/signoff_macro_tied.rpt w]
+foreach pin $macro_tied {
+    puts $tied_channel [get_full_name $pin]
+}
+close $tied_channel
+
 section "macro pins"
 figure macros           [llength $macros]
+dict for {cell count} $macro_count {
+    figure $cell $count
+}
 figure macro_input_pins [llength $macro_inputs]
-report_checks -corner slow -path_delay max -through $macro_outputs -to $macro_inputs \
-    > $report_dir/signoff_amo_slow.rpt
+figure macro_timed_pins [llength $macro_timed]
+figure macro_tied_pins  [llength $macro_tied]
+
+# ---------------------------------------------------------------- bank path reports
+foreach corner $corners {
+    report_checks -corner $corner -path_delay max -from $fill_clocks -to $check_inputs \
+        > $report_dir/signoff_write_grant_$corner.rpt
+    report_checks -corner $corner -path_delay max -from $lane_clocks -to $check_inputs \
+        > $report_dir/signoff_encode_$corner.rpt
+    report_checks -corner $corner -path_delay max -from [all_inputs] -to $check_inputs \
+        > $report_dir/signoff_encode_inputs_$corner.rpt
+    report_checks -corner $corner -path_delay max -through $macro_outputs -to $read_data \
+        > $report_dir/signoff_decode_$corner.rpt
+}
 
 # ---------------------------------------------------------------- reset tree
 foreach corner $corners {
@@ -127,9 +202,9 @@ foreach corner $corners {
 }
 foreach corner $corners {
     report_checks -corner $corner -path_delay max -from $sync_clocks -through $async_pins \
-        -to $macro_inputs > $report_dir/signoff_reset_macro_max_$corner.rpt
+        -to $macro_timed > $report_dir/signoff_reset_macro_max_$corner.rpt
     report_checks -corner $corner -path_delay min -from $sync_clocks -through $async_pins \
-        -to $macro_inputs > $report_dir/signoff_reset_macro_min_$corner.rpt
+        -to $macro_timed > $report_dir/signoff_reset_macro_min_$corner.rpt
 }
 
 close $channel
