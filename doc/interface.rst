@@ -727,7 +727,8 @@ candidates are the two store-buffer slots that follow the slot of the
 hart's oldest unwritten store, LR, SC or AMO (section 4.2). A slot is a
 candidate only while it and every slot between it and the oldest one hold
 committed plain stores, none of them merged into an earlier store (section
-5.1). The oldest operation itself may be of any kind. A candidate requests
+5.1). A store committed in cycle c is a candidate from cycle c + 1 on. The
+oldest operation itself may be of any kind. A candidate requests
 the fill grant of a 32-bit word in which it writes one to three bytes, at
 the bank of that word, in a cycle in which all of these hold:
 
