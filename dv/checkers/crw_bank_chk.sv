@@ -287,6 +287,9 @@ module crw_bank_chk (
   c_init_follow:   cover property (init_valid && |fill_valid);
   c_inj:           cover property (inj && $countones(lane_flip) == 2);
   c_read_after_w:  cover property (req && is_writing ##1 req && op == OP_READ && row == $past(row));
+  c_scrub_ce:      cover property (err_ce && expect_kind[2] == 3'd7);
+  c_scrub_ue:      cover property (err_ue && expect_kind[2] == 3'd7);
+  c_wb_loaded:     cover property ($rose(wb_valid));
 
 endmodule
 

@@ -742,6 +742,141 @@ module crw_bxb_chk #(
   c_held_dma:   cover property (dma_held && |dma_valid);
   c_poison:     cover property (|dma_poison);
 
+  // ---------------------------------------------------------------- stored words
+  // The word at the granted row of each bank, classed as the bank's decoder
+  // will class it, through the simulation model of the RAM.
+  localparam logic [6:0][31:0] CHECK_MASK = {
+      32'hFFFC_0000, 32'hF803_FE00, 32'h8783_81F8, 32'h4460_71C7,
+      32'h225A_4D36, 32'h1135_2AAD, 32'h088C_965B};
+
+  function automatic logic [1:0] class_of(input logic [38:0] cw);
+    logic [6:0] s;
+    logic       ce;
+    for (int j = 0; j < 7; j++) s[j] = ^(cw[31:0] & CHECK_MASK[j]) ^ cw[32+j];
+    ce = $countones(s) == 1 || ($countones(s) == 3 && !(s inside {7'h07, 7'h38, 7'h49}));
+    return {s != 7'd0 && !ce, ce};
+  endfunction
+
+  logic [38:0] stored       [0:7];
+  logic [1:0]  stored_class [0:7];
+
+  assign stored[0] = crw_top.g_bank[0].u_bank.u_ram.mem_q[bank_row[0*12+:12]];
+  assign stored[1] = crw_top.g_bank[1].u_bank.u_ram.mem_q[bank_row[1*12+:12]];
+  assign stored[2] = crw_top.g_bank[2].u_bank.u_ram.mem_q[bank_row[2*12+:12]];
+  assign stored[3] = crw_top.g_bank[3].u_bank.u_ram.mem_q[bank_row[3*12+:12]];
+  assign stored[4] = crw_top.g_bank[4].u_bank.u_ram.mem_q[bank_row[4*12+:12]];
+  assign stored[5] = crw_top.g_bank[5].u_bank.u_ram.mem_q[bank_row[5*12+:12]];
+  assign stored[6] = crw_top.g_bank[6].u_bank.u_ram.mem_q[bank_row[6*12+:12]];
+  assign stored[7] = crw_top.g_bank[7].u_bank.u_ram.mem_q[bank_row[7*12+:12]];
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) stored_class[b] = class_of(stored[b]);
+  end
+
+  // CE found by the last FILL of each lane at each bank
+  logic [2:0] fill_ce_q [0:7];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < 8; b++) fill_ce_q[b] <= 3'b000;
+    end else begin
+      for (int b = 0; b < 8; b++) begin
+        if (bank_req[b] && bop[b] == OP_FILL && bank_lane[b*2+:2] < 2'd3) begin
+          fill_ce_q[b][bank_lane[b*2+:2]] <= stored_class[b][0];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- errors by operation
+  // Writing grants by lane half, with the state of the word they write.
+  logic [5:0] over_ce;
+  logic [5:0] over_ue;
+  logic [5:0] fill_ce;
+  logic [5:0] fill_ue;
+  logic [5:0] whole_write;
+  logic [5:0] merge_write;
+  logic [5:0] amo_write;
+
+  always_comb begin
+    for (int i = 0; i < 6; i++) begin
+      logic [2:0] b;
+      logic [1:0] l;
+      b = half_bank[i];
+      l = 2'(i / 2);
+      over_ce[i]     = stored_class[b][0];
+      over_ue[i]     = stored_class[b][1];
+      fill_ce[i]     = fill_ce_q[b][l];
+      fill_ue[i]     = bank_fill_ue[b*3+l];
+      whole_write[i] = half_write[i] && bank_req[b] && bop[b] == OP_WRITE;
+      merge_write[i] = half_write[i] && bank_req[b] && bop[b] == OP_MERGE && half_partial[i];
+      amo_write[i]   = half_write[i] && bank_req[b] && bop[b] == OP_AMO;
+    end
+  end
+
+  generate
+    for (genvar h = 0; h < 2; h++) begin : g_hart_err
+      for (genvar e = 0; e < 2; e++) begin : g_word
+        localparam int I = h * 2 + e;
+        wire store = st_kind[h*2+:2] == KIND_STORE;
+        wire sc    = st_kind[h*2+:2] == KIND_SC;
+
+        c_whole_store_over_ce: cover property (whole_write[I] && store && over_ce[I]);
+        c_whole_store_over_ue: cover property (whole_write[I] && store && over_ue[I]);
+        c_sc_over_ce:          cover property (whole_write[I] && sc && over_ce[I]);
+        c_sc_over_ue:          cover property (whole_write[I] && sc && over_ue[I]);
+        c_partial_store_ce:    cover property (merge_write[I] && store && fill_ce[I] && !fill_ue[I]);
+        c_partial_store_ue:    cover property (merge_write[I] && store && fill_ue[I]);
+        c_amo_ce:              cover property (amo_write[I] && fill_ce[I] && !fill_ue[I]);
+      end
+    end
+
+    for (genvar e = 0; e < 2; e++) begin : g_dma_err
+      c_dma_read_ce:          cover property (dma_gnt[e] && !dma_we && over_ce[4+e]);
+      c_dma_whole_over_ce:    cover property (whole_write[4+e] && over_ce[4+e]);
+      c_dma_whole_over_ue:    cover property (whole_write[4+e] && over_ue[4+e]);
+      c_dma_partial_write_ce: cover property (merge_write[4+e] && fill_ce[4+e] && !fill_ue[4+e]);
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- grants meeting writes
+  // write_offer[b][a]: agent a offers a write at bank b (an LR does not write).
+  logic [2:0] write_offer [0:7];
+  logic [2:0] fill_to     [0:7];
+  logic [2:0] write_to    [0:7];
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      write_offer[b] = 3'b000;
+      fill_to[b]     = 3'b000;
+      write_to[b]    = 3'b000;
+      for (int i = 0; i < 6; i++) begin
+        if (half_offer[i] && half_bank[i] == 3'(b) &&
+            (i < 4 ? st_kind[(i/2)*2+:2] != KIND_LR : dma_we)) begin
+          write_offer[b][i/2] = 1'b1;
+        end
+      end
+      if (bank_req[b] && bank_lane[b*2+:2] < 2'd3) begin
+        fill_to[b][bank_lane[b*2+:2]]  = bop[b] == OP_FILL;
+        write_to[b][bank_lane[b*2+:2]] = bop[b] inside {OP_WRITE, OP_MERGE, OP_AMO};
+      end
+    end
+  end
+
+  generate
+    for (genvar b = 0; b < 8; b++) begin : g_meet
+      for (genvar h = 0; h < 2; h++) begin : g_hart
+        c_hart_fill_vs_hart:  cover property (fill_to[b][h] && write_offer[b][1-h]);
+        c_hart_fill_vs_dma:   cover property (fill_to[b][h] && write_offer[b][2]);
+        c_hart_write_vs_hart: cover property (write_to[b][h] && write_offer[b][1-h]);
+        c_hart_write_vs_dma:  cover property (write_to[b][h] && write_offer[b][2]);
+      end
+
+      c_dma_fill_vs_hart:  cover property (fill_to[b][2] && write_offer[b][1:0] != 2'b00);
+      c_dma_write_vs_hart: cover property (write_to[b][2] && write_offer[b][1:0] != 2'b00);
+    end
+  endgenerate
+
 endmodule
 
 bind crw_bxb crw_bxb_chk #(

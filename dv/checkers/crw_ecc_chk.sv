@@ -28,6 +28,7 @@ module crw_ecc_chk (
     input logic [11:0] init_row,
     input logic [1:0]  inj_armed,
     input logic [1:0]  inj_used,
+    input logic [1:0]  inj_double,
     input logic        ecc_irq,
     input logic        rec_valid_q,
     input logic        rec_ue_q,
@@ -212,6 +213,41 @@ module crw_ecc_chk (
   c_clear_and_err: cover property (|wr_rec_clear && |(err_ce | err_ue));
   c_irq:           cover property (ecc_irq);
   c_ce_saturated:  cover property (ce_count_q == 16'hffff && |err_ce);
+
+  // ---------------------------------------------------------------- scrub passes
+  // A pass is complete once every bank has read its row 4095 since the last
+  // pass or since reset.
+  localparam logic [11:0] CSR_SCRUB = 12'h7c1;
+
+  logic [7:0] wrapped_q;
+  logic [7:0] wrapped_now;
+  logic [1:0] scrub_read_q;
+
+  assign wrapped_now = wrapped_q | (scrub_ack & scrub_req & {
+      scrub_row[7*12+:12] == 12'hfff, scrub_row[6*12+:12] == 12'hfff,
+      scrub_row[5*12+:12] == 12'hfff, scrub_row[4*12+:12] == 12'hfff,
+      scrub_row[3*12+:12] == 12'hfff, scrub_row[2*12+:12] == 12'hfff,
+      scrub_row[1*12+:12] == 12'hfff, scrub_row[0*12+:12] == 12'hfff});
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrapped_q    <= 8'h00;
+      scrub_read_q <= 2'b00;
+    end else begin
+      wrapped_q    <= (&wrapped_now) ? 8'h00 : wrapped_now;
+      scrub_read_q <= {req_valid[1] && req_addr[1] == CSR_SCRUB, req_valid[0] && req_addr[0] == CSR_SCRUB};
+    end
+  end
+
+  c_scrub_pass:  cover property (&wrapped_now);
+  c_passes_read: cover property ((scrub_read_q[0] && rsp_rdata[0][31:16] != 16'd0) ||
+                                 (scrub_read_q[1] && rsp_rdata[1][31:16] != 16'd0));
+
+  // ---------------------------------------------------------------- injection by hart
+  c_inj_single_hart0: cover property (inj_used[0] && inj_armed[0] && !inj_double[0]);
+  c_inj_double_hart0: cover property (inj_used[0] && inj_armed[0] && inj_double[0]);
+  c_inj_single_hart1: cover property (inj_used[1] && inj_armed[1] && !inj_double[1]);
+  c_inj_double_hart1: cover property (inj_used[1] && inj_armed[1] && inj_double[1]);
 
 endmodule
 

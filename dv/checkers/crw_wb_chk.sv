@@ -60,6 +60,67 @@ module crw_wb_chk (
   wire load_ue = wb_class == CLASS_LOAD && ue_byte != '0;
   wire atom_ue = wb_class == CLASS_ATOMIC && st_rue_wb;
 
+  // ---------------------------------------------------------------- corrected words
+  // The words read for this hart are classed at their grant from the
+  // simulation model of the RAM, and the class is delayed to the response.
+  localparam logic [6:0][31:0] CHECK_MASK = {
+      32'hFFFC_0000, 32'hF803_FE00, 32'h8783_81F8, 32'h4460_71C7,
+      32'h225A_4D36, 32'h1135_2AAD, 32'h088C_965B};
+
+  function automatic logic [38:0] stored_at(input logic [2:0] bank, input logic [11:0] row);
+    case (bank)
+      3'd0:    return crw_top.g_bank[0].u_bank.u_ram.mem_q[row];
+      3'd1:    return crw_top.g_bank[1].u_bank.u_ram.mem_q[row];
+      3'd2:    return crw_top.g_bank[2].u_bank.u_ram.mem_q[row];
+      3'd3:    return crw_top.g_bank[3].u_bank.u_ram.mem_q[row];
+      3'd4:    return crw_top.g_bank[4].u_bank.u_ram.mem_q[row];
+      3'd5:    return crw_top.g_bank[5].u_bank.u_ram.mem_q[row];
+      3'd6:    return crw_top.g_bank[6].u_bank.u_ram.mem_q[row];
+      default: return crw_top.g_bank[7].u_bank.u_ram.mem_q[row];
+    endcase
+  endfunction
+
+  function automatic logic is_ce(input logic [38:0] cw);
+    logic [6:0] s;
+    for (int j = 0; j < 7; j++) s[j] = ^(cw[31:0] & CHECK_MASK[j]) ^ cw[32+j];
+    return $countones(s) == 1 || ($countones(s) == 3 && !(s inside {7'h07, 7'h38, 7'h49}));
+  endfunction
+
+  wire [1:0]  ld_gnt_is    = crw_hart.ld_gnt_is;
+  wire [29:0] ld_waddr_is  = crw_hart.ld_waddr_is;
+  wire [1:0]  st_gnt_is    = crw_hart.st_gnt_is;
+  wire [1:0]  st_kind_is   = crw_hart.st_kind_is;
+  wire [13:0] st_dwaddr_is = crw_hart.st_dwaddr_is;
+
+  logic [1:0] ld_ce_q [1:2];
+  logic       lr_ce_q [1:2];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ld_ce_q[1] <= 2'b00;
+      ld_ce_q[2] <= 2'b00;
+      lr_ce_q[1] <= 1'b0;
+      lr_ce_q[2] <= 1'b0;
+    end else begin
+      for (int w = 0; w < 2; w++) begin
+        ld_ce_q[1][w] <= ld_gnt_is[w] && is_ce(stored_at(ld_waddr_is[w*15+:3], ld_waddr_is[w*15+3+:12]));
+      end
+      lr_ce_q[1] <= st_gnt_is != 2'b00 && st_kind_is == CRW_KIND_LR
+                    && is_ce(stored_at({st_dwaddr_is[1:0], st_gnt_is[1]}, st_dwaddr_is[13:2]));
+      ld_ce_q[2] <= ld_ce_q[1];
+      lr_ce_q[2] <= lr_ce_q[1];
+    end
+  end
+
+  logic [7:0] ce_byte;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) ce_byte[b] = need[b] && !wb_fwd_hit[b] && wb_from_bank[b/4] && ld_ce_q[2][b/4];
+  end
+
+  wire load_ok  = wb_valid && !wb_fault && wb_class == CLASS_LOAD;
+  wire fwd_part = (need & wb_fwd_hit) != '0 && (need & ~wb_fwd_hit) != '0;
+
   // ---------------------------------------------------------------- pass-through
   a_valid: assert property (
       @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
@@ -169,6 +230,30 @@ module crw_wb_chk (
   c_amo_ue: cover property (
       @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       wb_valid && atom_ue && wb_amo);
+
+  c_load_ce: cover property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      load_ok && !load_ue && !wb_two && (need & wb_fwd_hit) == '0 && ce_byte != '0);
+
+  c_misaligned_ce: cover property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      load_ok && !load_ue && wb_two && ce_byte != '0);
+
+  c_misaligned_ue: cover property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      load_ok && wb_two && load_ue);
+
+  c_fwd_load_ce: cover property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      load_ok && !load_ue && fwd_part && ce_byte != '0);
+
+  c_fwd_load_ue: cover property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      load_ok && fwd_part && load_ue);
+
+  c_lr_ce: cover property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      wb_valid && !wb_fault && wb_class == CLASS_ATOMIC && !wb_amo && lr_ce_q[2]);
 
 endmodule
 

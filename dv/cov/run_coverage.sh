@@ -78,8 +78,8 @@ run_one() {
   fi
   local status=0
   # A wall-clock guard against a stuck simulator only. Every test has its own
-  # cycle watchdog, and latency_amo alone takes about 1,000 s in this build.
-  timeout 2400 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
+  # cycle watchdog.
+  timeout 1200 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
      && ! grep -qE "^$top: FAIL|Assertion failed|%Error" "$log"; then
     echo "PASS $name $seed" >"$log.result"
