@@ -259,7 +259,8 @@ its word (section 5.2).
 
 The fill register of a lane at a bank belongs to the earliest entry, in the
 order head, candidate 0, candidate 1, that has an unwritten half at that
-bank which needs a fill (a partial mask or an AMO). A register is therefore
+bank which needs or holds a fill (a partial mask, an AMO, or a half filled
+before a merge made it whole). A register is therefore
 never taken from an entry that still needs it, and the head always owns the
 registers it needs, so the rule cannot deadlock. Candidates wait while the
 head is not presented, because an atomic head that has not yet been offered

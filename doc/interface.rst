@@ -738,8 +738,9 @@ the bank of that word, in a cycle in which all of these hold:
 * neither a load of the hart nor the oldest operation of the hart requests
   that bank in the cycle;
 * the word has no fill yet, and neither the oldest operation nor an
-  earlier candidate has a word at that bank that needs a fill (a partial
-  word or an AMO) and has not been written;
+  earlier candidate has a word at that bank that needs or holds a fill (a
+  partial word, an AMO, or a word whose fill was granted before a merge
+  made it whole) and has not been written;
 * no initialization runs.
 
 The fill grant of a candidate is the lowest request of its hart at that
@@ -1157,7 +1158,8 @@ end of its barrier in section 4.2.
 
 While SCRUB (``eccctl``) is set, a scrub read falls due at every bank every
 INTERVAL + 1 cycles (``eccscrub``). A bank makes a due scrub read in the
-first cycle in which it grants nothing to an agent, has no write-back to make
+first cycle in which it makes no access for an agent (the grant of a failed
+SC makes none), has no write-back to make
 (section 10.7) and no initialization runs. Scrubbing therefore never delays
 an access, and a bank that grants an access in every cycle is not scrubbed
 until it has an idle cycle. At most one scrub read is due per bank, so a read
@@ -1198,13 +1200,14 @@ register holds no word in ``t + 1`` and no write to the word is made in
 ``t + 1``. A CE found while the register is taken stays in the TCM.
 
 The register writes its word back as a fresh codeword in the first cycle
-from ``t + 2`` on in which the bank grants nothing to an agent and no
+from ``t + 2`` on in which the bank makes no access for an agent and no
 initialization runs. The write-back goes before a due scrub read. A read of
 the word made after the write-back finds no error.
 
 A write to the word while the register holds it empties the register without
 a write-back. This covers a write grant of any agent and an initialization
-write. The write stores a fresh codeword, so the stale value is never
+write, but not an AMO to an uncorrectable word, which writes nothing
+(section 10.4) and leaves the register as it is. The write stores a fresh codeword, so the stale value is never
 written back and an error injected by the write (section 10.11) stays in
 place. A write-back does not change the value of the word. It is not a
 write in the sense of section 5, so it clears no reservation, is not held by
@@ -1607,8 +1610,9 @@ candidate.
 The crossbar keeps a fill phase for every half of every candidate, like
 that of the head. The fill register of a lane at a bank belongs to the
 earliest entry, in the order head, candidate 0, candidate 1, that has a half
-at that bank that needs a fill (a partial mask or an AMO) and is not yet
-written, and only that entry may request a FILL there. A candidate half
+at that bank that needs or holds a fill (a partial mask, an AMO, or a half
+filled before a merge made it whole) and is not yet written, and only that
+entry may request a FILL there. A candidate half
 requests a FILL only while the head of its hart is presented on the store
 lane, when neither a load nor the head of the hart requests that bank and no
 initialization runs. When the head leaves (its remaining halves are all

@@ -617,6 +617,73 @@ The Murphi models and their properties are listed below.
                   pipeline drains
    ============== ====================================================================
 
+2.6 Bank fill model
+-------------------
+
+``dv/model/crw_fill.m`` models one bank cycle by cycle with the arbitration,
+write timing, fill registers, write-back register, scrub reads and
+initialization of sections 5.6 and 10.3 to 10.8 of the interface
+specification. Hart 0 has a load and a store buffer of a head and one
+fill-ahead candidate, and hart 1 and the DMA port each have one access at a
+time. A value is abstracted to freshness: every write of an agent or of an
+initialization gives its word a new value, and each copy of a word carries
+one bit that says whether it still holds the value of the last write. Each
+start state picks one of two setups, because their product does not finish
+within the limit of five minutes:
+
+* ERRORS, with bit errors (a word turns correctable, then uncorrectable),
+  scrub reads in idle cycles and initializations, for hart 0 and the DMA
+  port;
+* CONTENTION, with hart 0, hart 1 and the DMA port, in which one request at
+  a time, chosen freely, is timed from its first lost cycle to its grant.
+
+The checks are listed below.
+
+.. table:: Fill-model checks
+
+   ==================== ===============================================================
+   Check                Property
+   ==================== ===============================================================
+   Stored word          Every readable word and every read hold the value of the last
+                        write granted to that word
+   Fill register        A loaded fill register holds the value of its word unless it
+                        flags a UE, its UE flag is the one that section 10.4 gives the
+                        write grant, and it belongs to the access whose fill it holds
+   Write grant          A MERGE or AMO finds the fill register of its lane loaded at
+                        its row. A partial write over an uncorrectable word is written
+                        poisoned, a whole one fresh, and an AMO over one writes nothing
+   Write-back           The write-back register never holds or writes a stale value
+   Fill-ahead           A FILL never takes a fill register that is in use
+   Grant bounds         In each phase a hart write or load is granted by its 6th cycle
+                        of request and a DMA access by its 3rd, unless an
+                        initialization runs
+   ==================== ===============================================================
+
+``make model`` runs the model after the other two. One run of its script,
+on one core, found no error in 957,339 states with 6,416,944 rules fired, in
+66 s. Probes on copies of the model showed that poisoned words, a loaded
+write-back register, a FILL made ahead behind an AMO head, an initialization
+over a loading fill register and every grant bound at its limit are reached.
+
+Planted faults, applied to copies of the model, were each caught: a fill
+register that does not follow a write, or not in its loading cycle, a write
+that does not empty the write-back register, a write-back register loaded
+after a write in its loading cycle, a candidate FILL that ignores the owner
+of the register, a candidate run that does not end at a merged slot, a
+partial write over a UE not poisoned, a whole write poisoned, a write grant
+one cycle after its FILL, no own-turn flag, no give-way flag and a candidate
+FILL offered ahead of a load. A candidate FILL made while an AMO head is not
+offered survives, because the only reason modelled for that is a waiting
+load, which stops fill-ahead by itself. Program order of the writes of hart
+0 holds by construction, since only the head is offered for a write.
+
+The model leaves out the other bank of each 64-bit word (a hart-0 entry may
+have its word elsewhere, and its other half is granted in any cycle), byte
+values, a second fill-ahead candidate, fill-ahead and loads of hart 1, LR,
+SC and guards, injection, reset, the scrub interval and row order, and every
+row but two. Only hart 0 reaches the second row. Bit errors, hart 1 and the
+timing of requests never meet in one state.
+
 3. Features and their tests
 ===========================
 
@@ -1069,8 +1136,8 @@ state of every word it reads through the reference model.
 The cover points are the ``cover property`` statements of the bound
 checkers. A checker bound into a per-hart unit has two instances, the bank
 checker eight, and the crossbar points inside the bank, hart, half and
-candidate loops one per bank, hart or half. There are 75 statements with
-275 instances. The testbench has no covergroups, and the proof harnesses
+candidate loops one per bank, hart or half. There are 107 statements with
+433 instances. The testbench has no covergroups, and the proof harnesses
 hold their own cover points (section 2.4). The simulator of ``make test``
 does not report cover hits, so they are counted by the coverage run, which
 fails if a statement is never hit. A statement counts as hit when any of its
@@ -1158,6 +1225,38 @@ listed below.
    C-73  crw_wb_chk   c_kept_ue              2     Split load faulted by the UE of its kept word
    C-74  crw_wb_chk   c_ue_forwarded         2     Load over a UE word with every byte forwarded
    C-75  crw_wb_chk   c_amo_ue               2     AMO answered with a fault for a UE
+   C-76  crw_bank_chk c_scrub_ce             8     Scrub read finds a CE (ecc_scrub_pass)
+   C-77  crw_bank_chk c_scrub_ue             8     Scrub read finds a UE (ecc_scrub_pass)
+   C-78  crw_bank_chk c_wb_loaded            8     Write-back register loaded (ecc_writeback_hit)
+   C-79  crw_bxb_chk  c_whole_store_over_ce  4     Whole store written over a word with a CE (ecc_ops_ce)
+   C-80  crw_bxb_chk  c_whole_store_over_ue  4     Whole store written over a UE (ecc_ops_ue)
+   C-81  crw_bxb_chk  c_sc_over_ce           4     SC written over a word with a CE (ecc_ops_ce)
+   C-82  crw_bxb_chk  c_sc_over_ue           4     SC written over a UE (ecc_ops_ue)
+   C-83  crw_bxb_chk  c_partial_store_ce     4     Partial store merged after a fill with a CE (ecc_ops_ce)
+   C-84  crw_bxb_chk  c_partial_store_ue     4     Partial store merged over a fill with a UE (ecc_ops_ue)
+   C-85  crw_bxb_chk  c_amo_ce               4     AMO written after a fill with a CE (ecc_ops_ce)
+   C-86  crw_bxb_chk  c_dma_read_ce          2     DMA read half finds a CE (ecc_ops_ce)
+   C-87  crw_bxb_chk  c_dma_whole_over_ce    2     Whole DMA half written over a word with a CE (ecc_ops_ce)
+   C-88  crw_bxb_chk  c_dma_whole_over_ue    2     Whole DMA half written over a UE (ecc_ops_ue)
+   C-89  crw_bxb_chk  c_dma_partial_write_ce 2     Partial DMA half merged after a fill with a CE (ecc_ops_ce)
+   C-90  crw_bxb_chk  c_hart_fill_vs_hart    16    FILL of a hart, other hart offers a write there (latency_ecc)
+   C-91  crw_bxb_chk  c_hart_fill_vs_dma     16    FILL of a hart, DMA port offers a write there (latency_ecc)
+   C-92  crw_bxb_chk  c_hart_write_vs_hart   16    Hart write grant, other hart offers a write (latency_ecc)
+   C-93  crw_bxb_chk  c_hart_write_vs_dma    16    Hart write grant, DMA port offers a write (latency_ecc)
+   C-94  crw_bxb_chk  c_dma_fill_vs_hart     8     DMA FILL while a hart offers a write there (latency_ecc)
+   C-95  crw_bxb_chk  c_dma_write_vs_hart    8     DMA write grant while a hart offers a write (latency_ecc)
+   C-96  crw_ecc_chk  c_scrub_pass           1     Every bank has read row 4095, a pass ends (ecc_scrub_pass)
+   C-97  crw_ecc_chk  c_passes_read          1     eccscrub read with PASSES above 0 (ecc_scrub_pass)
+   C-98  crw_ecc_chk  c_inj_single_hart0     1     Single-bit injection of hart 0 applied (ecc_inject)
+   C-99  crw_ecc_chk  c_inj_double_hart0     1     Two-bit injection of hart 0 applied (ecc_inject)
+   C-100 crw_ecc_chk  c_inj_single_hart1     1     Single-bit injection of hart 1 applied (ecc_inject)
+   C-101 crw_ecc_chk  c_inj_double_hart1     1     Two-bit injection of hart 1 applied (ecc_inject)
+   C-102 crw_wb_chk   c_load_ce              2     Load answered with a corrected word (ecc_ops_ce)
+   C-103 crw_wb_chk   c_misaligned_ce        2     Split load answered with a corrected word (ecc_ops_ce)
+   C-104 crw_wb_chk   c_misaligned_ue        2     Split load answered with a fault for a UE (ecc_ops_ue)
+   C-105 crw_wb_chk   c_fwd_load_ce          2     Partly forwarded load with a corrected word (ecc_ops_ce)
+   C-106 crw_wb_chk   c_fwd_load_ue          2     Partly forwarded load faulted by a UE (ecc_ops_ue)
+   C-107 crw_wb_chk   c_lr_ce                2     LR answered with a corrected word (ecc_ops_ce)
    ===== ============ ====================== ===== =============================================================
 
 5. Features without a test

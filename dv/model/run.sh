@@ -22,7 +22,7 @@ for tool in rumur cc timeout; do
 done
 
 failed=0
-for model in crw_protocol crw_pipeline; do
+for model in crw_protocol crw_pipeline crw_fill; do
   source_file=$model_dir/$model.m
   c_file=$build_dir/$model.c
   binary=$build_dir/$model
