@@ -5,7 +5,8 @@
 // The state of a word is its syndrome, kept as the set of syndromes it may
 // have (one bit per value). Writes, backdoor changes, write-backs and
 // initializations are events with the window of cycles in which they may
-// take effect. A read sees the set its window allows.
+// take effect. A read sees the set its window allows. The events of a word
+// are kept in the order of their earliest cycle.
 
 typedef class crw_write;
 
@@ -16,7 +17,7 @@ localparam int CRW_EV_XOR   = 3;
 localparam int CRW_EV_SET   = 4;
 
 localparam int CRW_ECC_BLOCK_MAX = 5;
-localparam int CRW_ECC_EVENTS_MAX = 64;
+localparam int CRW_ECC_EVENTS_MAX = 256;
 localparam int CRW_ECC_FINDS_MAX  = 2000;
 
 // ---------------------------------------------------------------- events
@@ -30,13 +31,21 @@ class crw_ecc_ev;
   bit [6:0]  syn;
   crw_synset inj = crw_synset'(1);
 
+  // write-back: latest grant of the read and the writes that empty it
+  bit        writeback;
+  longint    read_hi;
+  crw_write  ends[$];
+
   function longint lo();
     return (rec != null) ? rec.tmin : t_lo;
   endfunction
 
   function longint hi();
+    longint h = t_hi;
     if (rec != null) return rec.maybe ? CRW_NEVER : rec.tmax;
-    return t_hi;
+    foreach (ends[k])
+      if (!ends[k].gone && !ends[k].maybe && ends[k].tmax < CRW_NEVER && ends[k].tmax - 1 < h) h = ends[k].tmax - 1;
+    return h;
   endfunction
 
   function bit may_skip();
@@ -196,9 +205,12 @@ class crw_ecc_model;
   // A word with more open events than the model can order is given up:
   // every syndrome becomes possible for it, and the case is counted.
   function void add_event(bit [31:0] word, crw_ecc_ev e);
+    int i;
     e.id = next_id++;
     if (!evs.exists(word)) evs[word] = {};
-    evs[word].push_back(e);
+    i = evs[word].size();
+    while (i > 0 && evs[word][i-1].lo() > e.lo()) i--;
+    evs[word].insert(i, e);
     if (evs[word].size() > 16) fold(word, crw_log::now - 2000);
     if (evs[word].size() > CRW_ECC_EVENTS_MAX) begin
       base[word] = '1;
@@ -208,18 +220,25 @@ class crw_ecc_model;
   endfunction
 
   // A write-back still pending covers every later one of the same word
-  function bit writeback_open(bit [31:0] word);
-    crw_ecc_ev q[$];
-    if (!evs.exists(word)) return 0;
-    q = evs[word];
-    foreach (q[i]) if (q[i].what == CRW_EV_SET && q[i].syn == 0 && q[i].maybe && q[i].t_hi >= CRW_NEVER) return 1;
-    return 0;
+  function crw_ecc_ev writeback_open(bit [31:0] word);
+    if (!evs.exists(word)) return null;
+    for (int i = 0; i < evs[word].size(); i++)
+      if (evs[word][i].writeback && evs[word][i].hi() >= CRW_NEVER) return evs[word][i];
+    return null;
   endfunction
 
+  // A write granted after the cycle that loads the write-back register
+  // empties it, so the write-back comes before that write or never.
   function void add_write(crw_write rec, int what);
     crw_ecc_ev e = new();
     e.what = what;
     e.rec  = rec;
+    if (rec.agent < 3 && evs.exists(rec.waddr)) begin
+      for (int i = 0; i < evs[rec.waddr].size(); i++) begin
+        crw_ecc_ev b = evs[rec.waddr][i];
+        if (b.writeback && rec.tmin > b.read_hi && b.ends.size() < 4) b.ends.push_back(rec);
+      end
+    end
     add_event(rec.waddr, e);
   endfunction
 
@@ -238,11 +257,9 @@ class crw_ecc_model;
     crw_ecc_ev q[$];
     crw_synset set = base_of(word);
     bit        folded = 0;
-    q = evs[word];
-    q = q.find(x) with (!x.gone());
-    q.sort(x) with (x.lo());
-    while (q.size() > 1 && q[0].hi() < horizon && !q[0].may_skip() && q[1].lo() > q[0].hi()) begin
-      set = apply(q[0], set);
+    q = evs[word].find(x) with (!x.gone());
+    while (q.size() > 1 && q[0].hi() < horizon && q[1].lo() > q[0].hi()) begin
+      set = q[0].may_skip() ? set | apply(q[0], set) : apply(q[0], set);
       void'(q.pop_front());
       folded = 1;
     end
@@ -251,16 +268,24 @@ class crw_ecc_model;
   endfunction
 
   // Every order of the events in one block, each possibly left out when it
-  // may come after the read
+  // may come after the read. Entry s of reach holds what the events of the
+  // subset s leave in any order. That needs one step per event and subset
+  // instead of one per order, and is the same set, because apply() maps
+  // each syndrome on its own.
   function crw_synset run_block(crw_ecc_ev blk[$], crw_synset set, longint rmin);
+    int        n = blk.size();
+    int        must = 0;
+    crw_synset reach[];
     crw_synset r = 0;
-    if (blk.size() == 0) return set;
-    foreach (blk[i]) begin
-      crw_ecc_ev rest[$] = blk;
-      rest.delete(i);
-      r |= run_block(rest, apply(blk[i], set), rmin);
-      if (blk[i].hi() >= rmin || blk[i].may_skip()) r |= run_block(rest, set, rmin);
+    if (n == 0) return set;
+    reach    = new[1 << n];
+    reach[0] = set;
+    foreach (blk[i]) if (!(blk[i].hi() >= rmin || blk[i].may_skip())) must |= 1 << i;
+    for (int s = 1; s < (1 << n); s++) begin
+      reach[s] = 0;
+      for (int i = 0; i < n; i++) if (s[i]) reach[s] |= apply(blk[i], reach[s & ~(1 << i)]);
     end
+    for (int s = 0; s < (1 << n); s++) if ((s & must) == must) r |= reach[s];
     return r;
   endfunction
 
@@ -275,7 +300,6 @@ class crw_ecc_model;
     set = base_of(word);
     if (!evs.exists(word)) return set;
     q = evs[word].find(x) with (!x.gone() && x.lo() <= rmax);
-    q.sort(x) with (x.lo());
     // Locals of a loop body are cleared by hand, because Verilator keeps
     // them from one pass to the next.
     while (q.size() > 0) begin
@@ -290,18 +314,116 @@ class crw_ecc_model;
       end
       if (blk.size() == 1 && blk[0].hi() < rmin && !blk[0].may_skip()) begin
         set = apply(blk[0], set);
-      end else if (blk.size() > CRW_ECC_BLOCK_MAX) begin
-        exact = 0;
-        open_sets++;
-        return '1;
       end else begin
-        crw_synset r = run_block(blk, set, rmin);
+        crw_synset r;
+        bit        ok = 1;
+        if (blk.size() > CRW_ECC_BLOCK_MAX) r = run_sweep(blk, set, rmin, ok);
+        else r = run_block(blk, set, rmin);
+        if (!ok) begin
+          exact = 0;
+          open_sets++;
+          return '1;
+        end
         if (r != apply_all(blk, set)) exact = 0;
         set = r;
       end
     end
     if (!exact) uncertain++;
     return set;
+  endfunction
+
+  // A block too long for run_block(). Only the orders in which no event
+  // comes before one whose window ended before its own began are followed.
+  // The events handled so far (applied, or left out where they may not
+  // happen) are the first p of the block and a mask over the next ones, and
+  // each such set is kept once with what its orders leave. A block that
+  // needs a wider mask or too many sets is given up (ok = 0).
+  function crw_synset run_sweep(crw_ecc_ev blk[$], crw_synset set, longint rmin, output bit ok);
+    localparam int WIDTH = 40;
+    localparam int STATES_MAX = 256;
+    int        n = blk.size();
+    longint    lo[];
+    longint    hi[];
+    bit        skip[];
+    bit        tail_ok[];
+    crw_synset todo[int][longint];
+    crw_synset r = 0;
+    crw_synset x;
+    longint    key;
+    longint    mask;
+    longint    minhi;
+    int        p;
+    int        top;
+    int        states = 0;
+    bit        final_ok;
+    ok = 1;
+    lo      = new[n];
+    hi      = new[n];
+    skip    = new[n];
+    tail_ok = new[n + 1];
+    foreach (blk[i]) begin
+      lo[i]   = blk[i].lo();
+      hi[i]   = blk[i].hi();
+      skip[i] = blk[i].may_skip();
+    end
+    tail_ok[n] = 1;
+    for (int i = n - 1; i >= 0; i--) tail_ok[i] = tail_ok[i+1] && (hi[i] >= rmin || skip[i]);
+    todo[0][0] = set;
+
+    // sets of handled events, fewest first
+    for (int c = 0; c <= n; c++) begin
+      if (!todo.exists(c)) continue;
+      if (todo[c].first(key)) do begin
+        p        = int'(key >>> WIDTH);
+        mask     = key & ((64'sd1 << WIDTH) - 1);
+        x        = todo[c][key];
+        top      = p;
+        final_ok = 1;
+        for (int j = 0; j < WIDTH; j++) if (mask[j]) top = p + j + 1;
+        for (int i = p; i < top; i++) if (!mask[i - p] && hi[i] < rmin && !skip[i]) final_ok = 0;
+        if (final_ok && tail_ok[top]) r |= x;
+
+        // every event that may come next
+        minhi = CRW_NEVER;
+        for (int i = p; i < n; i++) begin
+          if (i - p < WIDTH && mask[i - p]) continue;
+          if (lo[i] > minhi) break;
+          if (i - p >= WIDTH || states > STATES_MAX) begin
+            ok = 0;
+            return '1;
+          end
+          for (int k = 0; k < 2; k++) begin
+            longint    m2;
+            int        p2;
+            int        c2;
+            crw_synset y;
+            if (k == 1 && !skip[i]) continue;
+            m2 = mask | (64'sd1 << (i - p));
+            y  = x;
+            if (k == 0) begin
+              y = apply(blk[i], x);
+              for (int f = p; f < i; f++) if (!mask[f - p] && skip[f] && hi[f] < lo[i]) m2 |= 64'sd1 << (f - p);
+            end
+            p2 = p;
+            while (m2[0]) begin
+              m2 = m2 >> 1;
+              p2++;
+            end
+            c2 = p2 + $countones(m2);
+            m2 = (longint'(p2) << WIDTH) | m2;
+            if (todo.exists(c2) && todo[c2].exists(m2)) begin
+              todo[c2][m2] |= y;
+            end else begin
+              todo[c2][m2] = y;
+              states++;
+            end
+          end
+          if (!skip[i] && hi[i] < minhi) minhi = hi[i];
+        end
+      end while (todo[c].next(key));
+      todo.delete(c);
+    end
+    return r;
   endfunction
 
   function crw_synset apply_all(crw_ecc_ev blk[$], crw_synset set);
@@ -360,8 +482,25 @@ class crw_ecc_model;
     if (syn != crw_synset'(1)) keep_find(f);
 
     // A corrected word may be written back from the second cycle after the
-    // read, when the write-back register was free
-    if (has_kind(syn, CRW_ECC_CE) && !writeback_open(f.word)) add_fixed(f.word, CRW_EV_SET, 7'h00, lo + 2, CRW_NEVER, 1);
+    // read, when the write-back register was free. A read while one is
+    // pending joins it, and only writes after that read still empty it.
+    if (has_kind(syn, CRW_ECC_CE)) begin
+      crw_ecc_ev e = writeback_open(f.word);
+      if (e == null) begin
+        e = new();
+        e.what      = CRW_EV_SET;
+        e.syn       = 7'h00;
+        e.t_lo      = lo + 2;
+        e.t_hi      = CRW_NEVER;
+        e.maybe     = 1;
+        e.writeback = 1;
+        e.read_hi   = hi;
+        add_event(f.word, e);
+      end else if (hi > e.read_hi) begin
+        e.read_hi = hi;
+        for (int k = e.ends.size() - 1; k >= 0; k--) if (e.ends[k].tmin <= hi) e.ends.delete(k);
+      end
+    end
     return f;
   endfunction
 

@@ -98,6 +98,8 @@ class crw_ref_model;
 
   crw_write     hist[bit [31:0]][$];
   crw_write     by_agent[3][$];
+  longint       bound_seq[3][$];
+  longint       bound_t[3][$];
   crw_write     pending[2][longint][$];
   longint       barriers[2][$];
   crw_fence_rec fences[2][$];
@@ -220,6 +222,7 @@ class crw_ref_model;
       while (i > 0 && by_agent[agent][i-1].aseq > aseq) i--;
       by_agent[agent].insert(i, w);
       if (by_agent[agent].size() > 4096) void'(by_agent[agent].pop_front());
+      if (tmin < CRW_NEVER) open_bound(agent, aseq, tmax);
     end
     return w;
   endfunction
@@ -230,7 +233,7 @@ class crw_ref_model;
       if (w.mask[b]) begin
         bit [31:0] a = w.waddr + b;
         if (hist.exists(a)) begin
-          for (int k = 0; k < hist[a].size(); k++) begin
+          for (int k = hist[a].size() - 1; k >= 0; k--) begin
             if (hist[a][k] == w) begin
               hist[a].delete(k);
               break;
@@ -240,7 +243,7 @@ class crw_ref_model;
       end
     end
     if (w.agent < 3) begin
-      for (int k = 0; k < by_agent[w.agent].size(); k++) begin
+      for (int k = by_agent[w.agent].size() - 1; k >= 0; k--) begin
         if (by_agent[w.agent][k] == w) begin
           by_agent[w.agent].delete(k);
           break;
@@ -267,32 +270,92 @@ class crw_ref_model;
     foreach (mask[w]) made.push_back(add_write(agent, aseq, w, mask[w], data[w], tmin, tmax));
   endfunction
 
+  // Barriers are kept in increasing order
+  function void add_barrier(int hart, longint seq);
+    int i = barriers[hart].size();
+    while (i > 0 && barriers[hart][i-1] > seq) i--;
+    barriers[hart].insert(i, seq);
+  endfunction
+
   function longint last_barrier_below(int hart, longint seq);
-    longint b = -1;
-    for (int i = 0; i < barriers[hart].size(); i++) if (barriers[hart][i] < seq && barriers[hart][i] > b) b = barriers[hart][i];
-    return b;
+    int lo = 0;
+    int hi = barriers[hart].size();
+    while (lo < hi) begin
+      int mid = (lo + hi) / 2;
+      if (barriers[hart][mid] < seq) lo = mid + 1;
+      else hi = mid;
+    end
+    if (lo == 0 || barriers[hart][lo-1] < -1) return -1;
+    return barriers[hart][lo-1];
   endfunction
 
   // A write seen at edge m was granted before m. Older writes of the same
   // agent were granted no later, except the other half of a 64-bit word that
   // may have been merged into the same entry or beat.
   function void tighten(crw_write w, longint m);
+    longint floor;
+    longint kept;
     if (w.maybe || w.agent > 2 || m >= w.tmax) return;
     w.tmax = m;
+    floor = bound_floor(w.agent, m);
+    kept  = w.aseq;
     for (int i = by_agent[w.agent].size() - 1; i >= 0; i--) begin
       crw_write r = by_agent[w.agent][i];
+      if (r.aseq < floor) break;
       if (r.aseq >= w.aseq || r.maybe || r.tmax <= m || r.tmin >= CRW_NEVER) continue;
       if (w.agent != CRW_DMA && r.waddr[31:3] == w.waddr[31:3] && r.waddr[2] != w.waddr[2] &&
-          r.aseq > last_barrier_below(w.agent, w.aseq)) continue;
+          r.aseq > last_barrier_below(w.agent, w.aseq)) begin
+        if (r.aseq < kept) kept = r.aseq;
+        continue;
+      end
       r.tmax = m;
     end
+    add_bound(w.agent, kept, m);
   endfunction
 
   function void tighten_older(int hart, longint seq, longint m);
-    for (int i = 0; i < by_agent[hart].size(); i++) begin
+    longint floor = bound_floor(hart, m);
+    for (int i = by_agent[hart].size() - 1; i >= 0; i--) begin
       crw_write r = by_agent[hart][i];
+      if (r.aseq < floor) break;
       if (r.aseq < seq && !r.maybe && r.tmax > m && r.tmin < CRW_NEVER) r.tmax = m;
     end
+    add_bound(hart, seq, m);
+  endfunction
+
+  // ------------------------------------------------------------- tightening bounds
+  // Each pair (bound_seq, bound_t) states that every committed write of the
+  // agent older than bound_seq has tmax at most bound_t. A scan for bound m
+  // stops at the highest such seq with bound_t <= m, because every write
+  // below it is skipped anyway.
+  function longint bound_floor(int agent, longint m);
+    longint floor = -(64'sd1 << 62);
+    for (int k = 0; k < bound_seq[agent].size(); k++)
+      if (bound_t[agent][k] <= m && bound_seq[agent][k] > floor) floor = bound_seq[agent][k];
+    return floor;
+  endfunction
+
+  function void add_bound(int agent, longint seq, longint m);
+    for (int k = 0; k < bound_seq[agent].size(); k++) if (bound_seq[agent][k] >= seq && bound_t[agent][k] <= m) return;
+    for (int k = bound_seq[agent].size() - 1; k >= 0; k--) begin
+      if (bound_seq[agent][k] <= seq && bound_t[agent][k] >= m) begin
+        bound_seq[agent].delete(k);
+        bound_t[agent].delete(k);
+      end
+    end
+    bound_seq[agent].push_back(seq);
+    bound_t[agent].push_back(m);
+    if (bound_seq[agent].size() > 16) begin
+      void'(bound_seq[agent].pop_front());
+      void'(bound_t[agent].pop_front());
+    end
+  endfunction
+
+  // A write committed below a bound with a later tmax moves the bound down
+  // to it
+  function void open_bound(int agent, longint aseq, longint tmax);
+    for (int k = 0; k < bound_seq[agent].size(); k++)
+      if (bound_seq[agent][k] > aseq && bound_t[agent][k] < tmax) bound_seq[agent][k] = aseq;
   endfunction
 
   // ------------------------------------------------------------- byte check
@@ -762,7 +825,7 @@ class crw_ref_model;
       bit [3:0] succ = (o.op == CRW_OP_FENCE_TSO) ? 4'b0011 : o.succ;
       if (pred[CRW_FENCE_W_BIT]) begin
         tighten_older(hart, o.seq, t - 1);
-        barriers[hart].push_back(o.seq);
+        add_barrier(hart, o.seq);
       end
       // Older LR, SC and AMO are granted before the barrier ends, whatever
       // the predecessor set, so a load behind it reads after their grant.
@@ -785,6 +848,7 @@ class crw_ref_model;
       set_context(hart, o);
       for (int i = 0; i < pending[hart][o.seq].size(); i++) begin
         pending[hart][o.seq][i].tmin = t;
+        open_bound(hart, pending[hart][o.seq][i].aseq, pending[hart][o.seq][i].tmax);
         note_write(hart, pending[hart][o.seq][i], 2 * o.seq + 1, 0, 0);
         ecc_note_write(pending[hart][o.seq][i], (pending[hart][o.seq][i].mask == 4'hf) ? CRW_EV_WHOLE : CRW_EV_PART,
                        hart);
@@ -955,7 +1019,7 @@ class crw_ref_model;
 
     // atomics perform at the store-buffer head, so every older own store is done
     tighten_older(hart, o.seq, t - 3);
-    barriers[hart].push_back(o.seq);
+    add_barrier(hart, o.seq);
     rmin = o.t_commit;
 
     if (o.op == CRW_OP_LR) begin
@@ -1399,7 +1463,7 @@ class crw_ref_model;
 
   function void remove_from_agent(crw_write w);
     if (w.agent > 2) return;
-    for (int k = 0; k < by_agent[w.agent].size(); k++) begin
+    for (int k = by_agent[w.agent].size() - 1; k >= 0; k--) begin
       if (by_agent[w.agent][k] == w) begin
         by_agent[w.agent].delete(k);
         break;
