@@ -19,6 +19,27 @@ localparam int CRW_EV_SET   = 4;
 localparam int CRW_ECC_BLOCK_MAX = 5;
 localparam int CRW_ECC_EVENTS_MAX = 256;
 localparam int CRW_ECC_FINDS_MAX  = 2000;
+localparam int CRW_ECC_MERGES_MAX  = 6;
+localparam int CRW_ECC_MERGES_KEPT = 64;
+
+// ---------------------------------------------------------------- merges
+// A store that may have been merged at its commit into the write of the
+// previous store of its hart. The ports show the merge only through the
+// errors it leaves, so while choice is -1 the ECC checks try both ways and
+// keep the one that the design's answers allow.
+class crw_merge;
+  longint   t;
+  int       choice = -1;
+  bit       trial;
+  crw_write into[$];
+  crw_write from[$];
+  crw_merge up;
+  bit       erred;
+
+  function bit on();
+    return (choice < 0) ? trial : (choice == 1);
+  endfunction
+endclass
 
 // ---------------------------------------------------------------- events
 class crw_ecc_ev;
@@ -35,6 +56,35 @@ class crw_ecc_ev;
   bit        writeback;
   longint    read_hi;
   crw_write  ends[$];
+  crw_write  fill_rec;
+
+  // A store merged into an earlier write makes no event of its own, and the
+  // write it joined stores a fresh codeword once all four bytes are written.
+  function int kind();
+    if (rec == null || what > CRW_EV_PART || rec.joiners.size() == 0) return what;
+    return (rec.merged_mask() == 4'hf) ? CRW_EV_WHOLE : CRW_EV_PART;
+  endfunction
+
+  function crw_synset inj_set();
+    if (rec == null) return inj;
+    return (rec.joiners.size() == 0) ? rec.inj : rec.merged_inj();
+  endfunction
+
+  // A write-back loaded by a fill ends with the write of that fill
+  function longint read_end();
+    if (fill_rec == null) return read_hi;
+    return (fill_rec.maybe || fill_rec.tmax >= CRW_NEVER) ? CRW_NEVER : fill_rec.tmax - 2;
+  endfunction
+
+  // The write of a fill follows the fill's write-back and replaces the whole
+  // word, so a read after that write need not look at the write-back.
+  function bit past_fill(longint t);
+    return fill_rec != null && !fill_rec.maybe && fill_rec.tmax <= t;
+  endfunction
+
+  function bit undecided();
+    return (rec != null && rec.merge_open()) || (fill_rec != null && fill_rec.merge_open());
+  endfunction
 
   function longint lo();
     return (rec != null) ? rec.tmin : t_lo;
@@ -43,6 +93,7 @@ class crw_ecc_ev;
   function longint hi();
     longint h = t_hi;
     if (rec != null) return rec.maybe ? CRW_NEVER : rec.tmax;
+    if (fill_rec != null && !fill_rec.maybe && fill_rec.tmax < CRW_NEVER && fill_rec.tmax - 1 < h) h = fill_rec.tmax - 1;
     foreach (ends[k])
       if (!ends[k].gone && !ends[k].maybe && ends[k].tmax < CRW_NEVER && ends[k].tmax - 1 < h) h = ends[k].tmax - 1;
     return h;
@@ -53,7 +104,8 @@ class crw_ecc_ev;
   endfunction
 
   function bit gone();
-    return rec != null && rec.gone;
+    if (fill_rec != null && (fill_rec.gone || fill_rec.absorbed())) return 1;
+    return rec != null && (rec.gone || rec.absorbed());
   endfunction
 endclass
 
@@ -71,6 +123,7 @@ class crw_ecc_find;
   crw_write  rec;
   int        lead;
   bit        settled;
+  bit        loads_wb;
 
   function longint t_lo();
     return (rec != null) ? rec.tmin : lo;
@@ -133,6 +186,13 @@ class crw_ecc_model;
   bit          finds_dropped;
   int          words_opened;
 
+  // merges not yet decided, and whether the checks are trying them
+  crw_merge    merges[$];
+  int          merge_words[bit [31:0]];
+  bit          trying;
+  int          merges_pinned;
+  int          merges_given_up;
+
   // ------------------------------------------------------------- sets
   static function crw_synset one(bit [6:0] s);
     crw_synset r = 0;
@@ -169,8 +229,10 @@ class crw_ecc_model;
 
   function crw_synset apply(crw_ecc_ev e, crw_synset set);
     crw_synset r = 0;
-    crw_synset inj = (e.rec != null) ? e.rec.inj : e.inj;
-    case (e.what)
+    bit        joined = e.rec != null && e.rec.joiners.size() > 0;
+    crw_synset inj = joined ? e.inj_set() : ((e.rec != null) ? e.rec.inj : e.inj);
+    int        what = joined ? e.kind() : e.what;
+    case (what)
       CRW_EV_WHOLE: return inj;
       CRW_EV_SET:   return one(e.syn);
       CRW_EV_XOR: begin
@@ -181,7 +243,7 @@ class crw_ecc_model;
         for (int s = 0; s < 128; s++) begin
           if (!set[s]) continue;
           if (crw_ecc_code::kind(7'(s)) == CRW_ECC_UE) begin
-            if (e.what == CRW_EV_PART) r[CRW_POISON_SYND] = 1'b1;
+            if (what == CRW_EV_PART) r[CRW_POISON_SYND] = 1'b1;
             else r[s] = 1'b1;
           end else begin
             r |= inj;
@@ -219,11 +281,12 @@ class crw_ecc_model;
     end
   endfunction
 
-  // A write-back still pending covers every later one of the same word
+  // A write-back of a read still pending covers every later read of the
+  // same word. That of a fill stands alone, because the fill's write ends it.
   function crw_ecc_ev writeback_open(bit [31:0] word);
     if (!evs.exists(word)) return null;
     for (int i = 0; i < evs[word].size(); i++)
-      if (evs[word][i].writeback && evs[word][i].hi() >= CRW_NEVER) return evs[word][i];
+      if (evs[word][i].writeback && evs[word][i].fill_rec == null && evs[word][i].hi() >= CRW_NEVER) return evs[word][i];
     return null;
   endfunction
 
@@ -236,7 +299,7 @@ class crw_ecc_model;
     if (rec.agent < 3 && evs.exists(rec.waddr)) begin
       for (int i = 0; i < evs[rec.waddr].size(); i++) begin
         crw_ecc_ev b = evs[rec.waddr][i];
-        if (b.writeback && rec.tmin > b.read_hi && b.ends.size() < 4) b.ends.push_back(rec);
+        if (b.writeback && rec.tmin > b.read_end() && b.ends.size() < 4) b.ends.push_back(rec);
       end
     end
     add_event(rec.waddr, e);
@@ -257,8 +320,8 @@ class crw_ecc_model;
     crw_ecc_ev q[$];
     crw_synset set = base_of(word);
     bit        folded = 0;
-    q = evs[word].find(x) with (!x.gone());
-    while (q.size() > 1 && q[0].hi() < horizon && q[1].lo() > q[0].hi()) begin
+    q = evs[word].find(x) with ((!x.gone() || x.undecided()) && !x.past_fill(horizon));
+    while (q.size() > 1 && q[0].hi() < horizon && q[1].lo() > q[0].hi() && !q[0].undecided() && !q[1].undecided()) begin
       set = q[0].may_skip() ? set | apply(q[0], set) : apply(q[0], set);
       void'(q.pop_front());
       folded = 1;
@@ -289,8 +352,29 @@ class crw_ecc_model;
     return r;
   endfunction
 
-  // Syndromes a read granted somewhere in [rmin, rmax] may see
+  // Syndromes a read granted somewhere in [rmin, rmax] may see, in any way
+  // the open merges of the word may have gone
   function crw_synset state(bit [31:0] word, longint rmin, longint rmax, output bit exact);
+    crw_merge  q[$];
+    crw_synset r = 0;
+    bit        e;
+    word = {word[31:2], 2'b00};
+    if (trying || !merge_words.exists(word)) return state_one(word, rmin, rmax, exact);
+    open_merges(word, 0, q);
+    if (q.size() == 0) return state_one(word, rmin, rmax, exact);
+    exact = 1;
+    trying = 1;
+    for (int k = 0; k < (1 << q.size()); k++) begin
+      set_trial(q, k);
+      r |= state_one(word, rmin, rmax, e);
+      if (!e) exact = 0;
+    end
+    trying = 0;
+    set_trial(q, 0);
+    return r;
+  endfunction
+
+  function crw_synset state_one(bit [31:0] word, longint rmin, longint rmax, output bit exact);
     crw_ecc_ev q[$];
     crw_synset set;
     word  = {word[31:2], 2'b00};
@@ -299,7 +383,7 @@ class crw_ecc_model;
     materialize(word);
     set = base_of(word);
     if (!evs.exists(word)) return set;
-    q = evs[word].find(x) with (!x.gone() && x.lo() <= rmax);
+    q = evs[word].find(x) with (!x.gone() && x.lo() <= rmax && !x.past_fill(rmin));
     // Locals of a loop body are cleared by hand, because Verilator keeps
     // them from one pass to the next.
     while (q.size() > 0) begin
@@ -330,6 +414,130 @@ class crw_ecc_model;
     end
     if (!exact) uncertain++;
     return set;
+  endfunction
+
+  // ------------------------------------------------------------- merge choices
+  // Open merges that bear on the word, or on any word when all is set. A
+  // merge is decided as separate once a part of the earlier write is known
+  // to have been granted by the commit. A merge whose writes are granted and
+  // never met a bank error or an injection leaves no trace, so it is set to
+  // separate too. Beyond the cap the oldest open merge is taken as separate
+  // and counted.
+  function void open_merges(bit [31:0] word, bit all, ref crw_merge q[$]);
+    q.delete();
+    while (merges.size() > CRW_ECC_MERGES_KEPT) begin
+      if (merges[0].choice < 0) begin
+        merges[0].choice = 0;
+        merges_given_up++;
+      end
+      drop_merge(0);
+    end
+    for (int i = merges.size() - 1; i >= 0; i--) begin
+      crw_merge m = merges[i];
+      bit       noted = 0;
+      bit       settled = 1;
+      bit       here = all;
+      if (m.choice < 0) begin
+        foreach (m.into[k]) if (!m.into[k].maybe && m.into[k].tmax < m.t) m.choice = 0;
+      end
+      if (m.choice < 0) begin
+        foreach (m.from[k]) begin
+          crw_write f = m.from[k];
+          if (f.gone) continue;
+          if (f.ecc_noted || (f.join_to != null && f.join_to.ecc_noted)) noted = 1;
+          if (f.maybe || f.tmax >= CRW_NEVER || f.tmax + 4 >= crw_log::now) settled = 0;
+          if (f.join_to != null && f.waddr == word) here = 1;
+        end
+        if (!noted && settled) m.choice = 0;
+        if (noted && settled && !m.erred) begin
+          longint lo = CRW_NEVER;
+          foreach (m.into[k]) begin
+            if (m.into[k].tmin < lo) lo = m.into[k].tmin;
+            if (m.into[k].inj != crw_synset'(1)) m.erred = 1;
+          end
+          foreach (m.from[k]) begin
+            bit exact;
+            if (m.from[k].inj != crw_synset'(1)) m.erred = 1;
+            if (!m.erred && m.from[k].join_to != null && state_one(m.from[k].waddr, lo, crw_log::now, exact) != crw_synset'(1))
+              m.erred = 1;
+          end
+          if (!m.erred) m.choice = 0;
+        end
+      end
+      if (m.choice >= 0) begin
+        drop_merge(i);
+        continue;
+      end
+      if (noted && here && q.size() < CRW_ECC_MERGES_MAX) q.push_back(m);
+    end
+  endfunction
+
+  function void add_merge(crw_merge m);
+    merges.push_back(m);
+    foreach (m.from[k]) if (m.from[k].join_to != null) merge_words[m.from[k].waddr]++;
+  endfunction
+
+  function void drop_merge(int i);
+    crw_merge m = merges[i];
+    foreach (m.from[k]) begin
+      bit [31:0] w = m.from[k].waddr;
+      if (m.from[k].join_to == null || !merge_words.exists(w)) continue;
+      merge_words[w]--;
+      if (merge_words[w] <= 0) merge_words.delete(w);
+    end
+    merges.delete(i);
+  endfunction
+
+  function void set_trial(crw_merge q[$], int k);
+    foreach (q[i]) q[i].trial = k[i];
+  endfunction
+
+  // Keeps the choices that every passing trial agrees on
+  function void pin(crw_merge q[$], bit pass[]);
+    foreach (q[i]) begin
+      int seen = -1;
+      for (int k = 0; k < pass.size(); k++) begin
+        if (!pass[k]) continue;
+        if (seen < 0) seen = k[i];
+        else if (seen != k[i]) seen = 2;
+      end
+      if (seen == 0 || seen == 1) begin
+        q[i].choice = seen;
+        merges_pinned++;
+      end
+    end
+  endfunction
+
+  // A read answered with or without a fault for a UE: only the choices under
+  // which the words may (fault) or need not (no fault) hold one are kept.
+  function void pin_read(bit [31:0] may_words[$], bit [31:0] sure_words[$], longint rmin, longint rmax, bit fault);
+    crw_merge q[$];
+    crw_merge w_q[$];
+    bit       pass[];
+    if (merges.size() == 0) return;
+    foreach (may_words[i]) begin
+      if (!merge_words.exists(may_words[i])) continue;
+      open_merges(may_words[i], 0, w_q);
+      foreach (w_q[k]) begin
+        bit known = 0;
+        foreach (q[j]) if (q[j] == w_q[k]) known = 1;
+        if (!known) q.push_back(w_q[k]);
+      end
+    end
+    if (q.size() == 0) return;
+    if (q.size() > CRW_ECC_MERGES_MAX) q = q[0:CRW_ECC_MERGES_MAX-1];
+    pass = new[1 << q.size()];
+    trying = 1;
+    foreach (pass[k]) begin
+      bit exact;
+      set_trial(q, k);
+      pass[k] = !fault;
+      if (fault) foreach (may_words[i]) if (has_kind(state_one(may_words[i], rmin, rmax, exact), CRW_ECC_UE)) pass[k] = 1;
+      if (!fault) foreach (sure_words[i]) if (only_kind(state_one(sure_words[i], rmin, rmax, exact), CRW_ECC_UE)) pass[k] = 0;
+    end
+    trying = 0;
+    set_trial(q, 0);
+    pin(q, pass);
   endfunction
 
   // A block too long for run_block(). Only the orders in which no event
@@ -505,7 +713,7 @@ class crw_ecc_model;
   endfunction
 
   // A fill read of a partial write, some cycles before the write's grant
-  function void add_fill(int agent, crw_write rec);
+  function void add_fill(int agent, crw_write rec, bit ce_known = 0, bit ce = 0);
     crw_ecc_find f = new();
     f.agent = agent;
     f.word  = rec.waddr;
@@ -514,6 +722,38 @@ class crw_ecc_model;
     f.sure  = 1;
     f.syn   = '1;
     keep_find(f);
+    if (!ce_known || ce) fill_writeback(f, ce_known);
+  endfunction
+
+  // A CE found by a fill loads the write-back register like any other read,
+  // and the write of the fill empties it again. A fill still to come is
+  // looked at again after every backdoor change of its word.
+  function void fill_writeback(crw_ecc_find f, bit ce = 0);
+    crw_write  rec = f.rec;
+    crw_ecc_ev e;
+    bit        exact;
+    if (f.loads_wb) return;
+    if (!ce && !has_kind(state(rec.waddr, rec.tmin, CRW_NEVER, exact), CRW_ECC_CE)) return;
+    f.loads_wb  = 1;
+    e           = new();
+    e.what      = CRW_EV_SET;
+    e.syn       = 7'h00;
+    e.t_lo      = rec.tmin + 2;
+    e.t_hi      = CRW_NEVER;
+    e.maybe     = 1;
+    e.writeback = 1;
+    e.fill_rec  = rec;
+    e.read_hi   = rec.tmin;
+    add_event(rec.waddr, e);
+  endfunction
+
+  function void refill_writebacks(bit [31:0] word, longint t);
+    word = {word[31:2], 2'b00};
+    for (int i = finds.size() - 1; i >= 0 && i >= finds.size() - 64; i--) begin
+      crw_ecc_find f = finds[i];
+      if (f.rec == null || f.word != word || f.loads_wb || f.rec.gone) continue;
+      if (f.rec.maybe || f.rec.tmax - 2 > t) fill_writeback(f);
+    end
   endfunction
 
   // Beyond the cap the oldest finds go, and the record and the counters are
@@ -526,13 +766,19 @@ class crw_ecc_model;
     end
   endfunction
 
+  // A partial store made whole by a merge needs no fill when the merge came
+  // first, so its fill may not have been made.
+  function bit fill_maybe(crw_ecc_find f);
+    return f.rec != null && f.rec.joiners.size() > 0 && f.rec.merged_mask() == 4'hf;
+  endfunction
+
   // Syndromes a find saw, worked out once the write it belongs to is settled
   function crw_synset find_syn(crw_ecc_find f);
     bit        exact;
     crw_synset s;
     if (f.rec == null || f.settled) return f.syn;
     s = state(f.word, f.t_lo(), f.t_hi(), exact);
-    if (!f.rec.maybe && f.rec.tmax < CRW_NEVER && f.rec.tmax + 4 < crw_log::now) begin
+    if (!trying && !f.rec.merge_open() && !f.rec.maybe && f.rec.tmax < CRW_NEVER && f.rec.tmax + 4 < crw_log::now) begin
       f.syn     = s;
       f.settled = 1;
     end
@@ -744,11 +990,11 @@ class crw_ecc_model;
       crw_synset   s;
       longint      lo = f.t_lo();
       longint      hi = f.t_hi();
-      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER)) continue;
+      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER || f.rec.absorbed())) continue;
       if (lo + 3 > t || hi + 2 < clr) continue;
       s = find_syn(f);
       if (only_kind(s, CRW_ECC_CLEAN)) continue;
-      if (f.sure && !has_kind(s, CRW_ECC_CLEAN) && hi + 3 <= t && lo + 2 >= clr && lo == hi && $countones(s) == 1)
+      if (f.sure && !fill_maybe(f) && !has_kind(s, CRW_ECC_CLEAN) && hi + 3 <= t && lo + 2 >= clr && lo == hi && $countones(s) == 1)
         sure.push_back(f);
       else
         maybe.push_back(f);
@@ -859,11 +1105,11 @@ class crw_ecc_model;
       crw_synset   s;
       longint      lo = f.t_lo();
       longint      hi = f.t_hi();
-      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER)) continue;
+      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER || f.rec.absorbed())) continue;
       if (lo + 3 > t || hi + 2 < from) continue;
       s = find_syn(f);
       if (!has_kind(s, k)) continue;
-      if (f.sure && only_kind(s, k) && hi + 3 <= t && lo + 2 >= from) low += f.nmin;
+      if (f.sure && !fill_maybe(f) && only_kind(s, k) && hi + 3 <= t && lo + 2 >= from) low += f.nmin;
       high += f.nmax;
     end
     if (scrubbed_ever() || finds_dropped) high = 32'hffff;
@@ -873,8 +1119,35 @@ class crw_ecc_model;
   endfunction
 
   // ------------------------------------------------------------- CSR reads
-  // Checks the value a CSR request of the hart in cycle t returned
+  // Checks the value a CSR request of the hart in cycle t returned. The
+  // record and the counters are tried under each way the open merges may
+  // have gone, and the ways they rule out are dropped.
   function bit csr_check(int hart, bit [11:0] addr, longint t, bit [31:0] seen, output string expected);
+    crw_merge q[$];
+    bit       pass[];
+    bit       any = 0;
+    string    first;
+    if (!(addr inside {CRW_CSR_ECCREC, CRW_CSR_ECCADDR, CRW_CSR_ECCCNT}) || merges.size() == 0)
+      return csr_check_one(hart, addr, t, seen, expected);
+    open_merges(0, 1, q);
+    if (q.size() == 0) return csr_check_one(hart, addr, t, seen, expected);
+    pass   = new[1 << q.size()];
+    trying = 1;
+    foreach (pass[k]) begin
+      string e;
+      set_trial(q, k);
+      pass[k] = csr_check_one(hart, addr, t, seen, e);
+      if (k == 0) first = e;
+      if (pass[k]) any = 1;
+    end
+    trying = 0;
+    set_trial(q, 0);
+    expected = first;
+    if (any) pin(q, pass);
+    return any;
+  endfunction
+
+  function bit csr_check_one(int hart, bit [11:0] addr, longint t, bit [31:0] seen, output string expected);
     longint tw;
     case (addr)
       CRW_CSR_ECCCTL: begin
@@ -931,6 +1204,25 @@ class crw_ecc_model;
   // ------------------------------------------------------------- interrupt
   // Level of ecc_irq in cycle t: 0, 1, or 2 when the model cannot tell
   function int irq_expect(longint t);
+    crw_merge q[$];
+    int       level;
+    if (merges.size() == 0) return irq_expect_one(t);
+    open_merges(0, 1, q);
+    if (q.size() == 0) return irq_expect_one(t);
+    trying = 1;
+    for (int k = 0; k < (1 << q.size()); k++) begin
+      int v;
+      set_trial(q, k);
+      v = irq_expect_one(t);
+      if (k == 0) level = v;
+      else if (v != level) level = 2;
+    end
+    trying = 0;
+    set_trial(q, 0);
+    return level;
+  endfunction
+
+  function int irq_expect_one(longint t);
     crw_ecc_find sure[$];
     crw_ecc_find maybe[$];
     bit [31:0]   addr;
@@ -973,6 +1265,9 @@ class crw_ecc_model;
     finds_dropped = 0;
     inj[0].delete();
     inj[1].delete();
+    foreach (merges[i]) if (merges[i].choice < 0) merges[i].choice = 0;
+    merges.delete();
+    merge_words.delete();
     epoch   = t;
     reset_t = t;
   endfunction

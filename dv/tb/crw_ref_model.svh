@@ -42,8 +42,46 @@ class crw_write;
   crw_write  amo_next;
   crw_write  amo_src;
 
+  // store merges: the earlier write this one may join, the merges that all
+  // must have happened for it, the later stores that may join it, and the
+  // earliest cycle in which its write may be granted
+  crw_write  join_to;
+  crw_merge  join_via[$];
+  crw_write  joiners[$];
+  longint    early;
+
   function bit [7:0] byte_at(bit [31:0] addr);
     return data[8*addr[1:0] +: 8];
+  endfunction
+
+  function bit absorbed();
+    if (join_to == null) return 0;
+    foreach (join_via[k]) if (!join_via[k].on()) return 0;
+    return 1;
+  endfunction
+
+  function bit merge_open();
+    foreach (join_via[k]) if (join_via[k].choice < 0) return 1;
+    foreach (joiners[k]) if (joiners[k].merge_open()) return 1;
+    return 0;
+  endfunction
+
+  function bit [3:0] merged_mask();
+    bit [3:0] m = mask;
+    foreach (joiners[k]) if (!joiners[k].gone && joiners[k].absorbed()) m |= joiners[k].merged_mask();
+    return m;
+  endfunction
+
+  // An injection armed for any store of the merge may go to its write
+  function crw_synset merged_inj();
+    crw_synset s = inj;
+    foreach (joiners[k]) begin
+      crw_synset j;
+      if (joiners[k].gone || !joiners[k].absorbed()) continue;
+      j = joiners[k].merged_inj();
+      if (j != crw_synset'(1)) s = (s == crw_synset'(1)) ? j : (s | j);
+    end
+    return s;
   endfunction
 endclass
 
@@ -112,6 +150,10 @@ class crw_ref_model;
   crw_write     init_rec;
   int           init_data_done[bit [31:0]];
   crw_write     resv_kills[$];
+  crw_write     last_store[2][$];
+  crw_merge     last_merges[2][$];
+  bit [31:0]    read_may_words[$];
+  bit [31:0]    read_sure_words[$];
 
   bit           resv_valid[2];
   bit [31:0]    resv_granule[2];
@@ -850,11 +892,82 @@ class crw_ref_model;
         pending[hart][o.seq][i].tmin = t;
         open_bound(hart, pending[hart][o.seq][i].aseq, pending[hart][o.seq][i].tmax);
         note_write(hart, pending[hart][o.seq][i], 2 * o.seq + 1, 0, 0);
+      end
+      join_previous(hart, pending[hart][o.seq], t);
+      foreach (pending[hart][o.seq][i])
         ecc_note_write(pending[hart][o.seq][i], (pending[hart][o.seq][i].mask == 4'hf) ? CRW_EV_WHOLE : CRW_EV_PART,
                        hart);
-      end
+      last_store[hart] = pending[hart][o.seq];
       pending[hart].delete(o.seq);
+    end else if (crw_is_store(o.op) || crw_is_atomic(o.op)) begin
+      last_store[hart].delete();
+      last_merges[hart].delete();
     end
+  endfunction
+
+  // ------------------------------------------------------------- store merges
+  // A plain store joins the write of the previous store of its hart in the
+  // same 64-bit word at its commit in t, unless an LR, SC or AMO lies between
+  // them or a part of that write was granted by t. The grant is known only
+  // as a window, so the merge may stay open. It matters only for the ECC
+  // state, so it is left separate on a word without bank errors.
+  function void join_previous(int hart, crw_write made[$], longint t);
+    crw_merge  made_merges[$];
+    bit [28:0] dwords[$];
+    foreach (made[i]) begin
+      bit known = 0;
+      made[i].early = t + ((made[i].mask == 4'hf) ? 1 : 3);
+      foreach (dwords[d]) if (dwords[d] == made[i].waddr[31:3]) known = 1;
+      if (!known) dwords.push_back(made[i].waddr[31:3]);
+    end
+
+    foreach (dwords[d]) begin
+      crw_merge m = new();
+      bit       granted = 0;
+      bit       dirty = 0;
+      longint   early = CRW_NEVER;
+      m.t = t;
+      foreach (last_store[hart][i])
+        if (!last_store[hart][i].gone && last_store[hart][i].waddr[31:3] == dwords[d]) m.into.push_back(last_store[hart][i]);
+      if (m.into.size() == 0) continue;
+      foreach (made[i]) if (made[i].waddr[31:3] == dwords[d]) m.from.push_back(made[i]);
+      foreach (m.into[k]) begin
+        if (!m.into[k].maybe && m.into[k].tmax < t) granted = 1;
+        if (m.into[k].early < early) early = m.into[k].early;
+        if (ecc.dirty(m.into[k].waddr)) dirty = 1;
+      end
+      if (granted) continue;
+      if (early > t) m.choice = 1;
+      else if (!dirty) m.choice = 0;
+      foreach (last_merges[hart][k]) if (last_merges[hart][k].from[0].waddr[31:3] == dwords[d]) m.up = last_merges[hart][k];
+
+      // the record of the same word in the earlier write, which may itself
+      // have joined a still earlier one
+      foreach (m.from[i]) begin
+        crw_write f = m.from[i];
+        crw_write target = null;
+        crw_merge via[$];
+        crw_merge at = m;
+        via.delete();
+        via.push_back(m);
+        if (m.choice != 0 && early < f.early) f.early = early;
+        while (at != null && target == null) begin
+          foreach (at.into[k]) if (at.into[k].waddr == f.waddr && !at.into[k].gone) target = at.into[k];
+          if (target == null) begin
+            at = at.up;
+            if (at != null) via.push_back(at);
+          end
+        end
+        if (target != null && m.choice != 0) begin
+          f.join_to  = target;
+          f.join_via = via;
+          target.joiners.push_back(f);
+        end
+      end
+      if (m.choice < 0) ecc.add_merge(m);
+      if (m.choice != 0) made_merges.push_back(m);
+    end
+    last_merges[hart] = made_merges;
   endfunction
 
   function void on_squash(int hart, longint from_seq);
@@ -950,6 +1063,8 @@ class crw_ref_model;
       else if (o.op == CRW_OP_LR) rmin = rmax;
       else rmin = o.t_commit + 1;
       ecc_read(hart, o, rmin, rmax, t, may, must);
+      if (may && ecc.merges.size() > 0)
+        ecc.pin_read(read_may_words, read_sure_words, rmin, rmax, o.rsp_fault === 1'b1 && o.rsp_cause === cause);
       if (may && o.rsp_fault === 1'b1 && o.rsp_cause === cause) begin
         o.exp_fault = 1;
         o.exp_cause = cause;
@@ -1112,15 +1227,20 @@ class crw_ref_model;
   // A write joins the ECC state of its word when the word may hold an error
   // or the write may carry an injected flip.
   function void ecc_note_write(crw_write rec, int what, int hart);
-    bit poison = 0;
+    bit        poison = 0;
+    bit        ce = 0;
+    bit        known = 0;
     rec.ecc_what = what;
     if (what != CRW_EV_WHOLE && ecc.dirty(rec.waddr)) begin
-      bit exact;
-      poison = crw_ecc_model::has_kind(ecc.state(rec.waddr, rec.tmin, CRW_NEVER, exact), CRW_ECC_UE);
+      bit        exact;
+      crw_synset set = ecc.state(rec.waddr, rec.tmin, CRW_NEVER, exact);
+      poison = crw_ecc_model::has_kind(set, CRW_ECC_UE);
+      ce     = crw_ecc_model::has_kind(set, CRW_ECC_CE);
+      known  = 1;
     end
     if (hart >= 0) rec.inj = ecc.offer(hart, rec, poison);
     if (rec.inj != crw_synset'(1) || ecc.dirty(rec.waddr)) ecc_event(rec);
-    if (what == CRW_EV_PART && ecc.dirty(rec.waddr)) ecc.add_fill((rec.agent > 2) ? CRW_DMA : rec.agent, rec);
+    if (what == CRW_EV_PART && ecc.dirty(rec.waddr)) ecc.add_fill((rec.agent > 2) ? CRW_DMA : rec.agent, rec, known, ce);
   endfunction
 
   function void ecc_event(crw_write rec);
@@ -1161,11 +1281,13 @@ class crw_ref_model;
     w = add_write(3, 0, word, 4'hf, crw_ecc_code::correct(cw), t, t);
     if (crw_ecc_code::kind(syn) == CRW_ECC_UE) w.any = 1;
     ecc.on_set(word, syn, t);
+    ecc.refill_writebacks(word, t);
   endfunction
 
   function void bd_flip(bit [31:0] word, int index, longint t);
     ecc_touch(word, t);
     ecc.on_flip(word, index, t);
+    ecc.refill_writebacks(word, t);
   endfunction
 
   // Zero codeword of an initialization in every word, made when the word is
@@ -1232,6 +1354,13 @@ class crw_ref_model;
     // One read per word when the load answered in C2, else up to one per
     // cycle it waited, also for bytes taken from the store buffer. An AMO
     // reads its word in its fill, two or more cycles before its write.
+    read_may_words.delete();
+    read_sure_words.delete();
+    foreach (sets[w]) begin
+      if (any_word[w]) read_may_words.push_back(w);
+      if (sure_word[w]) read_sure_words.push_back(w);
+    end
+
     foreach (sets[w]) begin
       crw_ecc_find f;
       longint      lo = rmin;
@@ -1335,6 +1464,8 @@ class crw_ref_model;
       acquires[h].delete();
       atomics[h].delete();
       loads[h].delete();
+      last_store[h].delete();
+      last_merges[h].delete();
       resv_valid[h] = 0;
 
       // a load cut by reset binds nothing, like a squashed one
