@@ -371,8 +371,11 @@ in the same cycle as the arbitration. It no longer holds the macro
 clock-to-output, which took 8.95 ns of the 13.89 ns of the release AMO path
 in the layout (synthesis and layout results, section 10). In t+1 the decoder
 comes after the clock-to-output, where release 1.0 had 5.43 ns of slack from
-the macro output to the output register in the path report of synthesis
-(synthesis and layout results, section 4).
+the macro output to the output register in the path report of synthesis.
+In the layout of release 1.1 the write-grant path has +9.13 ns, the decoder
+path into the UE flag of a fill register +1.32 ns and the encoder path from
+the hart inputs +0.61 ns at the slow corner (synthesis and layout results,
+section 9).
 
 5.2 Fill registers
 ------------------
@@ -870,8 +873,9 @@ stream is the following:
 16. Protocol models
 ===================
 
-Two Murphi models check the store-buffer, LR/SC and aq/rl protocol and the
-per-hart pipeline. ``make model`` generates them with rumur, compiles the
+Three Murphi models check the store-buffer, LR/SC and aq/rl protocol, the
+per-hart pipeline, and the fill and write grants at one bank (the bank fill
+model, described in section 2.6 of the test plan). ``make model`` generates them with rumur, compiles the
 checkers and runs them outside CI. A model fails if the checker reports an
 error, its run does not end with the verified message, or it takes more than
 five minutes.

@@ -205,8 +205,8 @@ microarchitecture document (sections 4, 5 and 14).
 The findings are listed below with their severity, their fix and the test or
 run that covers them. The tests are top-level tests of ``make test``, and
 their results are recorded in the test plan and the known-issues list, not
-here. ``make synth`` and ``make pnr`` have not yet been run on the design of
-this change.
+here. ``make synth`` and ``make pnr`` were run on the design of release 1.1
+and are recorded in the synthesis and layout results.
 
 .. list-table:: Findings on the SECDED change
    :header-rows: 1
@@ -230,7 +230,8 @@ this change.
        write stores a fresh codeword. Initialization writes empty it too.
        Fill registers take every write to their word.
      - Tests ``ecc_s1_amo_writeback``, ``ecc_s1_store_loading``,
-       ``ecc_s1_init_pending`` and ``ecc_writeback_hit``
+       ``ecc_s1_init_pending`` and ``ecc_writeback_hit``; the bank proof
+       (``make formal``); the bank fill model (``make model``)
    * - S-2
      - An AMO is granted at bank 3 in t. In t+1 no agent requests bank 3, so
        the scrubber reads the macro in the cycle in which the AMO must
@@ -241,7 +242,7 @@ this change.
        only cycles in which the bank grants nothing and no initialization
        runs.
      - Tests ``ecc_s2_scrub_after_amo``, ``ecc_s2_scrub_after_fill`` and
-       ``ecc_scrub_pass``
+       ``ecc_scrub_pass``; the bank fill model (``make model``)
    * - S-3
      - The other hart's partial store meets a CE at the hot bank, its
        read-modify-write blocks the bank for two cycles, and the load of the
@@ -275,7 +276,9 @@ this change.
        fill register, so the path starts at registers and holds the ALU, the
        encoder and the macro setup but not the macro clock-to-output.
      - Path reports of ``make synth`` and ``make pnr`` for the write-grant
-       path and the C1 decode path. Not yet run on this change
+       path, the C1 decode path and the C0 encode path (synthesis and layout
+       results, sections 4 and 9). The layout gives +9.13 ns, +1.32 ns and
+       +0.61 ns at the slow corner
 
 The review estimated about 0.88 accesses per cycle per hart with every store
 partial, for the mix with 30% stores, against the target of 0.85. It found

@@ -6,11 +6,10 @@ Crowthorne-LSU known issues
 =============
 
 The open items of the design and its verification are listed below, one line
-and a reason each. Two tests of ``dv/tests/tests.list`` fail at present,
-throughput and throughput_widths, both for item 13. They are named in
+and a reason each. Two tests of ``dv/tests/tests.list`` fail at present, throughput and
+throughput_widths, both for item 13. They are named in
 ``dv/tests/known_issues.list``, so that ``make test`` reports them without
-failing. The netlist tests of ``make synth`` (``dv/gate/crw_gate_tests.list``)
-were not run on the SECDED design (item 14).
+failing.
 
 None of the items is a data corruption or a hang of the design. Item 13 is a
 missed target. Each reason begins with the class of its item. A verification
@@ -55,50 +54,75 @@ full.
                                                                           interface specification names uniformly random banks. The latency
                                                                           and load-to-use tests time misaligned loads
    10   The netlist tests run without cell delays and without the bound   Sign-off gap. Timing is left to the path reports, and the
-        checkers                                                          checkers bind to units that the flat netlist does not have
-   11   The equivalence proof of the routed netlist pairs no registers,   Sign-off gap. Recorded for the release 1.0 layout. A run with
+        checkers, and no netlist test makes a DMA, AMO or partial-store   checkers bind to units that the flat netlist does not have. The
+        injection or scrubs under traffic                                 five netlist tests of make synth start with an initialization in
+                                                                          place of the codeword preload, and ecc_gate injects by stores of
+                                                                          both harts and scrubs an idle TCM
+   11   The equivalence proof of the routed netlist pairs no registers,   Sign-off gap. Recorded for the release 1.1 layout. A run with
         and checks the form of clock and reset controls on a best-effort  paired registers gave no answer, because constant and unread
         basis only                                                        register bits of the RTL have no partner in the netlist
-   12   The merged GDS has been through neither a complete DRC nor LVS,   Sign-off gap. Recorded for the release 1.0 layout, and not part
+   12   The merged GDS has been through neither a complete DRC nor LVS,   Sign-off gap. Recorded for the release 1.1 layout, and not part
         and it holds no metal fill                                        of make pnr. See section 14 of the synthesis and layout results
    13   Throughput of a store-only stream with partial stores misses the  Missed target. A partial word takes a fill grant two cycles
-        target of 0.85 accesses per cycle per hart: 0.705 and 0.704 with  before its write grant, and a hart writes one store per cycle in
-        random store widths, 0.620 and 0.635 with every store partial     program order. Two attempts were made: fills of the next two
-        (make test, throughput_widths; throughput measures the same mix)  committed stores made ahead (in the design, from 0.40 to 0.70),
-                                                                          and on a copy not in the design two fill registers per lane and
-                                                                          bank with four stores ahead, which gave 0.816 and 0.810 (0.770
-                                                                          and 0.782 with every store partial). Loads (0.891) and 30% stores
-                                                                          (0.913) meet the target. Both tests are in
-                                                                          dv/tests/known_issues.list
-   14   make synth, make pnr and the netlist tests have not been run on   Sign-off gap. The synthesis script, the layout settings and the
-        the SECDED design, so the write-grant path, the C1 decode path    netlist macro models do not yet know the 4096x8 check-bit macro,
-        and the C0 encode path have no report (design review S-5)         and the netlist testbench has no backdoor to preload codewords.
-                                                                          The layout figures of the README are those of release 1.0
-   15   make model was not run for the SECDED change, and the protocol    Verification gap. The ordering and LR/SC protocol the models
-        models leave out fill and write grants, fill-ahead and bit errors check is unchanged at the ports, and the top-level tests and
-                                                                          proofs cover the new grants
-   16   No top-level test reaches a store made whole by a merge after its Verification gap. The bank testbench and the bank proof check the
-        fill over an uncorrectable word, the barrier end and slot of an   first, crw_ord's checker the barrier rule, and the throughput
-        aq LR or AMO that answers with a UE fault, or the exact write     tests only the rate of the third
-        cycle of a store whose fill was made ahead
-   17   Fill-ahead candidates behind an LR, SC or AMO at the head are     Verification gap. At the top level a store is committed only
+        target of 0.85 accesses per cycle per hart: 0.697 and 0.715 with  before its write grant, and a hart writes one store per cycle in
+        random store widths (throughput), 0.620 and 0.635 with every      program order. Three attempts were made. Fills of the next two
+        store partial (throughput_widths), make test                      committed stores made ahead (in the design) raised the figure
+                                                                          from 0.40 to 0.70. Two fill registers per lane and bank with four
+                                                                          stores ahead, on a copy, gave 0.816 and 0.810. On a separate line
+                                                                          of development, writing the next committed store with the oldest
+                                                                          one, four candidates from allocation and two fill registers per
+                                                                          hart lane and bank gave 0.949 and 0.947 (throughput) and 0.890
+                                                                          and 0.904 (every store partial) with load latency 7, for 810 more
+                                                                          registers and +0.41 ns of synthesis slack. It is not in this
+                                                                          release because three crossbar proof tasks do not finish within
+                                                                          their limit of 540 s, two of its bank checks were weakened, and
+                                                                          coverage, mutants, the models and the layout have not been run on
+                                                                          it. Loads (0.894) and 30% stores (0.919) meet the target. Both
+                                                                          tests are in dv/tests/known_issues.list
+   14   The bank fill model (make model, crw_fill) is cut down: one fill- Proof bound. The full model did not finish within five minutes.
+        ahead candidate, bit errors and initialization never in one state The arbitration reads no error state, which makes the split safe
+        with hart 1 or a timed request, only hart 0 reaches the second    by argument, not by check. The order of the writes of hart 0
+        row, and values are abstracted to freshness per word              holds by construction in the model
+   15   Fill-ahead candidates behind an LR, SC or AMO at the head are     Verification gap. At the top level a store is committed only
         reached only by the store-buffer unit testbench                   after every older operation answered, so no committed store waits
-                                                                          behind an atomic head
-   18   The crossbar proof assumes store-buffer behaviour that is not     Proof bound. Read from crw_stb and checked in simulation by
-        proved against crw_stb: a candidate mask grows only while no      crw_stb_chk and crw_bxb_chk, not proved
-        younger candidate is shown, a filled AMO stays with its address
-        and half, and an entry leaves the head only with a grant
-   19   The reference model checks the error record, the counters and     Verification gap. A write-back is not seen at the ports, so after
+                                                                          behind an atomic head. The test fill_ahead_write_cycle and the
+                                                                          closure tests cannot build the case, because a store behind a
+                                                                          faulting atomic is squashed before it can be committed
+   16   The crossbar proof assumes the load-lane, full-buffer and DMA-    Proof bound. The store-lane rules it assumes are proved against
+        lane rules of the units that drive it                             crw_stb by the lane task of make formal. The other rules are read
+                                                                          from crw_agu, crw_ldq and crw_axs and checked in simulation by
+                                                                          the bound checkers, not proved
+   17   The reference model checks the error record, the counters and     Verification gap. A write-back is not seen at the ports, so after
         ecc_irq exactly only where the write-backs cannot change them,    every corrected read the model allows one. Each test prints its
-        and gives up exact checks above 2,000 errors or 64 open events on count of exact and loose checks. latency_ecc spreads its stuck
-        one word                                                          bits over 16 hot words, and the hot word of the worst case allows
-                                                                          but does not require a fault
-   20   An initialization neither clears reservations nor is held by a    Specification limit. Section 10.8 of the interface specification.
-        guard, so an LR/SC sequence across an initialization can succeed  Software initializes the TCM before it uses it
-   21   A fill made ahead for a later store is not held by a guard, so it Found by reasoning. The turn stays within the two-grant bound,
+        and gives up exact checks above 2,000 errors or 256 open events   count of exact and loose checks. latency_ecc spreads its stuck
+        on one word                                                       bits over 16 hot words, and the hot word of the worst case allows
+                                                                          but does not require a fault. The model also folds the error
+                                                                          events of a word older than 2,000 cycles, on the assumption that
+                                                                          no query looks further back
+   18   An initialization neither clears reservations nor is held by a    Specification limit. Section 10.8 of the interface specification.
+        guard, so an LR/SC sequence across an initialization can succeed  Software initializes the TCM before it uses it. Test
+                                                                          lrsc_across_init checks the outcome the specification gives
+   19   A fill made ahead for a later store is not held by a guard, so it Found by reasoning. The turn stays within the two-grant bound,
         can take a bank turn from an access of the guarding hart at the   and the fill writes nothing
         granule's banks
+   20   Five of the SECDED cover points are hit by one test at one seed:  Verification gap. ecc_ops_ce and ecc_ops_ue reach them about four
+        c_lr_ce, c_sc_over_ue, c_dma_whole_over_ue, c_fwd_load_ue and     times each, so a change to those tests could lose them. make
+        c_misaligned_ce                                                   coverage fails if one is lost
+   21   The test fill_ahead_write_cycle checks exact write cycles at free Verification gap. A delay of the write by DMA traffic is not
+        banks and a delay of one cycle by the other hart only             reached. The grant bound is checked by the crossbar proof and
+                                                                          checker
+   22   While a store merge cannot yet be decided, the stored-word check, Verification gap. Only the ECC register reads and the load faults
+        the DMA read check and the error count of a load take the union   drop the outcome that the design rules out. Beyond the limit the
+        of both outcomes, and the reference model tries at most 6 open    oldest merge is taken as not made
+        merges per check
+   23   The write-back of a CE found by a fill can be placed by the       Verification gap. Such a read is allowed a clean word where an
+        reference model after the write of that fill, for a read whose    injected or poisoned word is due. No directed test reads between
+        window overlaps the write                                         such a fill and its write
+   24   The equivalence check of make pnr writes its reference from the   Sign-off gap. An edit of the RTL between synthesis and the check
+        RTL at the time of the check                                      makes the check fail, never pass. The release runs are made on a
+                                                                          clean clone
    ==== ================================================================= =================================================================
+
 
 2. Items closed for release 1.0
 ===============================
@@ -156,5 +180,45 @@ the test, proof or design change named.
    over an uncorrectable fill and kept its fill register             poisoned only when its mask is partial (crw_bank proof,
                                                                      crw_bank_chk)
    A stream of partial stores drained one store in three cycles      Fills of the next two committed stores are made ahead (design
-                                                                     review S-6). Item 13 gives the figure that remains
+                                                                     review S-6). Open item 13 gives the figure that remains
+   ================================================================= =================================================================
+
+4. Items closed for release 1.1
+===============================
+
+The items below were open after the SECDED change or were found while release
+1.1 was prepared, and are closed by the test, proof, design change or run
+named.
+
+.. table:: Items closed for release 1.1
+
+   ================================================================= =================================================================
+   Item                                                              Closed by
+   ================================================================= =================================================================
+   make synth, make pnr and the netlist tests had not been run on    Runs of release 1.1: make synth and make pnr with 24 SRAM macros,
+   the SECDED design                                                 the netlist tests with a model of the check-bit macro and the new
+                                                                     test ecc_gate (synthesis and layout results)
+   make model had not been run for the SECDED change, and the        make model of release 1.1 with the third model crw_fill, which
+   protocol models left out fill and write grants, fill-ahead and    holds the fill and write grants, fill registers, write-back,
+   bit errors                                                        scrub reads, initialization, fill-ahead and bit errors at one
+                                                                     bank (item 14 gives its limits)
+   No top-level test reached a store made whole by a merge after its Test ecc_merge_whole_over_ue, with the reference model taking a
+   fill over an uncorrectable word                                   merged write as one write
+   No top-level test reached the barrier end and slot of an aq LR or Tests ecc_aq_fault_barrier and fill_ahead_write_cycle
+   AMO that answers with a UE fault, or the exact write cycle of a
+   store whose fill was made ahead
+   The crossbar proof assumed store-buffer rules not proved against  The lane task of the store-buffer proofs (make formal), complete
+   crw_stb: a candidate mask grows only while no younger candidate   by k-induction, and the same properties in simulation
+   is shown, a filled AMO stays with its address and half, and an
+   entry leaves the head only with a grant
+   A scrub read fell due early after SCRUB was cleared and set       Design fix. The count clears while SCRUB is clear (interface
+   again, because the interval count was held while SCRUB was clear  specification, section 10.6), and the crw_ecc unit testbench
+                                                                     checks it
+   The specification did not give the scrub timing around an         Specification, sections 10.4 and 10.6, which now state them
+   initialization and an INTERVAL write, or the effect of a write-
+   back between the fill and write grants of a partial write, as
+   built
+   The specification gave the fill register of a lane to the         Specification, section 5.6 (needs or holds a fill), found by a
+   earliest entry that needs a fill, which a head made whole by a    planted fault in the bank fill model
+   merge after its fill no longer does
    ================================================================= =================================================================

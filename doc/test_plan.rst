@@ -13,7 +13,7 @@ checks every load, LR, SC, AMO and DMA read against RVWMO. A scoreboard checks
 the response rules of the hart ports, a cycle watchdog ends a test that hangs,
 and every test ends by reading back each word it wrote. Bound checkers add
 concurrent assertions and cover points inside the units. Five unit
-testbenches, proofs on seven units and two Murphi models complete the set.
+testbenches, proofs on seven units and three Murphi models complete the set.
 
 Every test fills every row of every bank with codewords of random data
 through the backdoor of the RAM model before reset ends, unless it asks for
@@ -40,7 +40,8 @@ The kinds of check and the make target that runs each are listed below.
    Formal             Proofs on ``crw_amo``, ``crw_axs``, ``crw_bank``,          ``make formal``
                       ``crw_bxb``, ``crw_ecc_enc`` with ``crw_ecc_dec``,
                       ``crw_ldq`` and ``crw_stb``
-   Model              Murphi models of the protocol and of one hart's pipeline   ``make model``
+   Model              Murphi models of the protocol, of one hart's pipeline and  ``make model``
+                      of the fill and write grants at one bank
    ================== ========================================================== ==============
 
 A test is named by ``+TEST`` and listed with its seed in
@@ -357,6 +358,20 @@ The top-level tests are listed below with the seed they run at.
    ecc_kept_ue             517   A misaligned load whose first word, with two flipped bits, is
                                  granted and kept while its second word loses its bank to the
                                  other hart, faults with cause 5 (10.3)
+   ecc_merge_whole_over_ue 700   Partial stores over a word with two flipped bits, merged into a
+                                 whole store after its fill, merged but still partial, written
+                                 apart, and with an armed injection: fresh codeword or poison
+                                 as the rules give, counts, record and faults (5.1, 10.4)
+   ecc_aq_fault_barrier    701   LR.aq and AMO.aq answering with a UE fault behind an older
+                                 partial store, a younger load at eleven offsets and the squash
+                                 early or late: response cycle, barrier end, slot, re-issue
+                                 (4.2, 4.6, 10.5)
+   fill_ahead_write_cycle  702   Partial stores with fills made ahead at free banks, held heads,
+                                 shared banks, a late commit and a busy bank: fill grants seen
+                                 through the error counter, the write cycle through loads of the
+                                 other hart and FENCE W against a planner of the rules (5.6)
+   lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
+                                 and without a store of the other hart accepted during it (10.8)
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -1081,7 +1096,7 @@ state of every word it reads through the reference model.
    F-107 Partial store over a CE merged, over a UE      ecc_ops_ce, ecc_ops_ue          crw_bank_tb crw_bank         --
          written poisoned and kept until a whole-word
          write (10.4)
-   F-108 Store made whole by a merge after its fill     --                              crw_bank_tb crw_bank         --
+   F-108 Store made whole by a merge after its fill     ecc_merge_whole_over_ue         crw_bank_tb crw_bank         --
          written clean over a UE (10.4)
    F-109 DMA read beat over a CE or a UE, SLVERR and    ecc_ops_ce, ecc_ops_ue          crw_axs_tb  crw_bxb          --
          zero data for that beat (8, 10.3)
@@ -1118,13 +1133,13 @@ state of every word it reads through the reference model.
    F-121 Reset of the ECC state, a write granted in r   ecc_reset, reset_exact,         crw_ecc_tb, --               --
          or r + 1 completes, a fill without its write   reset_commit                    crw_bank_tb
          dropped, initialization stopped (9, 10.12)
-   F-122 Barrier and slot of a committed LR or AMO that --                              --          --               --
+   F-122 Barrier and slot of a committed LR or AMO that ecc_aq_fault_barrier            --          --               --
          answers with a UE fault (4.2)
    F-123 Fill-ahead FILL of a later committed store,    throughput_widths, random_*     crw_stb_tb  crw_bxb          --
          lowest request of its hart, not held by a
          guard (5.6)
-   F-124 Store whose fill was made ahead written in the throughput_widths               --          crw_bxb          --
-         cycle after the previous write of its hart
+   F-124 Store whose fill was made ahead written in the fill_ahead_write_cycle,         --          crw_bxb          --
+         cycle after the previous write of its hart     throughput_widths
          (5.6)
    F-125 Candidates behind an LR, SC or AMO at the head --                              crw_stb_tb  crw_bxb          --
          (5.6)
@@ -1141,9 +1156,8 @@ candidate loops one per bank, hart or half. There are 107 statements with
 hold their own cover points (section 2.4). The simulator of ``make test``
 does not report cover hits, so they are counted by the coverage run, which
 fails if a statement is never hit. A statement counts as hit when any of its
-instances is hit. The coverage run has not been made with the cover points
-of the SECDED change and of fill-ahead (section 7.3). The cover points are
-listed below.
+instances is hit. The release run of section 7.1 hit every statement. The
+cover points are listed below.
 
 .. table:: Cover points
 
@@ -1263,19 +1277,8 @@ listed below.
 ==========================
 
 The features of sections 3.1 to 3.13 have a check that aims at them. Of
-section 3.14 the following have no top-level test that aims at them:
+section 3.14 the following has no top-level test that aims at it:
 
-* F-108, a store made whole by a merge after its fill and written over a UE.
-  The bank testbench and the bank proof check the clean write, but no
-  top-level test builds the merge after the fill over an uncorrectable
-  word.
-* F-122, the end of the barrier and the free slot of a committed LR or AMO
-  that answers with a fault for an uncorrectable word. No test issues an
-  LR or AMO with aq over a UE, and the slot rule is checked only by the
-  response rules of the scoreboard.
-* F-124, the cycle in which a store whose fill was made ahead is written.
-  The checkers hold that its MERGE uses the fill of its own entry, and
-  ``throughput_widths`` measures the rate, but no test checks the cycle.
 * F-125, candidates behind an LR, SC or AMO at the head. In the top-level
   tests a store is committed only after every older operation has answered,
   so no committed store waits behind an atomic at the head, and the case is
