@@ -1004,8 +1004,8 @@ so coherence between loads is left to the message model.
 16.3 Results
 ------------
 
-The results of one run of ``make model`` on the build machine (eight
-hardware threads) are listed below. The time is that of the checker alone,
+The results of the run of ``make model`` for release 1.1 on the build machine
+(eight hardware threads) are listed below. The time is that of the checker alone,
 including the liveness proof, without generation and compilation.
 
 .. table:: Model results
@@ -1013,6 +1013,7 @@ including the liveness proof, without generation and compilation.
    ============== ========== ============ ======== ================
    Model          States     Rules fired  Time     Result
    ============== ========== ============ ======== ================
-   crw_protocol   87 273     243 887      25 s     No error found
-   crw_pipeline   113 489    1 834 269    152 s    No error found
+   crw_protocol   87 273     243 887      23 s     No error found
+   crw_pipeline   113 489    1 834 269    138 s    No error found
+   crw_fill       957 339    6 416 944    10 s     No error found
    ============== ========== ============ ======== ================

@@ -630,6 +630,9 @@ The Murphi models and their properties are listed below.
                   finishes
    crw_pipeline   Store-buffer pointers agree, squash leaves the buffer contiguous,
                   pipeline drains
+   crw_fill       Stored word, fill registers and write-back register hold the last
+                  written value, poison rule, fill-register ownership, grant bounds
+                  (section 2.6)
    ============== ====================================================================
 
 2.6 Bank fill model
@@ -1299,18 +1302,70 @@ figure misses its target.
 7. Runs behind this plan
 ========================
 
-7.1 Release run
----------------
+7.1 Release 1.1 run
+-------------------
 
-Every target was run on the release commit, on a machine with 8 cores.
-``.ci/run`` ran the six CI targets side by side on a clean clone, the
-coverage and mutant runs at a lower priority, and all passed in 1,779 s.
-``make model`` and ``make pnr``, which runs ``make synth`` first, ran on a
-second clean clone of the same commit while the CI run was under way, and
-both passed. The commits after the release run change documents only. The
-result of each target is listed below.
+Every target was run on the release commit of release 1.1, on a machine with
+8 cores. ``.ci/run`` ran the six CI targets side by side on a clean clone
+with an empty HOME, the coverage and mutant runs at a lower priority, and
+all passed in 1,284 s. ``make pnr``, which runs ``make synth`` first, and
+then ``make model`` ran on a second clean clone of the same commit while the
+CI run was under way, and both passed. The commits after the release run
+change documents only. The result of each target is listed below.
 
-.. table:: Release run
+.. table:: Release 1.1 run
+
+   ================= =============================================================== ==========
+   Target            Result                                                          Time
+   ================= =============================================================== ==========
+   ``make lint``     Passed                                                          24 s
+   ``make elab``     Passed                                                          1 s
+   ``make test``     139 of 141 tests passed (126 top-level, 15 unit), throughput    190 s
+                     and throughput_widths failed as listed known failures, no
+                     order error
+   ``make formal``   21 of 21 tasks of section 2.3 passed, each within its limit     207 s
+                     of 540 s
+   ``make coverage`` Lines 99.9 % (1,522 of 1,523) and branches 99.8 %               1,284 s
+                     (1,294 of 1,296) of ``rtl/``, 107 of 107 cover points hit
+   ``make mutants``  32 of 37 rows killed, 3 equivalent by their proofs              1,193 s
+                     (M13, M19, M35), 2 waived (M30, M37)
+   ``make model``    crw_protocol passed with 87,273 states, crw_pipeline with       253 s
+                     113,489 states and crw_fill with 957,339 states, each within
+                     its limit of 300 s
+   ``make synth``    Worst slack +0.85 ns at the slow corner, 93,863 cells, netlist  with pnr
+                     reset check and the five netlist tests passed
+   ``make pnr``      Every net routed, no router DRC violation, worst setup and hold 345 s
+                     slack positive at both corners, hold on all 672 timed macro
+                     inputs, equivalence proved (exit 0), routed reset check passed
+   ================= =============================================================== ==========
+
+In ``make test`` the reference model named the write behind 1,274,520 reads,
+narrowed 590 reads to an AMO and the write it read, and left 1,777 reads
+undecided, in 9,060,628 order checks, with no order error. The worst-case
+load latency was 7 cycles in ``latency``, ``latency_amo`` and
+``latency_ecc``, and the throughput figures were those of section 7 of the
+interface specification. The netlist tests of ``make synth`` were
+``random_shared`` (seeds 37 and 38), ``amo_contention``, ``reset`` and
+``ecc_gate``, each started with an initialization of the TCM. The layout
+figures are given in the synthesis and layout results and in the README.
+
+The following were not run for release 1.1:
+
+- The whole top-level list on the netlist, and netlist simulation with cell
+  delays.
+- Seeds other than the listed ones, apart from those run while the tests of
+  release 1.1 were written (``ecc_merge_whole_over_ue`` at seeds 704 and 705,
+  ``ecc_aq_fault_barrier``, ``fill_ahead_write_cycle`` and
+  ``lrsc_across_init`` at seeds 704 to 706, ``ecc_gate`` at four seeds).
+- A complete rule check and LVS of the merged layout (known issues).
+
+7.2 Release 1.0 run
+-------------------
+
+Every target was run on the release commit of release 1.0, on a machine with
+8 cores, and all passed. The results are listed below.
+
+.. table:: Release 1.0 run
 
    ================= =============================================================== ==========
    Target            Result                                                          Time
@@ -1336,11 +1391,11 @@ result of each target is listed below.
 In ``make test`` the reference model named the write behind 974,549 of
 975,923 reads, narrowed 25 reads to an AMO and the write it read, and left
 1,349 reads undecided, 1 of them in the random tests, in 6,010,111 order
-checks, with no order error. The layout figures are given in the synthesis
-and layout results and in the README.
+checks, with no order error. The layout figures of release 1.0 are given in
+the README.
 
-7.2 Other runs
---------------
+7.3 Other runs of release 1.0
+-----------------------------
 
 The netlist reset check and the netlist tests passed on the synthesized
 netlist in ``make synth``, run by ``make pnr``.
@@ -1369,41 +1424,3 @@ The following were not run for the release commit:
 - Seeds other than the listed ones, apart from the runs named above, which
   were made while the tests were added.
 - A complete rule check and LVS of the merged layout (known issues).
-
-7.3 Runs of the SECDED change
------------------------------
-
-The figures of this plan for the SECDED change and fill-ahead were measured
-by ``make test``: the worst-case load latency of 7 cycles in ``latency``,
-``latency_amo`` and ``latency_ecc``, and the throughput of ``throughput`` and
-``throughput_widths`` given in section 7 of the interface specification. The
-six CI targets were run by ``.ci/run`` on a clean clone on a machine with 8
-cores, with the results listed below. The run took 1,311 s.
-
-.. table:: CI run of the SECDED change
-
-   ======== ================================================================== ========
-   Target   Result                                                             Time
-   ======== ================================================================== ========
-   lint     passed                                                             26 s
-   elab     passed                                                             1 s
-   test     135 of 137 passed (122 top-level, 15 unit), throughput and         183 s
-            throughput_widths fail as known issues, 0 write-order errors in
-            1,271,447 named reads, 1,752 undecided
-   formal   20 of 20 proof tasks passed                                        222 s
-   coverage lines 99.9 % (1,520 of 1,521), branches 99.8 % (1,294 of 1,296) of 1,311 s
-            rtl/, 75 of 75 cover points
-   mutants  32 of 37 rows killed, 3 equivalent by eqy (M13, M19, M35), 2       1,097 s
-            waived (M30, M37)
-   ======== ================================================================== ========
-
-The following were not run for the change:
-
-- ``make synth``, ``make pnr`` and the netlist tests, because the synthesis
-  script, the layout settings and the netlist macro models do not yet know
-  the 4096x8 check-bit macro.
-- ``make model``.
-- Coverage closure with the cover points that the release asks for on top
-  of those of the checkers (CE and UE on each operation kind, fill and write
-  grants meeting another agent's write at each phase, and the others of the
-  release work).

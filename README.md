@@ -42,7 +42,7 @@ reference flow is IHP SG13G2 at 64 MHz.
 ## Measured results
 
 The figures below were printed by the top-level tests of `make test`
-(simulator run of `dv/tests/tests.list`) on the SECDED design. Two figures
+(simulator run of `dv/tests/tests.list`) on the release 1.1 design. Two figures
 miss their target, and both tests are listed as known failures in
 `dv/tests/known_issues.list` and in the known issues.
 
@@ -61,32 +61,35 @@ A partial store takes a fill grant two cycles before its write grant, and a
 hart writes one store per cycle in program order, so store-only streams with
 partial stores miss the throughput target. Fills of the next two committed
 stores are made ahead of the writes, which raised the figure from 0.40. The
-two attempts and their figures are in the known issues.
+attempts to meet the target and their figures are in the known issues.
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout of release 1.0, with 16 SRAM macros and without SECDED. They
-do not describe the current design: `make synth` and `make pnr` have not yet
-been run with the 4096x8 check-bit macros. The report reader
-`syn/pnr_report.py` printed all but the last two rows, which are the
-equivalence check and the reset check of the routed netlist.
+routed layout of release 1.1, with 16 data macros and 8 check-bit macros. The
+report reader `syn/pnr_report.py` printed all but the last two rows, which
+are the equivalence check and the reset check of the routed netlist. Every
+write now stores a whole codeword, so the bit-mask inputs of all 24 macros
+and the unused data bit of each check-bit macro are tied to constants and
+have no timing path. The hold row covers the other 672 inputs.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Unrouted nets | 0 | 0 of 103,467 |
+| Unrouted nets | 0 | 0 of 131,945 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, slow corner | 0 ns or more | +1.97 ns |
-| Worst hold slack, slow corner | 0 ns or more | +0.55 ns |
-| Worst setup slack, fast corner | 0 ns or more | +5.59 ns |
-| Worst hold slack, fast corner | 0 ns or more | +0.21 ns |
-| Hold on all 752 SRAM macro pins, slow and fast | 0 ns or more | +0.89 ns, +0.22 ns |
-| Reset through the flop clears to the SRAM pins, setup and hold, slow corner | 0 ns or more | +2.35 ns, +3.36 ns |
-| Core area, utilization, cells | | 6.741 mm2, 80.2 %, 102,868 |
+| Worst setup slack, slow corner | 0 ns or more | +0.42 ns |
+| Worst hold slack, slow corner | 0 ns or more | +0.95 ns |
+| Worst setup slack, fast corner | 0 ns or more | +4.70 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.22 ns |
+| Hold on the 672 timed SRAM macro inputs (328 tied), slow and fast | 0 ns or more | +1.01 ns, +0.27 ns |
+| Reset through the flop clears to the SRAM pins, setup and hold, slow corner | 0 ns or more | +0.62 ns, +2.70 ns |
+| Core area, utilization, cells | | 8.616 mm2, 81.0 %, 131,297 |
 | Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
 | Reset check of the routed netlist | pass | pass |
 
-Synthesis and layout figures of release 1.0, with the worst paths of each
-corner, are given in the synthesis and layout results in `doc/`
-(`make synth`, `make pnr`).
+The synthesis and layout results in `doc/` give the worst paths of each
+corner and the paths of the bank datapath: the write grant from the fill
+register through the merge or AMO ALU and the encoder (+9.13 ns in the
+layout at the slow corner), the decoder after the macro output (+1.32 ns)
+and the encoder after the arbitration (+0.61 ns from the hart inputs).
 
 ## Folders
 
@@ -116,16 +119,18 @@ make lint test elab formal coverage mutants
 | formal | SymbiYosys proofs of the SECDED code, banks, crossbar, AMO unit, load queue, store buffer and AXI slave |
 | coverage | Line and branch coverage of the RTL over every test, built with Verilator |
 | mutants | The mutant table's rows of the enabled units, each against its catching test |
-| model | Murphi protocol models (outside CI) |
-| synth | Whole-design synthesis at the slow corner, then the netlist reset check and the netlist tests of `dv/gate/crw_gate_tests.list` (outside CI, needs `PDK_ROOT`; not yet updated for the 4096x8 check-bit macros, see the known issues) |
-| pnr | Synthesis, layout at the slow and fast corners, report reader, equivalence and reset check of the routed netlist (outside CI, needs `PDK_ROOT` and `FLOW_HOME`; not yet updated for the 4096x8 check-bit macros) |
+| model | Murphi models of the protocol, the pipeline and the bank fill path (outside CI) |
+| synth | Whole-design synthesis at the slow corner, then the netlist reset check and the netlist tests of `dv/gate/crw_gate_tests.list` (outside CI, needs `PDK_ROOT`) |
+| pnr | Synthesis, layout at the slow and fast corners, report reader, equivalence and reset check of the routed netlist (outside CI, needs `PDK_ROOT` and `FLOW_HOME`) |
 | isa | Rebuilds the instruction-set traces (outside CI) |
 | format | Verible formatting of the RTL with the alignment flags of the Makefile |
 
 The RTL build uses `rtl/crw_rtl.f`, the synthesis build reads the same list
 with `SYNTHESIS` defined, and the testbench adds `dv/tb/crw_tb.f`. The netlist
 tests build the same testbench from `dv/gate/crw_gate_tb.f`, which leaves out
-the RTL and the bound checkers and adds a model of the SRAM macro.
+the RTL and the bound checkers and adds models of the two SRAM macros. The
+netlist has no backdoor, so each netlist test starts with an initialization
+of the TCM through the ECC registers instead of the codeword preload.
 
 `make format` runs Verible over the RTL, except the port declarations, which
 are aligned by hand between `// verilog_format: off` and
@@ -149,31 +154,39 @@ CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
 `build/ci`, and prints every log when all have ended. The coverage and mutant
 runs take a lower priority, so that the proofs stay inside their time limit.
-In the last run on a machine with 8 cores the whole run took 1,311 s, set by
-the coverage run, whose slowest tests (latency, latency_amo and latency_ecc)
-take several minutes each in the Verilator build. `make model` needs the Debian package `rumur`, which
-`.ci/run` does not install.
+In the release run on a machine with 8 cores the whole run took 1,284 s, set
+by the coverage run, whose slowest tests (latency, latency_amo and
+latency_ecc) take several minutes each in the Verilator build. The run
+leaves about 1.8 GB in `build/`. `make model` needs the Debian package
+`rumur`, which `.ci/run` does not install.
 
-## SECDED change
+## Release 1.1
 
-The SECDED change with its fill-ahead of the drain is the first item of the
-later work. It is not yet a release: synthesis, layout and the netlist tests
-have not been run on it. The six CI targets were run by `.ci/run` on a clean
-clone of the commit that adds the last test, on a machine with 8 cores; the
-commits after that run change documents only.
+Release 1.1 adds SECDED with scrubbing and fill-ahead to release 1.0. It has
+no known data corruption or hang. One target is missed: the throughput of
+store-only streams with partial stores (known issues, item 13). Every target
+below was run on the release commit on a machine with 8 cores: the six CI
+targets by `.ci/run` on a clean clone, and `make model` and `make pnr`
+(which runs `make synth` first) on a second clean clone. The commits after
+the release run change documents only.
 
 | Target | Result | Time |
 |---|---|---|
-| lint | passed | 26 s |
+| lint | passed | 24 s |
 | elab | passed | 1 s |
-| test | 135 of 137 passed (122 top-level, 15 unit), 2 known failures (throughput, throughput_widths), no write-order error in 1,271,447 named reads (1,752 undecided) | 183 s |
-| formal | 20 of 20 proof tasks passed | 222 s |
-| coverage | lines 99.9 % (1,520 of 1,521), branches 99.8 % (1,294 of 1,296) of `rtl/`, 75 of 75 cover points | 1,311 s |
-| mutants | 32 of 37 rows killed, 3 equivalent by their proofs, 2 waived | 1,097 s |
+| test | 139 of 141 passed (126 top-level, 15 unit), throughput and throughput_widths fail as listed known failures, no write-order error | 190 s |
+| formal | 21 of 21 proof tasks passed | 207 s |
+| coverage | lines 99.9 % (1,522 of 1,523), branches 99.8 % (1,294 of 1,296) of `rtl/`, 107 of 107 cover points | 1,284 s |
+| mutants | 32 of 37 rows killed, 3 equivalent by their proofs, 2 waived | 1,193 s |
+| model | the three Murphi models passed (87,273, 113,489 and 957,339 states) | 253 s |
+| synth | slow-corner worst slack +0.85 ns, 93,863 cells, netlist reset check and 5 netlist tests passed | with pnr |
+| pnr | as in the layout table above | 345 s |
 
-The whole run took 1,311 s. Not run for the change: `make model`,
-`make synth`, `make pnr` and the netlist tests (known issues, items 14 and
-15).
+Not run for the release: the whole top-level list on the netlist, netlist
+simulation with cell delays, an equivalence proof with paired registers, and a
+complete rule check and LVS of the merged layout. These and the other open
+items are in the known issues. Section 7 of the test plan gives the runs in
+full.
 
 ## Release 1.0
 
@@ -194,13 +207,11 @@ way. The commits after the release run change documents only.
 | mutants | 25 of 30 rows killed, 3 equivalent by their proofs, 2 waived | 1,322 s |
 | model | both Murphi models passed (87,273 and 113,489 states) | 551 s |
 | synth | slow-corner worst slack +2.52 ns, 77,555 cells, netlist reset check and 4 netlist tests passed | with pnr |
-| pnr | as in the layout table above (release 1.0 layout) | 586 s |
+| pnr | every net routed, no router DRC violation, worst setup and hold slack +1.97 and +0.55 ns (slow), +5.59 and +0.21 ns (fast), hold on all 752 macro pins, equivalence proved, routed reset check passed; 6.741 mm2 core, 102,868 cells | 586 s |
 
-Not run for the release: the whole top-level list on the netlist, netlist
+Not run for release 1.0: the whole top-level list on the netlist, netlist
 simulation with cell delays, an equivalence proof with paired registers, and a
-complete rule check and LVS of the merged layout. These and the other open
-items are in the known issues. Section 7 of the test plan gives the runs in
-full.
+complete rule check and LVS of the merged layout.
 
 ## Known issues
 
