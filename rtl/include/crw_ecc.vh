@@ -32,6 +32,22 @@ localparam [CRW_BOP_W-1:0]         CRW_BOP_WRITE     = 3'd2;
 localparam [CRW_BOP_W-1:0]         CRW_BOP_MERGE     = 3'd3;
 localparam [CRW_BOP_W-1:0]         CRW_BOP_AMO       = 3'd4;
 
+// ---------------------------------------------------------------- fill registers and write sources
+// Each bank has two fill registers per hart lane and one for the DMA lane.
+// Hart h register r is index 2h + r, the DMA register is index 4. A write
+// source is the head or the second entry of a hart's store lane, or the DMA
+// beat, in the order below.
+localparam integer                 CRW_FILL_REGS     = 2;
+localparam integer                 CRW_NUM_FREGS     = 5;
+localparam integer                 CRW_FREG_W        = 3;
+localparam [CRW_FREG_W-1:0]        CRW_FREG_DMA      = 3'd4;
+localparam integer                 CRW_NUM_WSRC      = 5;
+localparam integer                 CRW_WSRC_H0_HEAD  = 0;
+localparam integer                 CRW_WSRC_H0_NEXT  = 1;
+localparam integer                 CRW_WSRC_H1_HEAD  = 2;
+localparam integer                 CRW_WSRC_H1_NEXT  = 3;
+localparam integer                 CRW_WSRC_DMA      = 4;
+
 // ---------------------------------------------------------------- writing lanes and error agents
 localparam integer                 CRW_NUM_LANES     = 3;
 localparam integer                 CRW_LANE_W        = 2;
