@@ -73,6 +73,8 @@ class crw_ecc_ev;
   // A write-back loaded by a fill ends with the write of that fill
   function longint read_end();
     if (fill_rec == null) return read_hi;
+    if (fill_rec.gone) return fill_rec.fill_hi;
+    if (fill_rec.absorbed()) return fill_rec.tmin;
     return (fill_rec.maybe || fill_rec.tmax >= CRW_NEVER) ? CRW_NEVER : fill_rec.tmax - 2;
   endfunction
 
@@ -104,7 +106,8 @@ class crw_ecc_ev;
   endfunction
 
   function bit gone();
-    if (fill_rec != null && (fill_rec.gone || fill_rec.absorbed())) return 1;
+    if (fill_rec != null && fill_rec.gone && fill_rec.fill_hi >= CRW_NEVER) return 1;
+    if (fill_rec != null && fill_rec.absorbed() && fill_rec.fill_lo >= CRW_NEVER) return 1;
     return rec != null && (rec.gone || rec.absorbed());
   endfunction
 endclass
@@ -126,12 +129,23 @@ class crw_ecc_find;
   bit        loads_wb;
 
   function longint t_lo();
-    return (rec != null) ? rec.tmin : lo;
+    return (rec != null) ? rec.fill_from() : lo;
   endfunction
 
+  // A fill made ahead by a store later squashed, cut by reset or merged into
+  // an earlier store was granted by the end of its own slot.
   function longint t_hi();
+    if (rec != null && rec.gone) return rec.fill_hi;
+    if (rec != null && rec.absorbed()) return rec.tmin;
     if (rec != null) return (rec.maybe || rec.tmax >= CRW_NEVER) ? CRW_NEVER : rec.tmax - lead;
     return hi;
+  endfunction
+
+  function bit dropped();
+    if (rec == null) return 0;
+    if (rec.gone) return rec.fill_hi >= CRW_NEVER;
+    if (rec.absorbed()) return rec.fill_lo >= CRW_NEVER;
+    return t_lo() >= CRW_NEVER;
   endfunction
 endclass
 
@@ -721,6 +735,7 @@ class crw_ecc_model;
     f.lead  = 2;
     f.sure  = 1;
     f.syn   = '1;
+    rec.fill_noted = 1;
     keep_find(f);
     if (!ce_known || ce) fill_writeback(f, ce_known);
   endfunction
@@ -733,17 +748,17 @@ class crw_ecc_model;
     crw_ecc_ev e;
     bit        exact;
     if (f.loads_wb) return;
-    if (!ce && !has_kind(state(rec.waddr, rec.tmin, CRW_NEVER, exact), CRW_ECC_CE)) return;
+    if (!ce && !has_kind(state(rec.waddr, rec.fill_from(), CRW_NEVER, exact), CRW_ECC_CE)) return;
     f.loads_wb  = 1;
     e           = new();
     e.what      = CRW_EV_SET;
     e.syn       = 7'h00;
-    e.t_lo      = rec.tmin + 2;
+    e.t_lo      = rec.fill_from() + 2;
     e.t_hi      = CRW_NEVER;
     e.maybe     = 1;
     e.writeback = 1;
     e.fill_rec  = rec;
-    e.read_hi   = rec.tmin;
+    e.read_hi   = rec.fill_from();
     add_event(rec.waddr, e);
   endfunction
 
@@ -766,9 +781,12 @@ class crw_ecc_model;
     end
   endfunction
 
-  // A partial store made whole by a merge needs no fill when the merge came
-  // first, so its fill may not have been made.
+  // A fill made ahead of the commit is optional, so before the commit, after
+  // a squash and for a store merged into an earlier one it may not have been
+  // made. A partial store made whole by a merge needs no fill when the merge
+  // came first.
   function bit fill_maybe(crw_ecc_find f);
+    if (f.rec != null && (f.rec.gone || f.rec.absorbed() || f.rec.tmin >= CRW_NEVER)) return 1;
     return f.rec != null && f.rec.joiners.size() > 0 && f.rec.merged_mask() == 4'hf;
   endfunction
 
@@ -990,7 +1008,7 @@ class crw_ecc_model;
       crw_synset   s;
       longint      lo = f.t_lo();
       longint      hi = f.t_hi();
-      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER || f.rec.absorbed())) continue;
+      if (f.dropped()) continue;
       if (lo + 3 > t || hi + 2 < clr) continue;
       s = find_syn(f);
       if (only_kind(s, CRW_ECC_CLEAN)) continue;
@@ -1105,7 +1123,7 @@ class crw_ecc_model;
       crw_synset   s;
       longint      lo = f.t_lo();
       longint      hi = f.t_hi();
-      if (f.rec != null && (f.rec.gone || lo >= CRW_NEVER || f.rec.absorbed())) continue;
+      if (f.dropped()) continue;
       if (lo + 3 > t || hi + 2 < from) continue;
       s = find_syn(f);
       if (!has_kind(s, k)) continue;

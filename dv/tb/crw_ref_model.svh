@@ -50,6 +50,16 @@ class crw_write;
   crw_write  joiners[$];
   longint    early;
 
+  // fill reads made ahead of the commit: first cycle one may be granted,
+  // and the last one for a store squashed or cut by reset
+  longint    fill_lo = CRW_NEVER;
+  longint    fill_hi = CRW_NEVER;
+  bit        fill_noted;
+
+  function longint fill_from();
+    return (fill_lo < tmin) ? fill_lo : tmin;
+  endfunction
+
   function bit [7:0] byte_at(bit [31:0] addr);
     return data[8*addr[1:0] +: 8];
   endfunction
@@ -861,6 +871,14 @@ class crw_ref_model;
     if (crw_is_store(o.op) && !o.exp_fault) begin
       add_range(hart, o.seq, o.addr, crw_size(o.op), o.sdata, CRW_NEVER, CRW_NEVER, made);
       pending[hart][o.seq] = made;
+
+      // A partial word may be filled from the cycle after acceptance, before
+      // its commit, so its read joins the ECC state now.
+      foreach (made[i]) begin
+        if (made[i].mask == 4'hf) continue;
+        made[i].fill_lo = t + 1;
+        if (ecc.dirty(made[i].waddr)) ecc.add_fill(hart, made[i]);
+      end
     end
     if (crw_is_fence(o.op)) begin
       bit [3:0] pred = (o.op == CRW_OP_FENCE_TSO) ? 4'b0011 : o.pred;
@@ -916,7 +934,7 @@ class crw_ref_model;
     bit [28:0] dwords[$];
     foreach (made[i]) begin
       bit known = 0;
-      made[i].early = t + ((made[i].mask == 4'hf) ? 1 : 3);
+      made[i].early = t + 1;
       foreach (dwords[d]) if (dwords[d] == made[i].waddr[31:3]) known = 1;
       if (!known) dwords.push_back(made[i].waddr[31:3]);
     end
@@ -975,7 +993,11 @@ class crw_ref_model;
     longint s;
     if (pending[hart].first(s)) do if (s >= from_seq) drop.push_back(s); while (pending[hart].next(s));
     foreach (drop[i]) begin
-      for (int k = 0; k < pending[hart][drop[i]].size(); k++) remove_write(pending[hart][drop[i]][k]);
+      for (int k = 0; k < pending[hart][drop[i]].size(); k++) begin
+        crw_write w = pending[hart][drop[i]][k];
+        if (w.fill_lo < CRW_NEVER) w.fill_hi = crw_log::now;
+        remove_write(w);
+      end
       pending[hart].delete(drop[i]);
     end
     for (int i = fences[hart].size() - 1; i >= 0; i--) if (fences[hart][i].seq >= from_seq) fences[hart].delete(i);
@@ -1233,14 +1255,15 @@ class crw_ref_model;
     rec.ecc_what = what;
     if (what != CRW_EV_WHOLE && ecc.dirty(rec.waddr)) begin
       bit        exact;
-      crw_synset set = ecc.state(rec.waddr, rec.tmin, CRW_NEVER, exact);
+      crw_synset set = ecc.state(rec.waddr, rec.fill_from(), CRW_NEVER, exact);
       poison = crw_ecc_model::has_kind(set, CRW_ECC_UE);
       ce     = crw_ecc_model::has_kind(set, CRW_ECC_CE);
       known  = 1;
     end
     if (hart >= 0) rec.inj = ecc.offer(hart, rec, poison);
     if (rec.inj != crw_synset'(1) || ecc.dirty(rec.waddr)) ecc_event(rec);
-    if (what == CRW_EV_PART && ecc.dirty(rec.waddr)) ecc.add_fill((rec.agent > 2) ? CRW_DMA : rec.agent, rec, known, ce);
+    if (what == CRW_EV_PART && ecc.dirty(rec.waddr) && !rec.fill_noted)
+      ecc.add_fill((rec.agent > 2) ? CRW_DMA : rec.agent, rec, known, ce);
   endfunction
 
   function void ecc_event(crw_write rec);
@@ -1261,6 +1284,10 @@ class crw_ref_model;
       q = hist[word + b];
       foreach (q[k]) begin
         crw_write w = q[k];
+        if (!done.exists(w.id) && !w.gone && w.tmin >= CRW_NEVER && w.fill_lo < CRW_NEVER && !w.fill_noted) begin
+          done[w.id] = 1;
+          ecc.add_fill(w.agent, w);
+        end
         if (done.exists(w.id) || w.gone || w.tmin >= CRW_NEVER || w.agent == 3) continue;
         if (!w.maybe && w.tmax < t - 2) continue;
         done[w.id] = 1;
@@ -1457,7 +1484,11 @@ class crw_ref_model;
       longint s;
       if (pending[h].first(s)) do drop.push_back(s); while (pending[h].next(s));
       foreach (drop[i]) begin
-        for (int k = 0; k < pending[h][drop[i]].size(); k++) remove_write(pending[h][drop[i]][k]);
+        for (int k = 0; k < pending[h][drop[i]].size(); k++) begin
+          crw_write w = pending[h][drop[i]][k];
+          if (w.fill_lo < CRW_NEVER) w.fill_hi = t + 1;
+          remove_write(w);
+        end
       end
       pending[h].delete();
       fences[h].delete();
