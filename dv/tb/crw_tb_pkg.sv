@@ -42,6 +42,7 @@ package crw_tb_pkg;
   `include "crw_tests_rules.svh"
   `include "crw_tests_ecc.svh"
   `include "crw_tests_closure.svh"
+  `include "crw_tests_pair.svh"
   `include "crw_tests_gate.svh"
 
   // ---------------------------------------------------------------- test selection
@@ -99,6 +100,7 @@ package crw_tb_pkg;
         if (t == null) t = crw_make_test_rules(name, env);
         if (t == null) t = crw_make_test_ecc(name, env);
         if (t == null) t = crw_make_test_closure(name, env);
+        if (t == null) t = crw_make_test_pair(name, env);
         if (t == null) t = crw_make_test_gate(name, env);
         return t;
       end
