@@ -47,6 +47,8 @@ module crw_bxb (
     wr_dwaddr,
     wr_gnt,
     wr_last,
+    wr2_gnt,
+    wr2_dwaddr,
     init_busy,
     inj_armed,
     inj_used,
@@ -55,10 +57,14 @@ module crw_bxb (
     bank_lane,
     bank_agent,
     bank_row,
-    bank_wdata,
-    bank_wmask,
-    bank_func,
+    bank_freg,
+    bank_wsel,
+    bank_wo_data,
+    bank_wo_mask,
+    bank_wo_freg,
+    bank_wo_func,
     bank_inj,
+    bank_hold,
     bank_rdata,
     bank_rue,
     bank_fill_ue
@@ -69,77 +75,83 @@ module crw_bxb (
   `include "crw_ecc.vh"
 
   // verilog_format: off
-  input  wire                                       clk;
-  input  wire                                       rst_ni;
+  input  wire                                                 clk;
+  input  wire                                                 rst_ni;
 
   // ---------------------------------------------------------------- hart load lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]                 ld_valid;
-  input  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0]     ld_waddr;
-  output wire [CRW_NUM_HARTS*2-1:0]                 ld_gnt;
-  output wire [CRW_NUM_HARTS*2-1:0]                 ld_rvalid;
-  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]        ld_rdata;
-  output wire [CRW_NUM_HARTS*2-1:0]                 ld_rue;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           ld_valid;
+  input  wire [CRW_NUM_HARTS*2*CRW_WADDR_W-1:0]               ld_waddr;
+  output wire [CRW_NUM_HARTS*2-1:0]                           ld_gnt;
+  output wire [CRW_NUM_HARTS*2-1:0]                           ld_rvalid;
+  output wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]                  ld_rdata;
+  output wire [CRW_NUM_HARTS*2-1:0]                           ld_rue;
 
   // ---------------------------------------------------------------- hart store lanes
-  input  wire [CRW_NUM_HARTS*2-1:0]                 st_valid;
-  input  wire [CRW_NUM_HARTS-1:0]                   st_atom;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]      st_dwaddr;
-  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]        st_wdata;
-  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]      st_wmask;
-  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]        st_kind;
-  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]      st_func;
-  input  wire [CRW_NUM_HARTS-1:0]                   st_full;
-  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0]    pf_valid;
-  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
-  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
-  output wire [CRW_NUM_HARTS*2-1:0]                 st_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                   st_held;
-  output wire [CRW_NUM_HARTS-1:0]                   st_rvalid;
-  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]          st_rdata;
-  output wire [CRW_NUM_HARTS-1:0]                   st_rue;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           st_valid;
+  input  wire [CRW_NUM_HARTS-1:0]                             st_atom;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]                st_dwaddr;
+  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]                  st_wdata;
+  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]                st_wmask;
+  input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]                  st_kind;
+  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]                st_func;
+  input  wire [CRW_NUM_HARTS-1:0]                             st_full;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0]              pf_valid;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0]   pf_dwaddr;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0]   pf_wmask;
+  output wire [CRW_NUM_HARTS*2-1:0]                           st_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                             st_held;
+  output wire [CRW_NUM_HARTS-1:0]                             st_rvalid;
+  output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]                    st_rdata;
+  output wire [CRW_NUM_HARTS-1:0]                             st_rue;
 
   // ---------------------------------------------------------------- DMA lane
-  input  wire [CRW_DW_WORDS-1:0]                    dma_valid;
-  input  wire                                       dma_we;
-  input  wire [CRW_DWADDR_W-1:0]                    dma_dwaddr;
-  input  wire [2*CRW_XLEN-1:0]                      dma_wdata;
-  input  wire [CRW_DW_BYTES-1:0]                    dma_wstrb;
-  output wire [CRW_DW_WORDS-1:0]                    dma_gnt;
-  output wire [CRW_DW_WORDS-1:0]                    dma_poison;
-  output wire [CRW_DW_WORDS-1:0]                    dma_rvalid;
-  output wire [2*CRW_XLEN-1:0]                      dma_rdata;
-  output wire [CRW_DW_WORDS-1:0]                    dma_rue;
+  input  wire [CRW_DW_WORDS-1:0]                              dma_valid;
+  input  wire                                                 dma_we;
+  input  wire [CRW_DWADDR_W-1:0]                              dma_dwaddr;
+  input  wire [2*CRW_XLEN-1:0]                                dma_wdata;
+  input  wire [CRW_DW_BYTES-1:0]                              dma_wstrb;
+  output wire [CRW_DW_WORDS-1:0]                              dma_gnt;
+  output wire [CRW_DW_WORDS-1:0]                              dma_poison;
+  output wire [CRW_DW_WORDS-1:0]                              dma_rvalid;
+  output wire [2*CRW_XLEN-1:0]                                dma_rdata;
+  output wire [CRW_DW_WORDS-1:0]                              dma_rue;
 
   // ---------------------------------------------------------------- reservations and guards
-  input  wire [CRW_NUM_HARTS-1:0]                   sc_ok;
-  input  wire [CRW_NUM_HARTS-1:0]                   guard_valid;
-  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]      guard_dwaddr;
-  output wire [CRW_NUM_HARTS-1:0]                   lr_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                   sc_gnt;
-  output wire [CRW_NUM_HARTS-1:0]                   lr_ue;
-  output wire [CRW_NUM_AGENTS-1:0]                  wr_valid;
-  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]     wr_dwaddr;
-  output wire [CRW_NUM_AGENTS-1:0]                  wr_gnt;
-  output wire [CRW_NUM_AGENTS-1:0]                  wr_last;
+  input  wire [CRW_NUM_HARTS-1:0]                             sc_ok;
+  input  wire [CRW_NUM_HARTS-1:0]                             guard_valid;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]                guard_dwaddr;
+  output wire [CRW_NUM_HARTS-1:0]                             lr_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                             sc_gnt;
+  output wire [CRW_NUM_HARTS-1:0]                             lr_ue;
+  output wire [CRW_NUM_AGENTS-1:0]                            wr_valid;
+  output wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0]               wr_dwaddr;
+  output wire [CRW_NUM_AGENTS-1:0]                            wr_gnt;
+  output wire [CRW_NUM_AGENTS-1:0]                            wr_last;
+  output wire [CRW_NUM_HARTS-1:0]                             wr2_gnt;
+  output wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]                wr2_dwaddr;
 
   // ---------------------------------------------------------------- initialization and injection
-  input  wire                                       init_busy;
-  input  wire [CRW_NUM_HARTS-1:0]                   inj_armed;
-  output wire [CRW_NUM_HARTS-1:0]                   inj_used;
+  input  wire                                                 init_busy;
+  input  wire [CRW_NUM_HARTS-1:0]                             inj_armed;
+  output wire [CRW_NUM_HARTS-1:0]                             inj_used;
 
   // ---------------------------------------------------------------- banks
-  output wire [CRW_NUM_BANKS-1:0]                   bank_req;
-  output wire [CRW_NUM_BANKS*CRW_BOP_W-1:0]         bank_op;
-  output wire [CRW_NUM_BANKS*CRW_LANE_W-1:0]        bank_lane;
-  output wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0]   bank_agent;
-  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]         bank_row;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]          bank_wdata;
-  output wire [CRW_NUM_BANKS*CRW_WORD_BYTES-1:0]    bank_wmask;
-  output wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]      bank_func;
-  output wire [CRW_NUM_BANKS-1:0]                   bank_inj;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]          bank_rdata;
-  input  wire [CRW_NUM_BANKS-1:0]                   bank_rue;
-  input  wire [CRW_NUM_BANKS*CRW_NUM_LANES-1:0]     bank_fill_ue;
+  output wire [CRW_NUM_BANKS-1:0]                             bank_req;
+  output wire [CRW_NUM_BANKS*CRW_BOP_W-1:0]                   bank_op;
+  output wire [CRW_NUM_BANKS*CRW_LANE_W-1:0]                  bank_lane;
+  output wire [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0]             bank_agent;
+  output wire [CRW_NUM_BANKS*CRW_ROW_W-1:0]                   bank_row;
+  output wire [CRW_NUM_BANKS*CRW_FREG_W-1:0]                  bank_freg;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC-1:0]                bank_wsel;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_XLEN-1:0]       bank_wo_data;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_WORD_BYTES-1:0] bank_wo_mask;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0]     bank_wo_freg;
+  output wire [CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  bank_wo_func;
+  output wire [CRW_NUM_BANKS-1:0]                             bank_inj;
+  output wire [CRW_NUM_BANKS-1:0]                             bank_hold;
+  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]                    bank_rdata;
+  input  wire [CRW_NUM_BANKS-1:0]                             bank_rue;
+  input  wire [CRW_NUM_BANKS*CRW_NUM_FREGS-1:0]               bank_fill_ue;
   // verilog_format: on
 
   // ---------------------------------------------------------------- return codes
@@ -237,7 +249,7 @@ module crw_bxb (
         whole         = &dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
       end
       fill = write & (amo | ~whole);
-      ue   = bank_fill_ue[{pair, e[0]}*CRW_NUM_LANES+l];
+      ue   = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+l*CRW_FILL_REGS];
 
       // A filled half is always written as a MERGE, so that its fill register
       // is freed, also when a later store merged at commit made it whole.
@@ -530,15 +542,73 @@ module crw_bxb (
 
   assign inj_used = inj_used_d;
 
+  // ---------------------------------------------------------------- write offers
+  // Every source offers its word at each bank of its parity, granted or not,
+  // so that the bank can encode all of them while the arbitration runs.
+  function automatic [CRW_FREG_W-1:0] hart_freg;
+    input integer hart;
+    integer index;
+    begin
+      index     = hart * CRW_FILL_REGS;
+      hart_freg = index[CRW_FREG_W-1:0];
+    end
+  endfunction
+
+  function automatic is_write_op;
+    input [CRW_BOP_W-1:0] op;
+    begin
+      is_write_op = (op == CRW_BOP_WRITE) || (op == CRW_BOP_MERGE) || (op == CRW_BOP_AMO);
+    end
+  endfunction
+
+  reg [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_XLEN-1:0]       wo_data;
+  reg [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_WORD_BYTES-1:0] wo_mask;
+  reg [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0]     wo_freg;
+  reg [CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  wo_func;
+
+  always @* begin : p_write_offer
+    integer b;
+    integer h;
+    integer s;
+    integer e;
+    wo_data = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_XLEN{1'b0}};
+    wo_mask = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_WORD_BYTES{1'b0}};
+    wo_freg = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_FREG_W{1'b0}};
+    wo_func = {CRW_NUM_BANKS * CRW_NUM_HARTS * CRW_AMO_FN_W{1'b0}};
+    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+      e = b % 2;
+      for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+        s = b * CRW_NUM_WSRC + h * 2;
+        wo_data[s*CRW_XLEN+:CRW_XLEN] = st_wdata[(h*2+e)*CRW_XLEN+:CRW_XLEN];
+        wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
+            st_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
+        wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h);
+        wo_func[(b*CRW_NUM_HARTS+h)*CRW_AMO_FN_W+:CRW_AMO_FN_W] =
+            st_func[h*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+      end
+      s = b * CRW_NUM_WSRC + CRW_WSRC_DMA;
+      wo_data[s*CRW_XLEN+:CRW_XLEN] = dma_wdata[e*CRW_XLEN+:CRW_XLEN];
+      wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] = dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
+      wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
+    end
+  end
+
+  assign bank_wo_data = wo_data;
+  assign bank_wo_mask = wo_mask;
+  assign bank_wo_freg = wo_freg;
+  assign bank_wo_func = wo_func;
+  assign bank_hold    = {CRW_NUM_BANKS{1'b0}};
+  assign wr2_gnt      = {CRW_NUM_HARTS{1'b0}};
+  assign wr2_dwaddr   = {CRW_NUM_HARTS * CRW_DWADDR_W{1'b0}};
+
   // ---------------------------------------------------------------- bank requests
   reg [                CRW_NUM_BANKS-1:0] bank_req_d;
   reg [      CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op_d;
   reg [     CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane_d;
   reg [CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent_d;
   reg [      CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row_d;
-  reg [       CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata_d;
-  reg [ CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask_d;
-  reg [   CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func_d;
+  reg [     CRW_NUM_BANKS*CRW_FREG_W-1:0] bank_freg_d;
+  reg [   CRW_NUM_BANKS*CRW_NUM_WSRC-1:0] bank_wsel_d;
   reg [                CRW_NUM_BANKS-1:0] bank_inj_d;
   reg [                CRW_NUM_BANKS-1:0] ret_valid_d;
   reg [          CRW_NUM_BANKS*RET_W-1:0] ret_code_d;
@@ -554,9 +624,8 @@ module crw_bxb (
     bank_lane_d  = {CRW_NUM_BANKS * CRW_LANE_W{1'b0}};
     bank_agent_d = {CRW_NUM_BANKS * CRW_ERR_AGENT_W{1'b0}};
     bank_row_d   = {CRW_NUM_BANKS * CRW_ROW_W{1'b0}};
-    bank_wdata_d = {CRW_NUM_BANKS * CRW_XLEN{1'b0}};
-    bank_wmask_d = {CRW_NUM_BANKS * CRW_WORD_BYTES{1'b0}};
-    bank_func_d  = {CRW_NUM_BANKS * CRW_AMO_FN_W{1'b0}};
+    bank_freg_d  = {CRW_NUM_BANKS * CRW_FREG_W{1'b0}};
+    bank_wsel_d  = {CRW_NUM_BANKS * CRW_NUM_WSRC{1'b0}};
     bank_inj_d   = {CRW_NUM_BANKS{1'b0}};
     ret_valid_d  = {CRW_NUM_BANKS{1'b0}};
     ret_code_d   = {CRW_NUM_BANKS * RET_W{1'b0}};
@@ -587,6 +656,7 @@ module crw_bxb (
           bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
           bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
           bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = pf_row[h*CRW_NUM_BANKS+b];
+          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h);
         end
 
         // hart store-lane half
@@ -596,10 +666,8 @@ module crw_bxb (
           bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
           bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
           bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
-          bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = st_wdata[i*CRW_XLEN+:CRW_XLEN];
-          bank_wmask_d[b*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
-              st_wmask[h*CRW_DW_BYTES+(b%2)*HALF_BYTES+:HALF_BYTES];
-          bank_func_d[b*CRW_AMO_FN_W+:CRW_AMO_FN_W] = st_func[h*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h);
+          bank_wsel_d[b*CRW_NUM_WSRC+h*2] = bank_req_d[b] & is_write_op(op);
           bank_inj_d[b] = inj_half[i];
           ret_valid_d[b] = op == CRW_BOP_READ || op == CRW_BOP_AMO;
           ret_code_d[b*RET_W+:RET_W] = RET_ST + h[RET_W-1:0];
@@ -616,8 +684,8 @@ module crw_bxb (
         bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = CRW_AGENT_DMA[CRW_LANE_W-1:0];
         bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = CRW_ERR_DMA;
         bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = dma_dwaddr[PAIR_W+:CRW_ROW_W];
-        bank_wdata_d[b*CRW_XLEN+:CRW_XLEN] = dma_wdata[(b%2)*CRW_XLEN+:CRW_XLEN];
-        bank_wmask_d[b*CRW_WORD_BYTES+:CRW_WORD_BYTES] = dma_wstrb[(b%2)*HALF_BYTES+:HALF_BYTES];
+        bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
+        bank_wsel_d[b*CRW_NUM_WSRC+CRW_WSRC_DMA] = is_write_op(op);
         ret_valid_d[b] = op == CRW_BOP_READ;
         ret_code_d[b*RET_W+:RET_W] = RET_DMA + {2'b00, b[0]};
       end
@@ -629,9 +697,8 @@ module crw_bxb (
   assign bank_lane  = bank_lane_d;
   assign bank_agent = bank_agent_d;
   assign bank_row   = bank_row_d;
-  assign bank_wdata = bank_wdata_d;
-  assign bank_wmask = bank_wmask_d;
-  assign bank_func  = bank_func_d;
+  assign bank_freg  = bank_freg_d;
+  assign bank_wsel  = bank_wsel_d;
   assign bank_inj   = bank_inj_d;
 
   // ---------------------------------------------------------------- fill phases

@@ -261,91 +261,95 @@ module crw_top (
   assign port_open = rst_ni & rst_sync_n;
 
   // ---------------------------------------------------------------- load and store lanes
-  wire [                        CRW_NUM_HARTS*2-1:0] ld_valid;
-  wire [            CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
-  wire [                        CRW_NUM_HARTS*2-1:0] ld_gnt;
-  wire [               CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
-  wire [                        CRW_NUM_HARTS*2-1:0] st_valid;
-  wire [                          CRW_NUM_HARTS-1:0] st_atom;
-  wire [             CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
-  wire [               CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
-  wire [             CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
-  wire [               CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
-  wire [             CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
-  wire [                          CRW_NUM_HARTS-1:0] st_full;
-  wire [                        CRW_NUM_HARTS*2-1:0] st_gnt;
-  wire [                          CRW_NUM_HARTS-1:0] st_held;
-  wire [                 CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
-  wire [                        CRW_NUM_HARTS*2-1:0] ld_rue;
-  wire [                          CRW_NUM_HARTS-1:0] st_rue;
+  wire [                          CRW_NUM_HARTS*2-1:0] ld_valid;
+  wire [              CRW_NUM_HARTS*2*CRW_WADDR_W-1:0] ld_waddr;
+  wire [                          CRW_NUM_HARTS*2-1:0] ld_gnt;
+  wire [                 CRW_NUM_HARTS*2*CRW_XLEN-1:0] ld_rdata;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_valid;
+  wire [                            CRW_NUM_HARTS-1:0] st_atom;
+  wire [               CRW_NUM_HARTS*CRW_DWADDR_W-1:0] st_dwaddr;
+  wire [                 CRW_NUM_HARTS*2*CRW_XLEN-1:0] st_wdata;
+  wire [               CRW_NUM_HARTS*CRW_DW_BYTES-1:0] st_wmask;
+  wire [                 CRW_NUM_HARTS*CRW_KIND_W-1:0] st_kind;
+  wire [               CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] st_func;
+  wire [                            CRW_NUM_HARTS-1:0] st_full;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_gnt;
+  wire [                            CRW_NUM_HARTS-1:0] st_held;
+  wire [                   CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
+  wire [                          CRW_NUM_HARTS*2-1:0] ld_rue;
+  wire [                            CRW_NUM_HARTS-1:0] st_rue;
 
   // ---------------------------------------------------------------- fill-ahead candidates
-  wire [           CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_valid;
-  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
-  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
+  wire [             CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_valid;
+  wire [  CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
+  wire [  CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
 
   // The harts pipeline their own grants, so the return valids of the load and
   // store lanes feed only the bound checkers.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                        CRW_NUM_HARTS*2-1:0] ld_rvalid;
-  wire [                          CRW_NUM_HARTS-1:0] st_rvalid;
+  wire [                          CRW_NUM_HARTS*2-1:0] ld_rvalid;
+  wire [                            CRW_NUM_HARTS-1:0] st_rvalid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------- DMA lane
-  wire [                           CRW_DW_WORDS-1:0] dma_valid;
+  wire [                             CRW_DW_WORDS-1:0] dma_valid;
   wire                                               dma_we;
-  wire [                           CRW_DWADDR_W-1:0] dma_dwaddr;
-  wire [                             2*CRW_XLEN-1:0] dma_wdata;
-  wire [                           CRW_DW_BYTES-1:0] dma_wstrb;
-  wire [                           CRW_DW_WORDS-1:0] dma_gnt;
-  wire [                           CRW_DW_WORDS-1:0] dma_rvalid;
-  wire [                             2*CRW_XLEN-1:0] dma_rdata;
-  wire [                           CRW_DW_WORDS-1:0] dma_rue;
-  wire [                           CRW_DW_WORDS-1:0] dma_poison;
+  wire [                             CRW_DWADDR_W-1:0] dma_dwaddr;
+  wire [                               2*CRW_XLEN-1:0] dma_wdata;
+  wire [                             CRW_DW_BYTES-1:0] dma_wstrb;
+  wire [                             CRW_DW_WORDS-1:0] dma_gnt;
+  wire [                             CRW_DW_WORDS-1:0] dma_rvalid;
+  wire [                               2*CRW_XLEN-1:0] dma_rdata;
+  wire [                             CRW_DW_WORDS-1:0] dma_rue;
+  wire [                             CRW_DW_WORDS-1:0] dma_poison;
 
   // ---------------------------------------------------------------- reservations and guards
-  wire [                          CRW_NUM_HARTS-1:0] sc_ok;
-  wire [                          CRW_NUM_HARTS-1:0] guard_valid;
-  wire [             CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
-  wire [                          CRW_NUM_HARTS-1:0] lr_gnt;
-  wire [                          CRW_NUM_HARTS-1:0] sc_gnt;
-  wire [                         CRW_NUM_AGENTS-1:0] wr_valid;
-  wire [            CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
-  wire [                         CRW_NUM_AGENTS-1:0] wr_gnt;
-  wire [                         CRW_NUM_AGENTS-1:0] wr_last;
-  wire [                          CRW_NUM_HARTS-1:0] lr_ue;
+  wire [                            CRW_NUM_HARTS-1:0] sc_ok;
+  wire [                            CRW_NUM_HARTS-1:0] guard_valid;
+  wire [               CRW_NUM_HARTS*CRW_DWADDR_W-1:0] guard_dwaddr;
+  wire [                            CRW_NUM_HARTS-1:0] lr_gnt;
+  wire [                            CRW_NUM_HARTS-1:0] sc_gnt;
+  wire [                           CRW_NUM_AGENTS-1:0] wr_valid;
+  wire [              CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
+  wire [                           CRW_NUM_AGENTS-1:0] wr_gnt;
+  wire [                           CRW_NUM_AGENTS-1:0] wr_last;
+  wire [                            CRW_NUM_HARTS-1:0] wr2_gnt;
+  wire [               CRW_NUM_HARTS*CRW_DWADDR_W-1:0] wr2_dwaddr;
+  wire [                            CRW_NUM_HARTS-1:0] lr_ue;
 
   // ---------------------------------------------------------------- bank ports
-  wire [                          CRW_NUM_BANKS-1:0] bank_req;
-  wire [                CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op;
-  wire [               CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane;
-  wire [          CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent;
-  wire [                CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
-  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] bank_wdata;
-  wire [           CRW_NUM_BANKS*CRW_WORD_BYTES-1:0] bank_wmask;
-  wire [             CRW_NUM_BANKS*CRW_AMO_FN_W-1:0] bank_func;
-  wire [                          CRW_NUM_BANKS-1:0] bank_inj;
-  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
-  wire [                          CRW_NUM_BANKS-1:0] bank_rue;
-  wire [            CRW_NUM_BANKS*CRW_NUM_LANES-1:0] bank_fill_ue;
-  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] amo_old;
-  wire [                 CRW_NUM_BANKS*CRW_XLEN-1:0] amo_result;
+  wire [                            CRW_NUM_BANKS-1:0] bank_req;
+  wire [                  CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op;
+  wire [                 CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane;
+  wire [            CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] bank_agent;
+  wire [                  CRW_NUM_BANKS*CRW_ROW_W-1:0] bank_row;
+  wire [                 CRW_NUM_BANKS*CRW_FREG_W-1:0] bank_freg;
+  wire [               CRW_NUM_BANKS*CRW_NUM_WSRC-1:0] bank_wsel;
+  wire [      CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_XLEN-1:0] bank_wo_data;
+  wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_WORD_BYTES-1:0] bank_wo_mask;
+  wire [    CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0] bank_wo_freg;
+  wire [ CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] bank_wo_func;
+  wire [                            CRW_NUM_BANKS-1:0] bank_inj;
+  wire [                            CRW_NUM_BANKS-1:0] bank_hold;
+  wire [                   CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
+  wire [                            CRW_NUM_BANKS-1:0] bank_rue;
+  wire [              CRW_NUM_BANKS*CRW_NUM_FREGS-1:0] bank_fill_ue;
 
   // ---------------------------------------------------------------- error correction
-  wire [                          CRW_NUM_BANKS-1:0] err_ce;
-  wire [                          CRW_NUM_BANKS-1:0] err_ue;
-  wire [               CRW_NUM_BANKS*CRW_SYND_W-1:0] err_syndrome;
-  wire [                CRW_NUM_BANKS*CRW_ROW_W-1:0] err_row;
-  wire [          CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] err_agent;
-  wire [                          CRW_NUM_BANKS-1:0] scrub_req;
-  wire [                CRW_NUM_BANKS*CRW_ROW_W-1:0] scrub_row;
-  wire [                          CRW_NUM_BANKS-1:0] scrub_ack;
+  wire [                            CRW_NUM_BANKS-1:0] err_ce;
+  wire [                            CRW_NUM_BANKS-1:0] err_ue;
+  wire [                 CRW_NUM_BANKS*CRW_SYND_W-1:0] err_syndrome;
+  wire [                  CRW_NUM_BANKS*CRW_ROW_W-1:0] err_row;
+  wire [            CRW_NUM_BANKS*CRW_ERR_AGENT_W-1:0] err_agent;
+  wire [                            CRW_NUM_BANKS-1:0] scrub_req;
+  wire [                  CRW_NUM_BANKS*CRW_ROW_W-1:0] scrub_row;
+  wire [                            CRW_NUM_BANKS-1:0] scrub_ack;
   wire                                               init_busy;
-  wire [                              CRW_ROW_W-1:0] init_row;
-  wire [                          CRW_NUM_HARTS-1:0] inj_armed;
-  wire [                 CRW_NUM_HARTS*CRW_CW_W-1:0] inj_flip;
-  wire [                          CRW_NUM_HARTS-1:0] inj_double;
-  wire [                          CRW_NUM_HARTS-1:0] inj_used;
+  wire [                                CRW_ROW_W-1:0] init_row;
+  wire [                            CRW_NUM_HARTS-1:0] inj_armed;
+  wire [                   CRW_NUM_HARTS*CRW_CW_W-1:0] inj_flip;
+  wire [                            CRW_NUM_HARTS-1:0] inj_double;
+  wire [                            CRW_NUM_HARTS-1:0] inj_used;
 
   // ---------------------------------------------------------------- unit ready and valid
   wire                                               hart0_req_ready;
@@ -367,14 +371,14 @@ module crw_top (
   // PMP. Each side answers only its own requests, one cycle later.
   wire                                               hart0_csr_ecc;
   wire                                               hart1_csr_ecc;
-  wire [                               CRW_XLEN-1:0] hart0_csr_rsp_rdata;
-  wire [                               CRW_XLEN-1:0] hart1_csr_rsp_rdata;
+  wire [                                 CRW_XLEN-1:0] hart0_csr_rsp_rdata;
+  wire [                                 CRW_XLEN-1:0] hart1_csr_rsp_rdata;
   wire                                               hart0_csr_rsp_error;
   wire                                               hart1_csr_rsp_error;
   wire                                               ecc0_rsp_valid;
   wire                                               ecc1_rsp_valid;
-  wire [                               CRW_XLEN-1:0] ecc0_rsp_rdata;
-  wire [                               CRW_XLEN-1:0] ecc1_rsp_rdata;
+  wire [                                 CRW_XLEN-1:0] ecc0_rsp_rdata;
+  wire [                                 CRW_XLEN-1:0] ecc1_rsp_rdata;
   wire                                               ecc0_rsp_error;
   wire                                               ecc1_rsp_error;
 
@@ -535,6 +539,8 @@ module crw_top (
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
       .wr_last     (wr_last),
+      .wr2_gnt     (wr2_gnt),
+      .wr2_dwaddr  (wr2_dwaddr),
       .lr_ue       (lr_ue),
       .ld_rue      (ld_rue),
       .st_rue      (st_rue),
@@ -548,10 +554,14 @@ module crw_top (
       .bank_lane   (bank_lane),
       .bank_agent  (bank_agent),
       .bank_row    (bank_row),
-      .bank_wdata  (bank_wdata),
-      .bank_wmask  (bank_wmask),
-      .bank_func   (bank_func),
+      .bank_freg   (bank_freg),
+      .bank_wsel   (bank_wsel),
+      .bank_wo_data(bank_wo_data),
+      .bank_wo_mask(bank_wo_mask),
+      .bank_wo_freg(bank_wo_freg),
+      .bank_wo_func(bank_wo_func),
       .bank_inj    (bank_inj),
+      .bank_hold   (bank_hold),
       .bank_rdata  (bank_rdata),
       .bank_rue    (bank_rue),
       .bank_fill_ue(bank_fill_ue)
@@ -569,17 +579,19 @@ module crw_top (
           .lane        (bank_lane[bank*CRW_LANE_W+:CRW_LANE_W]),
           .agent       (bank_agent[bank*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W]),
           .row         (bank_row[bank*CRW_ROW_W+:CRW_ROW_W]),
-          .wdata       (bank_wdata[bank*CRW_XLEN+:CRW_XLEN]),
-          .wmask       (bank_wmask[bank*CRW_WORD_BYTES+:CRW_WORD_BYTES]),
-          .func        (bank_func[bank*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+          .freg        (bank_freg[bank*CRW_FREG_W+:CRW_FREG_W]),
+          .wsel        (bank_wsel[bank*CRW_NUM_WSRC+:CRW_NUM_WSRC]),
+          .wo_data     (bank_wo_data[bank*CRW_NUM_WSRC*CRW_XLEN+:CRW_NUM_WSRC*CRW_XLEN]),
+          .wo_mask     (bank_wo_mask[bank*CRW_NUM_WSRC*CRW_WORD_BYTES+:CRW_NUM_WSRC*CRW_WORD_BYTES]),
+          .wo_freg     (bank_wo_freg[bank*CRW_NUM_WSRC*CRW_FREG_W+:CRW_NUM_WSRC*CRW_FREG_W]),
+          .wo_func     (bank_wo_func[bank*CRW_NUM_HARTS*CRW_AMO_FN_W+:CRW_NUM_HARTS*CRW_AMO_FN_W]),
           .inj         (bank_inj[bank]),
           .inj_flip    (inj_flip),
           .inj_double  (inj_double),
-          .amo_old     (amo_old[bank*CRW_XLEN+:CRW_XLEN]),
-          .amo_result  (amo_result[bank*CRW_XLEN+:CRW_XLEN]),
+          .hold        (bank_hold[bank]),
           .rdata       (bank_rdata[bank*CRW_XLEN+:CRW_XLEN]),
           .rue         (bank_rue[bank]),
-          .fill_ue     (bank_fill_ue[bank*CRW_NUM_LANES+:CRW_NUM_LANES]),
+          .fill_ue     (bank_fill_ue[bank*CRW_NUM_FREGS+:CRW_NUM_FREGS]),
           .scrub_req   (scrub_req[bank]),
           .scrub_row   (scrub_row[bank*CRW_ROW_W+:CRW_ROW_W]),
           .scrub_ack   (scrub_ack[bank]),
@@ -598,10 +610,6 @@ module crw_top (
   crw_amo u_amo (
       .clk         (clk),
       .rst_ni      (rst_sync_n),
-      .amo_old     (amo_old),
-      .amo_operand (bank_wdata),
-      .amo_func    (bank_func),
-      .amo_result  (amo_result),
       .st_valid    (st_valid),
       .st_kind     (st_kind),
       .st_dwaddr   (st_dwaddr),
@@ -612,6 +620,8 @@ module crw_top (
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
       .wr_last     (wr_last),
+      .wr2_gnt     (wr2_gnt),
+      .wr2_dwaddr  (wr2_dwaddr),
       .lr_ue       (lr_ue),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr)

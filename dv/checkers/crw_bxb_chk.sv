@@ -50,7 +50,8 @@ module crw_bxb_chk #(
     input logic [95:0]  bank_row,
     input logic [7:0]   bank_inj,
     input logic [7:0]   bank_rue,
-    input logic [23:0]  bank_fill_ue,
+    input logic [23:0]  bank_freg,
+    input logic [39:0]  bank_fill_ue,
     input logic [1:0]   rr_ptr_q [0:7],
     input logic [5:0]   fill_done_q,
     input logic [5:0]   fill_ripe_q,
@@ -370,7 +371,7 @@ module crw_bxb_chk #(
       a_dma_rue_valid: assert property (dma_rue[e] |-> dma_rvalid[e]);
       a_dma_poison: assert property (
           dma_poison[e] == (dma_gnt[e] && dma_we && bop[half_bank[4+e]] == OP_MERGE &&
-                            bank_fill_ue[half_bank[4+e]*3+2] && dma_wstrb[e*4+:4] != 4'hf));
+                            bank_fill_ue[half_bank[4+e]*5+4] && dma_wstrb[e*4+:4] != 4'hf));
     end
   endgenerate
 
@@ -675,7 +676,7 @@ module crw_bxb_chk #(
           bank_inj[b] |-> bank_req[b] && bank_lane[b*2+:2] != 2'd2
                        && bop[b] inside {OP_WRITE, OP_MERGE, OP_AMO}
                        && inj_armed[bank_lane[b*2]]
-                       && !(bank_fill_ue[b*3+bank_lane[b*2+:2]] &&
+                       && !(bank_fill_ue[b*5+bank_freg[b*3+:3]] &&
                             (bop[b] == OP_AMO || (bop[b] == OP_MERGE &&
                              st_wmask[bank_lane[b*2]*8+(b%2)*4+:4] != 4'hf))));
       a_rr_legal:   assert property (rr_ptr_q[b] <= 2'd2);
@@ -722,7 +723,7 @@ module crw_bxb_chk #(
       logic [2:0] b;
       b = half_bank[i];
       inj_fresh[i] = st_gnt[i] && bank_req[b] && bop[b] != OP_READ &&
-                     !(bank_fill_ue[b*3+i/2] &&
+                     !(bank_fill_ue[b*5+bank_freg[b*3+:3]] &&
                        (bop[b] == OP_AMO || (bop[b] == OP_MERGE && st_wmask[i*4+:4] != 4'hf)));
     end
   end
@@ -807,7 +808,7 @@ module crw_bxb_chk #(
       over_ce[i]     = stored_class[b][0];
       over_ue[i]     = stored_class[b][1];
       fill_ce[i]     = fill_ce_q[b][l];
-      fill_ue[i]     = bank_fill_ue[b*3+l];
+      fill_ue[i]     = bank_fill_ue[b*5+bank_freg[b*3+:3]];
       whole_write[i] = half_write[i] && bank_req[b] && bop[b] == OP_WRITE;
       merge_write[i] = half_write[i] && bank_req[b] && bop[b] == OP_MERGE && half_partial[i];
       amo_write[i]   = half_write[i] && bank_req[b] && bop[b] == OP_AMO;
@@ -924,6 +925,7 @@ bind crw_bxb crw_bxb_chk #(
     .bank_row    (bank_row),
     .bank_inj    (bank_inj),
     .bank_rue    (bank_rue),
+    .bank_freg   (bank_freg),
     .bank_fill_ue(bank_fill_ue),
     .pf_valid    (pf_valid),
     .pf_dwaddr   (pf_dwaddr),
