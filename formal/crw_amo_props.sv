@@ -15,6 +15,8 @@ module crw_amo_props (
     input logic [41:0] wr_dwaddr,
     input logic [2:0]  wr_gnt,
     input logic [2:0]  wr_last,
+    input logic [1:0]  wr2_gnt,
+    input logic [27:0] wr2_dwaddr,
     input logic [1:0]  lr_ue,
     input logic [1:0]  guard_valid,
     input logic [27:0] guard_dwaddr,
@@ -77,6 +79,12 @@ module crw_amo_props (
             valid = 1'b0;
           end
         end
+        // the second write of a pair counts like the head write
+        for (int g = 0; g < 2; g++) begin
+          if (g != h && wr2_gnt[g] && wr2_dwaddr[g*14+:14] == dwaddr) begin
+            valid = 1'b0;
+          end
+        end
         // an LR answering with a UE ends the reservation of its hart
         if (lr_ue[h]) begin
           valid = 1'b0;
@@ -120,7 +128,8 @@ module crw_amo_props (
     end
     for (int g = 0; g < 2; g++) begin
       guard_stays[g] = guard_valid[g] &&
-                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || lr_ue[g] || guard_age_q[g] == 7'd63);
+                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || wr2_gnt[g] || lr_ue[g] ||
+                         guard_age_q[g] == 7'd63);
     end
     for (int h = 0; h < 2; h++) begin
       lr_blocked[h] = 1'b0;
@@ -176,6 +185,7 @@ module crw_amo_props (
                                         guard_dwaddr[h*14+:14] == $past(st_dwaddr[h*14+:14]));
     p_sc_reserved: assert property (sc_ok[h] |-> resv_valid_q[h] &&
                                     resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]);
+    p_end_second:  assert property (wr2_gnt[h] && !lr_gnt[h] |=> !guard_valid[h]);
     p_lr_ue_resv:  assert property (lr_ue[h] && !lr_gnt[h] |=> !dut_resv_valid[h]);
     p_lr_ue_guard: assert property (lr_ue[h] && !lr_gnt[h] |=> !guard_valid[h]);
     p_sc_exact:    assert property (sc_ok[h] == (lane_busy[h] && lane_sc[h] && resv_valid_q[h] &&
@@ -197,6 +207,8 @@ bind crw_amo crw_amo_props u_amo_props (
     .wr_dwaddr     (wr_dwaddr),
     .wr_gnt        (wr_gnt),
     .wr_last       (wr_last),
+    .wr2_gnt       (wr2_gnt),
+    .wr2_dwaddr    (wr2_dwaddr),
     .lr_ue         (lr_ue),
     .guard_valid   (guard_valid),
     .guard_dwaddr  (guard_dwaddr),

@@ -3,48 +3,50 @@
 // ============================================================================
 
 module crw_bank_props (
-    input logic        clk,
-    input logic        rst_ni,
-    input logic        req,
-    input logic [2:0]  op,
-    input logic [1:0]  lane,
-    input logic [1:0]  agent,
-    input logic [11:0] row,
-    input logic [31:0] wdata,
-    input logic [3:0]  wmask,
-    input logic        inj,
-    input logic [77:0] inj_flip,
-    input logic [31:0] amo_old,
-    input logic [31:0] amo_result,
-    input logic [31:0] rdata,
-    input logic        rue,
-    input logic [2:0]  fill_ue,
-    input logic        scrub_req,
-    input logic [11:0] scrub_row,
-    input logic        scrub_ack,
-    input logic        init_valid,
-    input logic [11:0] init_row,
-    input logic        err_ce,
-    input logic        err_ue,
-    input logic [6:0]  err_syndrome,
-    input logic [11:0] err_row,
-    input logic [1:0]  err_agent,
-    input logic        ram_en,
-    input logic        ram_we,
-    input logic [11:0] ram_addr,
-    input logic [38:0] ram_wdata,
-    input logic [38:0] ram_rdata,
-    input logic [31:0] dec_data,
-    input logic        dec_ce,
-    input logic        dec_ue,
-    input logic [6:0]  dec_syndrome,
-    input logic [2:0]  fill_valid_q,
-    input logic [2:0]  fill_ue_q,
-    input logic [35:0] fill_row_q,
-    input logic [95:0] fill_data_q,
-    input logic        wb_valid_q,
-    input logic [11:0] wb_row_q,
-    input logic [31:0] wb_data_q
+    input logic         clk,
+    input logic         rst_ni,
+    input logic         req,
+    input logic [2:0]   op,
+    input logic [1:0]   lane,
+    input logic [1:0]   agent,
+    input logic [11:0]  row,
+    input logic [2:0]   freg,
+    input logic [4:0]   wsel,
+    input logic [159:0] wo_data,
+    input logic [19:0]  wo_mask,
+    input logic [7:0]   wo_func,
+    input logic         inj,
+    input logic [77:0]  inj_flip,
+    input logic         hold,
+    input logic [31:0]  rdata,
+    input logic         rue,
+    input logic [4:0]   fill_ue,
+    input logic         scrub_req,
+    input logic [11:0]  scrub_row,
+    input logic         scrub_ack,
+    input logic         init_valid,
+    input logic [11:0]  init_row,
+    input logic         err_ce,
+    input logic         err_ue,
+    input logic [6:0]   err_syndrome,
+    input logic [11:0]  err_row,
+    input logic [1:0]   err_agent,
+    input logic         ram_en,
+    input logic         ram_we,
+    input logic [11:0]  ram_addr,
+    input logic [38:0]  ram_wdata,
+    input logic [38:0]  ram_rdata,
+    input logic [31:0]  dec_data,
+    input logic         dec_ce,
+    input logic         dec_ue,
+    input logic [6:0]   dec_syndrome,
+    input logic [4:0]   fill_valid_q,
+    input logic [4:0]   fill_ue_q,
+    input logic [59:0]  fill_row_q,
+    input logic [159:0] fill_data_q,
+    input logic         wb_valid_q,
+    input logic [11:0]  wb_row_q,
+    input logic [31:0]  wb_data_q
 );
 
   `include "crw_chk_reset.svh"
@@ -97,12 +99,12 @@ module crw_bank_props (
   // replaced by every macro write to the row. A backdoor change of a held row
   // is not seen by the copy, so tests make none while a fill is outstanding.
   logic        fill_read_q;
-  logic [1:0]  fill_lane_q;
+  logic [2:0]  fill_freg_q;
   logic [11:0] read_row_q;
   logic        any_read_q;
-  logic [2:0]  copy_valid_q;
-  logic [11:0] copy_row_q  [0:2];
-  logic [38:0] copy_word_q [0:2];
+  logic [4:0]  copy_valid_q;
+  logic [11:0] copy_row_q  [0:4];
+  logic [38:0] copy_word_q [0:4];
   logic        wb_copy_valid_q;
   logic [38:0] wb_copy_q;
 
@@ -115,10 +117,10 @@ module crw_bank_props (
     end else begin
       fill_read_q <= is_fill;
       any_read_q  <= is_read || is_fill || scrub_ack;
-      for (int l = 0; l < 3; l++) begin
-        if ((is_merge || is_amo) && lane == 2'(l)) begin
+      for (int l = 0; l < 5; l++) begin
+        if ((is_merge || is_amo) && freg == 3'(l)) begin
           copy_valid_q[l] <= 1'b0;
-        end else if (fill_read_q && fill_lane_q == 2'(l)) begin
+        end else if (fill_read_q && fill_freg_q == 3'(l)) begin
           copy_valid_q[l] <= 1'b1;
           copy_row_q[l]   <= read_row_q;
           copy_word_q[l]  <= (ram_write && ram_addr == read_row_q) ? ram_wdata : ram_rdata;
@@ -138,15 +140,15 @@ module crw_bank_props (
 
   always_ff @(posedge clk) begin
     if (is_read || is_fill || scrub_ack) begin
-      fill_lane_q <= lane;
+      fill_freg_q <= freg;
       read_row_q  <= ram_addr;
     end
   end
 
   // ---------------------------------------------------------------- decoded copies
-  logic [31:0] copy_data     [0:2];
-  logic        copy_ce       [0:2];
-  logic        copy_ue       [0:2];
+  logic [31:0] copy_data     [0:4];
+  logic        copy_ce       [0:4];
+  logic        copy_ue       [0:4];
   logic [31:0] wb_copy_data;
   logic        wb_copy_ce;
   logic        wb_copy_ue;
@@ -155,7 +157,7 @@ module crw_bank_props (
   logic        read_ue;
   logic [6:0]  read_syndrome;
 
-  for (genvar l = 0; l < 3; l++) begin : g_copy
+  for (genvar l = 0; l < 5; l++) begin : g_copy
     crw_ecc_dec u_dec (
         .codeword(copy_word_q[l]),
         .data    (copy_data[l]),
@@ -182,28 +184,54 @@ module crw_bank_props (
   );
 
   // ---------------------------------------------------------------- expected codewords
+  logic [31:0] src_data;
+  logic [3:0]  src_mask;
+  logic [3:0]  src_func;
   logic [31:0] lane_data;
   logic        lane_ue;
   logic [31:0] merged;
+  logic [31:0] amo_result;
   logic [31:0] byte_mask;
   logic [38:0] flip;
-  logic [6:0]  write_check;
   logic [6:0]  merge_check;
   logic [6:0]  amo_check;
   logic [6:0]  wb_check;
   logic        written_ue;
 
   always_comb begin
-    lane_data = lane <= 2'd2 ? copy_data[lane] : 32'd0;
-    lane_ue   = lane <= 2'd2 ? copy_ue[lane] : 1'b0;
-    for (int b = 0; b < 4; b++) begin
-      byte_mask[b*8+:8] = {8{wmask[b]}};
+    src_data = '0;
+    src_mask = '0;
+    for (int s = 0; s < 5; s++) begin
+      if (wsel[s]) begin
+        src_data = wo_data[s*32+:32];
+        src_mask = wo_mask[s*4+:4];
+      end
     end
-    merged = (wdata & byte_mask) | (lane_data & ~byte_mask);
+    src_func  = wo_func[lane[0]*4+:4];
+    lane_data = freg <= 3'd4 ? copy_data[freg] : 32'd0;
+    lane_ue   = freg <= 3'd4 ? copy_ue[freg] : 1'b0;
+    for (int b = 0; b < 4; b++) begin
+      byte_mask[b*8+:8] = {8{src_mask[b]}};
+    end
+    merged = (src_data & byte_mask) | (lane_data & ~byte_mask);
     flip   = (inj && lane < 2'd2) ? inj_flip[lane[0]*39+:39] : 39'd0;
   end
 
-  crw_ecc_enc u_write_enc (.data(wdata),        .check(write_check));
+  // Written from the instruction definitions, not from the design's ALU.
+  always_comb begin
+    case (src_func)
+      4'd1:    amo_result = lane_data + src_data;
+      4'd2:    amo_result = lane_data ^ src_data;
+      4'd3:    amo_result = lane_data & src_data;
+      4'd4:    amo_result = lane_data | src_data;
+      4'd5:    amo_result = ($signed(lane_data) < $signed(src_data)) ? lane_data : src_data;
+      4'd6:    amo_result = ($signed(lane_data) > $signed(src_data)) ? lane_data : src_data;
+      4'd7:    amo_result = (lane_data < src_data) ? lane_data : src_data;
+      4'd8:    amo_result = (lane_data > src_data) ? lane_data : src_data;
+      default: amo_result = src_data;
+    endcase
+  end
+
   crw_ecc_enc u_merge_enc (.data(merged),       .check(merge_check));
   crw_ecc_enc u_amo_enc   (.data(amo_result),   .check(amo_check));
   crw_ecc_enc u_wb_enc    (.data(wb_copy_data), .check(wb_check));
@@ -231,7 +259,7 @@ module crw_bank_props (
   p_decode_ue:    assert property (any_read_q |-> dec_ue == (ref_syndrome != 7'h00 && !ref_match));
   p_decode_data:  assert property (any_read_q |-> dec_ue || dec_data == ref_data);
   p_encode:       assert property (is_write |-> ram_wdata[38:32] ==
-                                                (crw_ecc_ref_check(wdata) ^ flip[38:32]));
+                                                (crw_ecc_ref_check(src_data) ^ flip[38:32]));
 
   // ---------------------------------------------------------------- write-back register
   p_wb_copy:      assert property (wb_valid_q |-> wb_copy_valid_q);
@@ -239,40 +267,42 @@ module crw_bank_props (
   p_wb_data:      assert property (wb_valid_q |-> wb_data_q == wb_copy_data);
 
   // ---------------------------------------------------------------- the fill of a write grant
+  // A MERGE or AMO holds its own row in its register.
   p_write_filled: assert property (is_merge || is_amo
-                                   |-> fill_valid_q[lane] && fill_row_q[lane*12+:12] == row);
+                                   |-> freg <= 3'd4 && fill_valid_q[freg] && fill_row_q[freg*12+:12] == row);
 
   // ---------------------------------------------------------------- one macro cycle per grant
   p_init_write:   assert property (init_valid |-> ram_write && ram_addr == init_row &&
                                                   ram_wdata == 39'd0);
-  p_req_access:   assert property (req && !init_valid && !(is_amo && fill_ue[lane])
+  p_req_access:   assert property (req && !init_valid && !(is_amo && lane_ue)
                                    |-> ram_en && ram_addr == row &&
                                        ram_we == (is_write || is_merge || is_amo));
-  p_amo_ue_quiet: assert property (is_amo && fill_ue[lane] |-> !ram_en);
+  p_amo_ue_quiet: assert property (is_amo && lane_ue |-> !ram_en);
 
   // ---------------------------------------------------------------- idle cycles
-  p_wb_idle:      assert property (wb_valid_q && !req && !init_valid
+  p_wb_idle:      assert property (wb_valid_q && !req && !init_valid && !hold
                                    |-> ram_write && ram_addr == wb_row_q);
-  p_scrub_due:    assert property (scrub_req && !wb_valid_q && !req && !init_valid |-> scrub_ack);
+  p_scrub_due:    assert property (scrub_req && !wb_valid_q && !req && !init_valid && !hold |-> scrub_ack);
+  p_hold_quiet:   assert property (hold && !req && !init_valid |-> !ram_en);
 
   // ---------------------------------------------------------------- scrub reads
-  p_scrub_idle:   assert property (scrub_ack |-> scrub_req && !req && !init_valid && !wb_valid_q &&
+  p_scrub_idle:   assert property (scrub_ack |-> scrub_req && !req && !init_valid && !wb_valid_q && !hold &&
                                                  ram_en && !ram_we && ram_addr == scrub_row);
 
   // ---------------------------------------------------------------- words written
-  p_write_word:   assert property (is_write |-> ram_wdata == ({write_check, wdata} ^ flip));
+  p_write_word:   assert property (is_write |-> ram_wdata == ({merge_check, merged} ^ flip) &&
+                                                merged == src_data);
   // A merge poisons only over an uncorrectable fill and with a partial mask.
   // A mask made whole by a later store replaces the whole word.
-  p_merge_word:   assert property (is_merge && !(lane_ue && wmask != 4'hf)
+  p_merge_word:   assert property (is_merge && !(lane_ue && src_mask != 4'hf)
                                    |-> ram_wdata == ({merge_check, merged} ^ flip));
-  p_merge_poison: assert property (is_merge && lane_ue && wmask != 4'hf
-                                   |-> written_ue && ((ram_wdata[31:0] ^ wdata) & byte_mask) == 0);
-  p_amo_old:      assert property (is_amo && !lane_ue |-> amo_old == lane_data);
+  p_merge_poison: assert property (is_merge && lane_ue && src_mask != 4'hf
+                                   |-> written_ue && ((ram_wdata[31:0] ^ src_data) & byte_mask) == 0);
   p_amo_word:     assert property (is_amo && !lane_ue
                                    |-> ram_write && ram_wdata == ({amo_check, amo_result} ^ flip));
   p_amo_no_write: assert property (is_amo && lane_ue |-> !ram_write);
   p_wb_word:      assert property (ram_write && !req && !init_valid
-                                   |-> wb_valid_q && ram_addr == wb_row_q &&
+                                   |-> wb_valid_q && !hold && ram_addr == wb_row_q &&
                                        ram_wdata == {wb_check, wb_copy_data});
 
   // ---------------------------------------------------------------- results two cycles after the grant
@@ -288,7 +318,7 @@ module crw_bank_props (
   p_amo_ue:       assert property (is_amo |=> ##1 rue == $past(lane_ue, 2));
   p_amo_data:     assert property (is_amo |=> ##1 rue || rdata == $past(lane_data, 2));
 
-  for (genvar l = 0; l < 3; l++) begin : g_lane
+  for (genvar l = 0; l < 5; l++) begin : g_lane
     // ---------------------------------------------------------------- fill registers
     p_fill_copy: assert property (fill_valid_q[l] |-> copy_valid_q[l] &&
                                                       fill_row_q[l*12+:12] == copy_row_q[l]);
@@ -308,12 +338,14 @@ bind crw_bank crw_bank_props u_bank_props (
     .lane        (lane),
     .agent       (agent),
     .row         (row),
-    .wdata       (wdata),
-    .wmask       (wmask),
+    .freg        (freg),
+    .wsel        (wsel),
+    .wo_data     (wo_data),
+    .wo_mask     (wo_mask),
+    .wo_func     (wo_func),
     .inj         (inj),
     .inj_flip    (inj_flip),
-    .amo_old     (amo_old),
-    .amo_result  (amo_result),
+    .hold        (hold),
     .rdata       (rdata),
     .rue         (rue),
     .fill_ue     (fill_ue),

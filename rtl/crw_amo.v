@@ -1,14 +1,10 @@
 // ============================================================================
-// crw_amo.v : AMO ALUs, reservations and LR/SC guard
+// crw_amo.v : LR/SC reservations and guard
 // ============================================================================
 
 module crw_amo (
     clk,
     rst_ni,
-    amo_old,
-    amo_operand,
-    amo_func,
-    amo_result,
     st_valid,
     st_kind,
     st_dwaddr,
@@ -19,6 +15,8 @@ module crw_amo (
     wr_dwaddr,
     wr_gnt,
     wr_last,
+    wr2_gnt,
+    wr2_dwaddr,
     lr_ue,
     guard_valid,
     guard_dwaddr
@@ -30,12 +28,6 @@ module crw_amo (
   // verilog_format: off
   input  wire                                   clk;
   input  wire                                   rst_ni;
-
-  // ---------------------------------------------------------------- bank ALUs
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      amo_old;
-  input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      amo_operand;
-  input  wire [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  amo_func;
-  output wire [CRW_NUM_BANKS*CRW_XLEN-1:0]      amo_result;
 
   // ---------------------------------------------------------------- store lanes
   input  wire [CRW_NUM_HARTS*2-1:0]             st_valid;
@@ -50,6 +42,8 @@ module crw_amo (
   input  wire [CRW_NUM_AGENTS*CRW_DWADDR_W-1:0] wr_dwaddr;
   input  wire [CRW_NUM_AGENTS-1:0]              wr_gnt;
   input  wire [CRW_NUM_AGENTS-1:0]              wr_last;
+  input  wire [CRW_NUM_HARTS-1:0]               wr2_gnt;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]  wr2_dwaddr;
   input  wire [CRW_NUM_HARTS-1:0]               lr_ue;
 
   // ---------------------------------------------------------------- guards
@@ -64,64 +58,23 @@ module crw_amo (
 
   localparam [CNT_W-1:0] GUARD_LOAD = CRW_GUARD_CYCLES[CNT_W-1:0] - 1'b1;
 
-  integer h;
-  integer g;
-  integer a;
-
-  // ==========================================================================
-  // Bank ALUs
-  // ==========================================================================
-
-  // The old value comes from the fill register of the bank, so the path runs
-  // from registers through the ALU and the bank's encoder to the macro input.
-  // The low 31 bits are compared once and the sign bits are folded in after,
-  // so the signed and unsigned compares share one comparator.
-  genvar b;
-  generate
-    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin : g_alu
-      wire [CRW_XLEN-1:0] old_value = amo_old[b*CRW_XLEN+:CRW_XLEN];
-      wire [CRW_XLEN-1:0] operand = amo_operand[b*CRW_XLEN+:CRW_XLEN];
-      wire [CRW_AMO_FN_W-1:0] func = amo_func[b*CRW_AMO_FN_W+:CRW_AMO_FN_W];
-
-      wire [CRW_XLEN-1:0] sum = old_value + operand;
-      wire low_less = old_value[CRW_XLEN-2:0] < operand[CRW_XLEN-2:0];
-      wire same_sign = old_value[CRW_XLEN-1] ~^ operand[CRW_XLEN-1];
-      wire less_signed = (old_value[CRW_XLEN-1] & ~operand[CRW_XLEN-1]) | (same_sign & low_less);
-      wire less_unsigned = (~old_value[CRW_XLEN-1] & operand[CRW_XLEN-1]) | (same_sign & low_less);
-
-      reg [CRW_XLEN-1:0] result;
-
-      always @* begin
-        case (func)
-          CRW_AMO_ADD:  result = sum;
-          CRW_AMO_XOR:  result = old_value ^ operand;
-          CRW_AMO_AND:  result = old_value & operand;
-          CRW_AMO_OR:   result = old_value | operand;
-          CRW_AMO_MIN:  result = less_signed ? old_value : operand;
-          CRW_AMO_MAX:  result = less_signed ? operand : old_value;
-          CRW_AMO_MINU: result = less_unsigned ? old_value : operand;
-          CRW_AMO_MAXU: result = less_unsigned ? operand : old_value;
-          default:      result = operand;
-        endcase
-      end
-
-      assign amo_result[b*CRW_XLEN+:CRW_XLEN] = result;
-    end
-  endgenerate
+  integer                      h;
+  integer                      g;
+  integer                      a;
 
   // ==========================================================================
   // Reservations
   // ==========================================================================
 
-  reg [         HARTS-1:0] resv_valid_q;
-  reg [      HARTS*DW-1:0] resv_dwaddr_q;
-  reg [         HARTS-1:0] resv_valid_d;
-  reg [      HARTS*DW-1:0] resv_dwaddr_d;
+  reg     [         HARTS-1:0] resv_valid_q;
+  reg     [      HARTS*DW-1:0] resv_dwaddr_q;
+  reg     [         HARTS-1:0] resv_valid_d;
+  reg     [      HARTS*DW-1:0] resv_dwaddr_d;
 
-  reg [         HARTS-1:0] lane_busy;
-  reg [         HARTS-1:0] lane_sc;
-  reg [         HARTS-1:0] resv_match;
-  reg [CRW_NUM_AGENTS-1:0] write_done;
+  reg     [         HARTS-1:0] lane_busy;
+  reg     [         HARTS-1:0] lane_sc;
+  reg     [         HARTS-1:0] resv_match;
+  reg     [CRW_NUM_AGENTS-1:0] write_done;
 
   // ---------------------------------------------------------------- store lane decode
   always @* begin
@@ -153,6 +106,9 @@ module crw_amo (
   // touches the other word of the granule, because the LR holds its own bank.
   // Ordering it after the LR instead lets another agent that writes the
   // granule every cycle break every reservation before the guard can act.
+  // The second store of a pair is a plain store granted with the head, so
+  // both writes of the other hart are ordered before an LR and after an SC
+  // of the same cycle, and either one breaks the reservation.
   // An LR that read an uncorrectable word answers with a fault, so its
   // reservation and its guard end in the response cycle (lr_ue).
   always @* begin
@@ -161,6 +117,11 @@ module crw_amo (
     for (h = 0; h < HARTS; h = h + 1) begin
       for (a = 0; a < CRW_NUM_AGENTS; a = a + 1) begin
         if (a != h && write_done[a] && wr_dwaddr[a*DW+:DW] == resv_dwaddr_q[h*DW+:DW]) begin
+          resv_valid_d[h] = 1'b0;
+        end
+      end
+      for (g = 0; g < HARTS; g = g + 1) begin
+        if (g != h && wr2_gnt[g] && wr2_dwaddr[g*DW+:DW] == resv_dwaddr_q[h*DW+:DW]) begin
           resv_valid_d[h] = 1'b0;
         end
       end
@@ -212,7 +173,7 @@ module crw_amo (
   always @* begin
     for (h = 0; h < HARTS; h = h + 1) begin
       guard_end[h]   = guard_on_q[h]
-                       & (sc_gnt[h] | lr_gnt[h] | wr_gnt[h] | lr_ue[h]
+                       & (sc_gnt[h] | lr_gnt[h] | wr_gnt[h] | wr2_gnt[h] | lr_ue[h]
                           | (guard_count_q[h*CNT_W+:CNT_W] == {CNT_W{1'b0}}));
       guard_stays[h] = guard_on_q[h] & ~guard_end[h];
     end

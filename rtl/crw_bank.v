@@ -10,14 +10,16 @@ module crw_bank (
     lane,
     agent,
     row,
-    wdata,
-    wmask,
-    func,
+    freg,
+    wsel,
+    wo_data,
+    wo_mask,
+    wo_freg,
+    wo_func,
     inj,
     inj_flip,
     inj_double,
-    amo_old,
-    amo_result,
+    hold,
     rdata,
     rue,
     fill_ue,
@@ -38,164 +40,247 @@ module crw_bank (
   `include "crw_ecc.vh"
 
   // verilog_format: off
-  input  wire                                clk;
-  input  wire                                rst_ni;
+  input  wire                                        clk;
+  input  wire                                        rst_ni;
 
-  // ---------------------------------------------------------------- request
-  input  wire                                req;
-  input  wire [CRW_BOP_W-1:0]                op;
-  input  wire [CRW_LANE_W-1:0]               lane;
-  input  wire [CRW_ERR_AGENT_W-1:0]          agent;
-  input  wire [CRW_ROW_W-1:0]                row;
-  input  wire [CRW_XLEN-1:0]                 wdata;
-  input  wire [CRW_WORD_BYTES-1:0]           wmask;
-  // The AMO function reaches the ALU in crw_amo straight from the crossbar.
+  // ---------------------------------------------------------------- grant
+  input  wire                                        req;
+  input  wire [CRW_BOP_W-1:0]                        op;
+  input  wire [CRW_LANE_W-1:0]                       lane;
+  input  wire [CRW_ERR_AGENT_W-1:0]                  agent;
+  input  wire [CRW_ROW_W-1:0]                        row;
+  input  wire [CRW_FREG_W-1:0]                       freg;
+  input  wire [CRW_NUM_WSRC-1:0]                     wsel;
+
+  // ---------------------------------------------------------------- write offers
+  input  wire [CRW_NUM_WSRC*CRW_XLEN-1:0]            wo_data;
+  input  wire [CRW_NUM_WSRC*CRW_WORD_BYTES-1:0]      wo_mask;
+  // A hart source merges over one of its own two registers and the DMA
+  // source over the DMA register, so only bit 0 of a hart's index is read.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [CRW_AMO_FN_W-1:0]             func;
+  input  wire [CRW_NUM_WSRC*CRW_FREG_W-1:0]          wo_freg;
   /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]       wo_func;
 
   // ---------------------------------------------------------------- injection
-  input  wire                                inj;
-  input  wire [CRW_NUM_HARTS*CRW_CW_W-1:0]   inj_flip;
-  input  wire [CRW_NUM_HARTS-1:0]            inj_double;
+  input  wire                                        inj;
+  input  wire [CRW_NUM_HARTS*CRW_CW_W-1:0]           inj_flip;
+  input  wire [CRW_NUM_HARTS-1:0]                    inj_double;
 
-  // ---------------------------------------------------------------- AMO ALU
-  output wire [CRW_XLEN-1:0]                 amo_old;
-  input  wire [CRW_XLEN-1:0]                 amo_result;
+  // ---------------------------------------------------------------- idle-cycle hold
+  input  wire                                        hold;
 
   // ---------------------------------------------------------------- returns
-  output wire [CRW_XLEN-1:0]                 rdata;
-  output wire                                rue;
-  output wire [CRW_NUM_LANES-1:0]            fill_ue;
+  output wire [CRW_XLEN-1:0]                         rdata;
+  output wire                                        rue;
+  output wire [CRW_NUM_FREGS-1:0]                    fill_ue;
 
   // ---------------------------------------------------------------- scrubber and initialization
-  input  wire                                scrub_req;
-  input  wire [CRW_ROW_W-1:0]                scrub_row;
-  output wire                                scrub_ack;
-  input  wire                                init_valid;
-  input  wire [CRW_ROW_W-1:0]                init_row;
+  input  wire                                        scrub_req;
+  input  wire [CRW_ROW_W-1:0]                        scrub_row;
+  output wire                                        scrub_ack;
+  input  wire                                        init_valid;
+  input  wire [CRW_ROW_W-1:0]                        init_row;
 
   // ---------------------------------------------------------------- error event
-  output wire                                err_ce;
-  output wire                                err_ue;
-  output wire [CRW_SYND_W-1:0]               err_syndrome;
-  output wire [CRW_ROW_W-1:0]                err_row;
-  output wire [CRW_ERR_AGENT_W-1:0]          err_agent;
+  output wire                                        err_ce;
+  output wire                                        err_ue;
+  output wire [CRW_SYND_W-1:0]                       err_syndrome;
+  output wire [CRW_ROW_W-1:0]                        err_row;
+  output wire [CRW_ERR_AGENT_W-1:0]                  err_agent;
   // verilog_format: on
 
-  integer                               k;
+  localparam integer NF = CRW_NUM_FREGS;
+  localparam integer NS = CRW_NUM_WSRC;
+  localparam integer XW = CRW_XLEN;
+  localparam integer CW = CRW_CW_W;
+  localparam integer FW = CRW_FREG_W;
+
+  integer                    k;
+  integer                    s;
 
   // ---------------------------------------------------------------- state
-  reg     [          CRW_NUM_LANES-1:0] fill_valid_q;
-  reg     [          CRW_NUM_LANES-1:0] fill_ue_q;
-  reg     [CRW_NUM_LANES*CRW_ROW_W-1:0] fill_row_q;
-  reg     [ CRW_NUM_LANES*CRW_XLEN-1:0] fill_data_q;
+  reg     [          NF-1:0] fill_valid_q;
+  reg     [          NF-1:0] fill_ue_q;
+  reg     [NF*CRW_ROW_W-1:0] fill_row_q;
+  reg     [       NF*XW-1:0] fill_data_q;
 
-  reg                                   wb_valid_q;
-  reg     [              CRW_ROW_W-1:0] wb_row_q;
-  reg     [               CRW_XLEN-1:0] wb_data_q;
+  reg                        wb_valid_q;
+  reg     [   CRW_ROW_W-1:0] wb_row_q;
+  reg     [          XW-1:0] wb_data_q;
 
   // ---------------------------------------------------------------- request decode
-  wire                                  agent_go = req & ~init_valid;
-  wire                                  is_read = (op == CRW_BOP_READ);
-  wire                                  is_fill = (op == CRW_BOP_FILL);
-  wire                                  is_write = (op == CRW_BOP_WRITE);
-  wire                                  is_merge = (op == CRW_BOP_MERGE);
-  wire                                  is_amo = (op == CRW_BOP_AMO);
+  wire                       agent_go = req & ~init_valid;
+  wire                       is_read = (op == CRW_BOP_READ);
+  wire                       is_fill = (op == CRW_BOP_FILL);
+  wire                       is_write = (op == CRW_BOP_WRITE);
+  wire                       is_merge = (op == CRW_BOP_MERGE);
+  wire                       is_amo = (op == CRW_BOP_AMO);
 
-  // ---------------------------------------------------------------- fill register of the lane
-  reg     [               CRW_XLEN-1:0] lane_data;
-  reg                                   lane_ue;
-  reg     [          CRW_NUM_LANES-1:0] lane_hit;
+  // ==========================================================================
+  // Offered codewords
+  // ==========================================================================
+
+  // Every source is merged and encoded from registers before the grant is
+  // known. The grant only selects among the finished codewords.
+  reg     [       NS*XW-1:0] src_old;
+  reg     [          NS-1:0] src_ue;
+  reg     [       NS*XW-1:0] src_merged;
+  reg     [          NS-1:0] src_whole;
+  reg     [          XW-1:0] old_word;
 
   always @(*) begin
-    lane_data = {CRW_XLEN{1'b0}};
-    lane_ue   = 1'b0;
-    for (k = 0; k < CRW_NUM_LANES; k = k + 1) begin
-      lane_hit[k] = (lane == k[CRW_LANE_W-1:0]);
-      if (lane_hit[k]) begin
-        lane_data = fill_data_q[k*CRW_XLEN+:CRW_XLEN];
-        lane_ue   = fill_ue_q[k];
+    for (s = 0; s < NS; s = s + 1) begin
+      if (s == CRW_WSRC_DMA) begin
+        old_word  = fill_data_q[CRW_FREG_DMA*XW+:XW];
+        src_ue[s] = fill_ue_q[CRW_FREG_DMA];
+      end else if (wo_freg[s*FW]) begin
+        old_word  = fill_data_q[((s/2)*2+1)*XW+:XW];
+        src_ue[s] = fill_ue_q[(s/2)*2+1];
+      end else begin
+        old_word  = fill_data_q[((s/2)*2)*XW+:XW];
+        src_ue[s] = fill_ue_q[(s/2)*2];
       end
+      src_old[s*XW+:XW] = old_word;
+      for (k = 0; k < CRW_WORD_BYTES; k = k + 1) begin
+        src_merged[s*XW+k*8+:8] = wo_mask[s*CRW_WORD_BYTES+k] ? wo_data[s*XW+k*8+:8] : old_word[k*8+:8];
+      end
+      src_whole[s] = &wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES];
     end
   end
 
-  assign amo_old = lane_data;
+  // ---------------------------------------------------------------- merge encoders
+  wire [NS*CRW_CHECK_W-1:0] src_check;
 
-  // ---------------------------------------------------------------- write data
-  reg [CRW_XLEN-1:0] merge_data;
-
-  always @(*) begin
-    for (k = 0; k < CRW_WORD_BYTES; k = k + 1) begin
-      merge_data[k*8+:8] = wmask[k] ? wdata[k*8+:8] : lane_data[k*8+:8];
+  genvar gs;
+  generate
+    for (gs = 0; gs < NS; gs = gs + 1) begin : g_src
+      crw_ecc_enc u_enc (
+          .data (src_merged[gs*XW+:XW]),
+          .check(src_check[gs*CRW_CHECK_W+:CRW_CHECK_W])
+      );
     end
-  end
+  endgenerate
 
-  wire [ CRW_XLEN-1:0] agent_data = is_amo ? amo_result : is_merge ? merge_data : wdata;
+  // ---------------------------------------------------------------- AMO ALUs of the head sources
+  wire [         CRW_NUM_HARTS*XW-1:0] amo_result;
+  wire [CRW_NUM_HARTS*CRW_CHECK_W-1:0] amo_check;
 
-  // ---------------------------------------------------------------- macro access
-  // Initialization takes the macro first, then the granted agent, then a
-  // pending write-back, then a due scrub read.
-  // A merge into the entry after its fill can make the mask whole, and a
-  // whole word is written clean even over an uncorrectable fill.
-  wire                 poison = agent_go & is_merge & lane_ue & ~(&wmask);
-  wire                 agent_we = agent_go & (is_write | is_merge | (is_amo & ~lane_ue));
-  wire                 agent_re = agent_go & (is_read | is_fill);
-  wire                 wb_we = wb_valid_q & ~req & ~init_valid;
-  wire                 scrub_re = scrub_req & ~req & ~wb_valid_q & ~init_valid;
+  genvar gh;
+  generate
+    for (gh = 0; gh < CRW_NUM_HARTS; gh = gh + 1) begin : g_alu
+      localparam integer HEAD = (gh == 0) ? CRW_WSRC_H0_HEAD : CRW_WSRC_H1_HEAD;
 
-  wire                 ram_we = init_valid | agent_we | wb_we;
-  wire                 ram_en = ram_we | agent_re | scrub_re;
+      crw_amo_alu u_alu (
+          .func     (wo_func[gh*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
+          .old_value(src_old[HEAD*XW+:XW]),
+          .operand  (wo_data[HEAD*XW+:XW]),
+          .result   (amo_result[gh*XW+:XW])
+      );
 
-  reg  [CRW_ROW_W-1:0] ram_addr;
-  reg  [ CRW_XLEN-1:0] write_data;
-
-  always @(*) begin
-    if (init_valid) begin
-      ram_addr   = init_row;
-      write_data = {CRW_XLEN{1'b0}};
-    end else if (req) begin
-      ram_addr   = row;
-      write_data = agent_data;
-    end else if (wb_valid_q) begin
-      ram_addr   = wb_row_q;
-      write_data = wb_data_q;
-    end else begin
-      ram_addr   = scrub_row;
-      write_data = wb_data_q;
+      crw_ecc_enc u_enc (
+          .data (amo_result[gh*XW+:XW]),
+          .check(amo_check[gh*CRW_CHECK_W+:CRW_CHECK_W])
+      );
     end
-  end
+  endgenerate
 
-  // ---------------------------------------------------------------- encoder and injection
-  // Injection is never applied over a poisoned word, whose syndrome could
-  // then match a column and be corrected to the wrong data.
-  wire [CRW_CHECK_W-1:0] write_check;
-  wire                   inj_go = inj & agent_we & ~poison;
-  reg  [   CRW_CW_W-1:0] lane_flip;
-  reg                    lane_double;
-
-  crw_ecc_enc u_enc (
-      .data (write_data),
-      .check(write_check)
-  );
+  // ---------------------------------------------------------------- granted codeword
+  reg [CW-1:0] agent_cw;
+  reg [XW-1:0] sel_old;
+  reg          sel_ue;
+  reg          sel_whole;
+  reg [CW-1:0] lane_flip;
+  reg          lane_double;
 
   always @(*) begin
-    lane_flip   = {CRW_CW_W{1'b0}};
+    agent_cw  = {CW{1'b0}};
+    sel_old   = {XW{1'b0}};
+    sel_ue    = 1'b0;
+    sel_whole = 1'b0;
+    for (s = 0; s < NS; s = s + 1) begin
+      agent_cw  = agent_cw | ({CW{wsel[s] & ~is_amo}}
+                             & {src_check[s*CRW_CHECK_W+:CRW_CHECK_W], src_merged[s*XW+:XW]});
+      sel_old = sel_old | ({XW{wsel[s]}} & src_old[s*XW+:XW]);
+      sel_ue = sel_ue | (wsel[s] & src_ue[s]);
+      sel_whole = sel_whole | (wsel[s] & src_whole[s]);
+    end
+    for (k = 0; k < CRW_NUM_HARTS; k = k + 1) begin
+      agent_cw = agent_cw | ({CW{wsel[(k == 0) ? CRW_WSRC_H0_HEAD : CRW_WSRC_H1_HEAD] & is_amo}}
+                             & {amo_check[k*CRW_CHECK_W+:CRW_CHECK_W], amo_result[k*XW+:XW]});
+    end
+    lane_flip   = {CW{1'b0}};
     lane_double = 1'b0;
     for (k = 0; k < CRW_NUM_HARTS; k = k + 1) begin
-      if (lane_hit[k]) begin
-        lane_flip   = inj_flip[k*CRW_CW_W+:CRW_CW_W];
+      if (lane == k[CRW_LANE_W-1:0]) begin
+        lane_flip   = inj_flip[k*CW+:CW];
         lane_double = inj_double[k];
       end
     end
   end
 
-  // Poison and injection form one mask from registers and control, so that a
-  // single XOR follows the encoder on the path to the macro input.
-  wire [CRW_CW_W-1:0] write_mask = {{CRW_CHECK_W{poison}}, {CRW_XLEN{1'b0}}}
-                                   ^ (lane_flip & {CRW_CW_W{inj_go}});
-  wire [CRW_CW_W-1:0] ram_wdata = {write_check, write_data} ^ write_mask;
-  wire [CRW_CW_W-1:0] ram_rdata;
+  // ==========================================================================
+  // Macro access
+  // ==========================================================================
+
+  // Initialization takes the macro first, then the granted agent, then a
+  // pending write-back, then a due scrub read. A second entry offered here
+  // is granted late, so hold keeps the write-back and the scrub read out of
+  // the cycle.
+  // A merge into the entry after its fill can make the mask whole, and a
+  // whole word is written clean even over an uncorrectable fill.
+  wire                 poison = agent_go & is_merge & sel_ue & ~sel_whole;
+  wire                 agent_we = agent_go & (is_write | is_merge | (is_amo & ~sel_ue));
+  wire                 agent_re = agent_go & (is_read | is_fill);
+  wire                 wb_we = wb_valid_q & ~req & ~init_valid & ~hold;
+  wire                 scrub_re = scrub_req & ~req & ~wb_valid_q & ~init_valid & ~hold;
+
+  wire                 ram_we = init_valid | agent_we | wb_we;
+  wire                 ram_en = ram_we | agent_re | scrub_re;
+
+  reg  [CRW_ROW_W-1:0] ram_addr;
+
+  always @(*) begin
+    if (init_valid) begin
+      ram_addr = init_row;
+    end else if (req) begin
+      ram_addr = row;
+    end else if (wb_valid_q) begin
+      ram_addr = wb_row_q;
+    end else begin
+      ram_addr = scrub_row;
+    end
+  end
+
+  // ---------------------------------------------------------------- write codeword
+  // Injection is never applied over a poisoned word, whose syndrome could
+  // then match a column and be corrected to the wrong data. Poison and
+  // injection form one mask, so a single XOR follows the select.
+  wire [CRW_CHECK_W-1:0] wb_check;
+  wire                   inj_go = inj & agent_we & ~poison;
+
+  crw_ecc_enc u_wb_enc (
+      .data (wb_data_q),
+      .check(wb_check)
+  );
+
+  wire [CW-1:0] write_mask = {{CRW_CHECK_W{poison}}, {XW{1'b0}}} ^ (lane_flip & {CW{inj_go}});
+  reg  [CW-1:0] ram_wdata;
+  reg  [XW-1:0] write_data;
+  wire [CW-1:0] ram_rdata;
+
+  always @(*) begin
+    if (init_valid) begin
+      ram_wdata  = {CW{1'b0}};
+      write_data = {XW{1'b0}};
+    end else if (req) begin
+      ram_wdata  = agent_cw ^ write_mask;
+      write_data = agent_cw[XW-1:0];
+    end else begin
+      ram_wdata  = {wb_check, wb_data_q};
+      write_data = wb_data_q;
+    end
+  end
 
   crw_ram_4096x39 u_ram (
       .clk  (clk),
@@ -215,10 +300,10 @@ module crw_bank (
   reg                        fill_q;
   reg                        scrub_q;
   reg                        amo_q;
-  reg  [     CRW_LANE_W-1:0] fill_lane_q;
+  reg  [             FW-1:0] fill_freg_q;
   reg  [      CRW_ROW_W-1:0] read_row_q;
   reg  [CRW_ERR_AGENT_W-1:0] read_agent_q;
-  reg  [       CRW_XLEN-1:0] amo_old_q;
+  reg  [             XW-1:0] amo_old_q;
   reg                        amo_ue_q;
 
   always @(posedge clk or negedge rst_ni) begin
@@ -239,17 +324,17 @@ module crw_bank (
     if (agent_re | scrub_re) begin
       read_row_q   <= ram_addr;
       read_agent_q <= scrub_re ? CRW_ERR_SCRUB : agent;
-      fill_lane_q  <= lane;
+      fill_freg_q  <= freg;
     end
     if (agent_go & is_amo) begin
-      amo_old_q <= lane_data;
-      amo_ue_q  <= lane_ue;
+      amo_old_q <= sel_old;
+      amo_ue_q  <= sel_ue;
     end
   end
 
   // ---------------------------------------------------------------- decoder
   // Only the decoder and the register muxes may follow the macro output.
-  wire [  CRW_XLEN-1:0] read_data;
+  wire [        XW-1:0] read_data;
   wire                  read_ce;
   wire                  read_ue;
   wire [CRW_SYND_W-1:0] read_syndrome;
@@ -269,7 +354,7 @@ module crw_bank (
   reg                        rue_q;
   reg                        err_ce_q;
   reg                        err_ue_q;
-  reg  [       CRW_XLEN-1:0] rdata_q;
+  reg  [             XW-1:0] rdata_q;
   reg  [     CRW_SYND_W-1:0] err_syndrome_q;
   reg  [      CRW_ROW_W-1:0] err_row_q;
   reg  [CRW_ERR_AGENT_W-1:0] err_agent_q;
@@ -306,24 +391,24 @@ module crw_bank (
   // ---------------------------------------------------------------- fill registers
   // A fill is loaded one cycle after its read. A macro write to the same row
   // in that cycle is newer than the read data and is taken instead.
-  reg [CRW_NUM_LANES-1:0] fill_load;
-  reg [CRW_NUM_LANES-1:0] fill_follow;
-  reg [CRW_NUM_LANES-1:0] fill_free;
+  reg [NF-1:0] fill_load;
+  reg [NF-1:0] fill_follow;
+  reg [NF-1:0] fill_free;
 
   always @(*) begin
-    for (k = 0; k < CRW_NUM_LANES; k = k + 1) begin
-      fill_load[k]   = fill_q & (fill_lane_q == k[CRW_LANE_W-1:0]);
+    for (k = 0; k < NF; k = k + 1) begin
+      fill_load[k]   = fill_q & (fill_freg_q == k[FW-1:0]);
       fill_follow[k] = fill_valid_q[k] & ram_we & (ram_addr == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
-      fill_free[k]   = agent_go & (is_merge | is_amo) & lane_hit[k];
+      fill_free[k]   = agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]);
     end
   end
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_valid_q <= {CRW_NUM_LANES{1'b0}};
-      fill_ue_q    <= {CRW_NUM_LANES{1'b0}};
+      fill_valid_q <= {NF{1'b0}};
+      fill_ue_q    <= {NF{1'b0}};
     end else begin
-      for (k = 0; k < CRW_NUM_LANES; k = k + 1) begin
+      for (k = 0; k < NF; k = k + 1) begin
         if (fill_free[k]) begin
           fill_valid_q[k] <= 1'b0;
           fill_ue_q[k]    <= 1'b0;
@@ -338,14 +423,14 @@ module crw_bank (
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < CRW_NUM_LANES; k = k + 1) begin
+    for (k = 0; k < NF; k = k + 1) begin
       if (fill_load[k]) begin
         fill_row_q[k*CRW_ROW_W+:CRW_ROW_W] <= read_row_q;
       end
       if (fill_load[k] & ~read_row_written) begin
-        fill_data_q[k*CRW_XLEN+:CRW_XLEN] <= read_data;
+        fill_data_q[k*XW+:XW] <= read_data;
       end else if (fill_load[k] | fill_follow[k]) begin
-        fill_data_q[k*CRW_XLEN+:CRW_XLEN] <= write_data;
+        fill_data_q[k*XW+:XW] <= write_data;
       end
     end
   end

@@ -4,6 +4,7 @@ rtl/crw_ram_4096x39.v
 rtl/crw_ecc_enc.v
 rtl/crw_ecc_dec.v
 rtl/crw_bank.v
+rtl/crw_amo_alu.v
 rtl/crw_amo.v
 rtl/crw_bxb.v
 rtl/crw_ecc.v

@@ -1,14 +1,10 @@
 // ============================================================================
-// crw_amo_chk.sv : AMO ALU, reservation and guard assertions
+// crw_amo_chk.sv : Reservation and guard assertions
 // ============================================================================
 
 module crw_amo_chk (
     clk,
     rst_ni,
-    amo_old,
-    amo_operand,
-    amo_func,
-    amo_result,
     st_valid,
     st_kind,
     st_dwaddr,
@@ -18,6 +14,8 @@ module crw_amo_chk (
     wr_valid,
     wr_dwaddr,
     wr_gnt,
+    wr2_gnt,
+    wr2_dwaddr,
     lr_ue,
     guard_valid,
     guard_dwaddr
@@ -33,10 +31,6 @@ module crw_amo_chk (
 
   input logic                                   clk;
   input logic                                   rst_ni;
-  input logic [CRW_NUM_BANKS*XW-1:0]            amo_old;
-  input logic [CRW_NUM_BANKS*XW-1:0]            amo_operand;
-  input logic [CRW_NUM_BANKS*CRW_AMO_FN_W-1:0]  amo_func;
-  input logic [CRW_NUM_BANKS*XW-1:0]            amo_result;
   input logic [H*2-1:0]                         st_valid;
   input logic [H*CRW_KIND_W-1:0]                st_kind;
   input logic [H*DW-1:0]                        st_dwaddr;
@@ -46,6 +40,8 @@ module crw_amo_chk (
   input logic [A-1:0]                           wr_valid;
   input logic [A*DW-1:0]                        wr_dwaddr;
   input logic [A-1:0]                           wr_gnt;
+  input logic [H-1:0]                           wr2_gnt;
+  input logic [H*DW-1:0]                        wr2_dwaddr;
   input logic [H-1:0]                           lr_ue;
   input logic [H-1:0]                           guard_valid;
   input logic [H*DW-1:0]                        guard_dwaddr;
@@ -69,42 +65,12 @@ module crw_amo_chk (
   endfunction
 
   // ==========================================================================
-  // ALU results
-  // ==========================================================================
-
-  function automatic logic [XW-1:0] amo_ref(input logic [3:0] fn, input logic [XW-1:0] old,
-                                            input logic [XW-1:0] opd);
-
-    case (fn)
-      CRW_AMO_SWAP: return opd;
-      CRW_AMO_ADD:  return old + opd;
-      CRW_AMO_XOR:  return old ^ opd;
-      CRW_AMO_AND:  return old & opd;
-      CRW_AMO_OR:   return old | opd;
-      CRW_AMO_MIN:  return ($signed(old) < $signed(opd)) ? old : opd;
-      CRW_AMO_MAX:  return ($signed(old) > $signed(opd)) ? old : opd;
-      CRW_AMO_MINU: return (old < opd) ? old : opd;
-      CRW_AMO_MAXU: return (old > opd) ? old : opd;
-      default:      return 'x;
-    endcase
-  endfunction
-
-  // The ALUs run every cycle and the bank takes a result only for an AMO
-  // grant, so every known function is checked in every cycle.
-  for (genvar b = 0; b < CRW_NUM_BANKS; b++) begin : g_alu
-    a_result : assert property (
-        amo_func[b*4+:4] <= CRW_AMO_MAXU && !$isunknown(amo_old[b*XW+:XW])
-        && !$isunknown(amo_operand[b*XW+:XW])
-        |-> amo_result[b*XW+:XW]
-            == amo_ref(amo_func[b*4+:4], amo_old[b*XW+:XW], amo_operand[b*XW+:XW]));
-  end
-
-  // ==========================================================================
   // Shadow reservations
   // ==========================================================================
 
-  // Written from the rules as events in order: the LR sets, then the SC and
-  // every memory-changing write of another agent granted in the cycle clear.
+  // Written from the rules as events in order: the writes of the cycle
+  // clear (both writes of a pair of the other hart, a failed SC excepted),
+  // then the LR sets and the SC clears.
   logic [H-1:0]    resv;
   logic [DW-1:0]   resv_addr [H];
   logic [H-1:0]    sc_ok_ref;
@@ -131,6 +97,9 @@ module crw_amo_chk (
           logic writes;
           writes = wr_gnt[a] && !(a < H && kind(a) == CRW_KIND_SC && !sc_ok_ref[a]);
           if (a != h && writes && wr_dwaddr[a*DW+:DW] == ad) v = 1'b0;
+        end
+        for (int g = 0; g < H; g++) begin
+          if (g != h && wr2_gnt[g] && wr2_dwaddr[g*DW+:DW] == ad) v = 1'b0;
         end
         if (lr_ue[h]) v = 1'b0;
         if (lr_gnt[h]) begin
@@ -163,6 +132,15 @@ module crw_amo_chk (
     // ------------------------------------------------------------ guard ends
     a_end_sc : assert property (sc_gnt[h] |=> !guard_valid[h]);
     a_end_write : assert property (wr_gnt[h] && !lr_gnt[h] |=> !guard_valid[h]);
+    a_end_second : assert property (wr2_gnt[h] && !lr_gnt[h] |=> !guard_valid[h]);
+
+    // ------------------------------------------------------------ second write of a pair
+    // It is a plain store granted with the head's last half, never into a
+    // granule that the other hart guards.
+    a_second_head : assert property (wr2_gnt[h] |-> wr_gnt[h] && wr_valid[h]
+                                                    && kind(h) == CRW_KIND_STORE);
+    a_second_free : assert property (
+        wr2_gnt[h] |-> !(guard_valid[1-h] && guard_dwaddr[(1-h)*DW+:DW] == wr2_dwaddr[h*DW+:DW]));
     a_end_ue : assert property (lr_ue[h] && !lr_gnt[h] |=> !guard_valid[h]);
 
     // ------------------------------------------------------------ guard length
@@ -190,7 +168,10 @@ module crw_amo_chk (
 
   c_tie : cover property (lr_gnt[0] && lr_gnt[1] && st_dwaddr[0+:DW] == st_dwaddr[DW+:DW]);
   c_same_cycle_write : cover property (lr_gnt[0] && wr_gnt[2] && wr_dwaddr[2*DW+:DW] == st_dwaddr[0+:DW]);
+  c_pair_breaks : cover property (wr2_gnt[1] && resv[0] && wr2_dwaddr[DW+:DW] == resv_addr[0]);
+  c_pair_with_lr : cover property (lr_gnt[0] && wr2_gnt[1] && wr2_dwaddr[DW+:DW] == st_dwaddr[0+:DW]);
 
 endmodule
 
 bind crw_amo crw_amo_chk u_crw_amo_chk (.*);
+

@@ -3,44 +3,47 @@
 // ============================================================================
 
 module crw_bank_chk (
-    input logic        clk,
-    input logic        rst_ni,
-    input logic        req,
-    input logic [2:0]  op,
-    input logic [1:0]  lane,
-    input logic [1:0]  agent,
-    input logic [11:0] row,
-    input logic [31:0] wdata,
-    input logic [3:0]  wmask,
-    input logic        inj,
-    input logic [77:0] inj_flip,
-    input logic [1:0]  inj_double,
-    input logic [31:0] amo_old,
-    input logic [31:0] amo_result,
-    input logic [31:0] rdata,
-    input logic        rue,
-    input logic        scrub_req,
-    input logic [11:0] scrub_row,
-    input logic        scrub_ack,
-    input logic        init_valid,
-    input logic [11:0] init_row,
-    input logic        err_ce,
-    input logic        err_ue,
-    input logic [6:0]  err_syndrome,
-    input logic [11:0] err_row,
-    input logic [1:0]  err_agent,
-    input logic [2:0]  fill_valid,
-    input logic [2:0]  fill_ue,
-    input logic [35:0] fill_row,
-    input logic [95:0] fill_data,
-    input logic        wb_valid,
-    input logic [11:0] wb_row,
-    input logic [31:0] wb_data,
-    input logic        ram_en,
-    input logic        ram_we,
-    input logic [11:0] ram_addr,
-    input logic [38:0] ram_wdata,
-    input logic [38:0] ram_rdata
+    input logic         clk,
+    input logic         rst_ni,
+    input logic         req,
+    input logic [2:0]   op,
+    input logic [1:0]   lane,
+    input logic [1:0]   agent,
+    input logic [11:0]  row,
+    input logic [2:0]   freg,
+    input logic [4:0]   wsel,
+    input logic [159:0] wo_data,
+    input logic [19:0]  wo_mask,
+    input logic [14:0]  wo_freg,
+    input logic [7:0]   wo_func,
+    input logic         inj,
+    input logic [77:0]  inj_flip,
+    input logic [1:0]   inj_double,
+    input logic         hold,
+    input logic [31:0]  rdata,
+    input logic         rue,
+    input logic         scrub_req,
+    input logic [11:0]  scrub_row,
+    input logic         scrub_ack,
+    input logic         init_valid,
+    input logic [11:0]  init_row,
+    input logic         err_ce,
+    input logic         err_ue,
+    input logic [6:0]   err_syndrome,
+    input logic [11:0]  err_row,
+    input logic [1:0]   err_agent,
+    input logic [4:0]   fill_valid,
+    input logic [4:0]   fill_ue,
+    input logic [59:0]  fill_row,
+    input logic [159:0] fill_data,
+    input logic         wb_valid,
+    input logic [11:0]  wb_row,
+    input logic [31:0]  wb_data,
+    input logic         ram_en,
+    input logic         ram_we,
+    input logic [11:0]  ram_addr,
+    input logic [38:0]  ram_wdata,
+    input logic [38:0]  ram_rdata
 );
 
   `include "crw_chk_reset.svh"
@@ -104,75 +107,147 @@ module crw_bank_chk (
     decode = {s != 0 && !hit, hit, s, data};
   endfunction
 
-  // ---------------------------------------------------------------- lane views
-  logic [31:0] lane_data;
-  logic        lane_ue;
-  logic        lane_valid;
-  logic [11:0] lane_row;
-  logic [38:0] lane_flip;
+  // ---------------------------------------------------------------- reference ALU
+  function automatic logic [31:0] alu_ref(input logic [3:0] fn, input logic [31:0] old,
+                                          input logic [31:0] opd);
+    case (fn)
+      4'd1:    return old + opd;
+      4'd2:    return old ^ opd;
+      4'd3:    return old & opd;
+      4'd4:    return old | opd;
+      4'd5:    return ($signed(old) < $signed(opd)) ? old : opd;
+      4'd6:    return ($signed(old) > $signed(opd)) ? old : opd;
+      4'd7:    return (old < opd) ? old : opd;
+      4'd8:    return (old > opd) ? old : opd;
+      default: return opd;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------- granted source and register
+  // Hart h offers sources 2h (head) and 2h + 1 (second) and owns registers
+  // 2h and 2h + 1. The DMA lane offers source 4 over register 4.
   logic        is_writing;
+  logic        granted;
+  int          src;
+  logic [31:0] src_data;
+  logic [3:0]  src_mask;
+  logic [2:0]  src_freg;
+  logic        freg_ok;
+  logic [31:0] reg_data;
+  logic        reg_ue;
+  logic        reg_valid;
+  logic [11:0] reg_row;
+  logic [38:0] lane_flip;
 
   always_comb begin
-    lane_data  = (lane < 3) ? fill_data[lane*32+:32] : 32'd0;
-    lane_ue    = (lane < 3) ? fill_ue[lane] : 1'b0;
-    lane_valid = (lane < 3) ? fill_valid[lane] : 1'b0;
-    lane_row   = (lane < 3) ? fill_row[lane*12+:12] : 12'd0;
-    lane_flip  = (lane < 2) ? inj_flip[lane*39+:39] : 39'd0;
     is_writing = op == OP_WRITE || op == OP_MERGE || op == OP_AMO;
+    granted    = req && !init_valid;
+    src        = 0;
+    for (int s = 0; s < 5; s++) if (wsel[s]) src = s;
+    src_data  = wo_data[src*32+:32];
+    src_mask  = wo_mask[src*4+:4];
+    src_freg  = wo_freg[src*3+:3];
+    freg_ok   = (lane < 2) ? freg inside {3'(2 * lane), 3'(2 * lane + 1)} : lane == 2 && freg == 3'd4;
+    reg_data  = (freg < 5) ? fill_data[freg*32+:32] : 32'd0;
+    reg_ue    = (freg < 5) ? fill_ue[freg] : 1'b0;
+    reg_valid = (freg < 5) ? fill_valid[freg] : 1'b0;
+    reg_row   = (freg < 5) ? fill_row[freg*12+:12] : 12'd0;
+    lane_flip = (lane < 2) ? inj_flip[lane*39+:39] : 39'd0;
   end
 
   // ---------------------------------------------------------------- request rules
   a_no_req_in_init: assert property (!(req && init_valid));
   a_op_known:       assert property (req |-> op <= OP_AMO);
-  a_lane_known:     assert property (req && op inside {OP_FILL, OP_MERGE, OP_AMO} |-> lane < 3);
-  a_fill_lane_free: assert property (req && op == OP_FILL |-> !lane_valid);
-  a_fill_gap:       assert property (req && op == OP_FILL |=> !(req && op == OP_FILL && lane == $past(lane)));
-  a_write_filled:   assert property (req && op inside {OP_MERGE, OP_AMO} |-> lane_valid && lane_row == row);
-  a_inj_write:      assert property (inj |-> req && is_writing && lane < 2);
-  a_inj_clean:      assert property (inj && (op == OP_AMO || (op == OP_MERGE && wmask != 4'hf))
-                                     |-> !lane_ue);
+  a_lane_known:     assert property (req && op inside {OP_FILL, OP_MERGE, OP_AMO} |-> lane < 3 && freg_ok);
+  a_fill_free:      assert property (req && op == OP_FILL |-> !reg_valid);
+  a_fill_gap:       assert property (req && op == OP_FILL |=> !(req && op == OP_FILL && freg == $past(freg)));
+  a_write_filled:   assert property (req && op inside {OP_MERGE, OP_AMO} |-> reg_valid && reg_row == row);
+
+  // ---------------------------------------------------------------- write select
+  a_wsel_onehot:    assert property ($onehot0(wsel));
+  a_wsel_write:     assert property ((wsel != 0) == (req && is_writing));
+  a_wsel_lane:      assert property (wsel != 0 |-> (lane < 2) ? (src / 2 == lane && src < 4) : src == 4);
+  a_wsel_amo:       assert property (req && op == OP_AMO |-> src == 2 * lane);
+  a_write_whole:    assert property (req && op == OP_WRITE |-> src_mask == 4'hf);
+  a_wsel_freg:      assert property (req && (op == OP_AMO || (op == OP_MERGE && src_mask != 4'hf))
+                                     |-> src_freg == freg);
+
+  // ---------------------------------------------------------------- injection
+  a_inj_write:      assert property (inj |-> req && is_writing && lane < 2 && src == 2 * lane);
+  a_inj_clean:      assert property (inj && (op == OP_AMO || (op == OP_MERGE && src_mask != 4'hf))
+                                     |-> !reg_ue);
   a_inj_double:     assert property (inj |-> inj_double[lane[0]] == ($countones(lane_flip) == 2));
+
+  // ---------------------------------------------------------------- AMO ALUs
+  // Both head sources compute in every cycle, and the bank takes a result
+  // only for an AMO grant, so every known function is checked always.
+  for (genvar h = 0; h < 2; h++) begin : g_alu_ref
+    logic [2:0]  head_freg;
+    logic [31:0] head_old;
+    logic [31:0] head_opd;
+    logic [3:0]  head_func;
+
+    always_comb begin
+      head_freg = wo_freg[2*h*3+:3];
+      head_old  = fill_data[head_freg*32+:32];
+      head_opd  = wo_data[2*h*32+:32];
+      head_func = wo_func[h*4+:4];
+    end
+
+    a_alu: assert property (head_freg inside {3'(2 * h), 3'(2 * h + 1)} && head_func <= 4'd8 &&
+                            !$isunknown({head_old, head_opd})
+                            |-> g_alu[h].u_alu.result == alu_ref(head_func, head_old, head_opd));
+  end
 
   // ---------------------------------------------------------------- macro access
   // One access per cycle, taken by initialization, the granted agent, a
-  // pending write-back or a due scrub read, in that order.
+  // pending write-back or a due scrub read, in that order. A second entry
+  // offered at the bank (hold) keeps the write-back and the scrub read out.
   // A merge whose mask has become whole replaces the word and is not poisoned.
   logic [31:0] expect_wdata;
   logic [38:0] expect_cw;
   logic        poison;
+  logic        use_init;
+  logic        use_agent;
+  logic        use_wb;
+  logic        use_scrub;
 
-  assign poison = op == OP_MERGE && lane_ue && wmask != 4'hf;
+  assign poison = op == OP_MERGE && reg_ue && src_mask != 4'hf;
 
   always_comb begin
     case (op)
-      OP_MERGE: for (int b = 0; b < 4; b++) expect_wdata[b*8+:8] = wmask[b] ? wdata[b*8+:8] : lane_data[b*8+:8];
-      OP_AMO:   expect_wdata = amo_result;
-      default:  expect_wdata = wdata;
+      OP_MERGE: for (int b = 0; b < 4; b++) expect_wdata[b*8+:8] = src_mask[b] ? src_data[b*8+:8] : reg_data[b*8+:8];
+      OP_AMO:   expect_wdata = alu_ref(wo_func[lane[0]*4+:4], reg_data, src_data);
+      default:  expect_wdata = src_data;
     endcase
     expect_cw = {check_of(expect_wdata) ^ {7{poison}}, expect_wdata} ^ (inj ? lane_flip : 39'd0);
+    use_init  = init_valid;
+    use_agent = granted && !(op == OP_AMO && reg_ue);
+    use_wb    = !req && !init_valid && !hold && wb_valid;
+    use_scrub = scrub_ack;
   end
 
+  a_one_access:     assert property ($onehot0({use_init, use_agent, use_wb, use_scrub}) &&
+                                     ram_en == (use_init || use_agent || use_wb || use_scrub));
   a_init_write:     assert property (init_valid |-> ram_en && ram_we && ram_addr == init_row && ram_wdata == 39'd0);
   a_agent_row:      assert property (req |-> ram_addr == row);
   a_agent_read:     assert property (req && op inside {OP_READ, OP_FILL} |-> ram_en && !ram_we);
-  a_agent_write:    assert property (req && is_writing && !(op == OP_AMO && lane_ue) |->
+  a_agent_write:    assert property (req && is_writing && !(op == OP_AMO && reg_ue) |->
                                      ram_en && ram_we && ram_wdata == expect_cw);
-  a_amo_ue_no_write: assert property (req && op == OP_AMO && lane_ue |-> !ram_en);
+  a_amo_ue_no_write: assert property (req && op == OP_AMO && reg_ue |-> !ram_en);
   a_poison:         assert property (req && poison |-> ram_wdata[38:32] == ~check_of(ram_wdata[31:0]));
-  a_amo_old:        assert property (req && op == OP_AMO |-> amo_old == lane_data);
 
-  a_wb_first:       assert property (!req && !init_valid && wb_valid |->
-                                     ram_en && ram_we && ram_addr == wb_row &&
+  a_wb_first:       assert property (use_wb |-> ram_en && ram_we && ram_addr == wb_row &&
                                      ram_wdata == {check_of(wb_data), wb_data});
-  a_scrub_due:      assert property (!req && !init_valid && !wb_valid |->
+  a_scrub_due:      assert property (!req && !init_valid && !wb_valid && !hold |->
                                      ram_en == scrub_req && !ram_we && (!scrub_req || ram_addr == scrub_row));
-  a_scrub_ack:      assert property (scrub_ack == (!req && !init_valid && !wb_valid && scrub_req));
-  a_scrub_idle:     assert property (scrub_ack |-> !req && !init_valid);
+  a_scrub_ack:      assert property (scrub_ack == (!req && !init_valid && !wb_valid && !hold && scrub_req));
+  a_hold_quiet:     assert property (hold && !req && !init_valid |-> !ram_en);
 
   // ---------------------------------------------------------------- read pipeline
   logic        expect_valid[1:2];
   logic [2:0]  expect_kind [1:2];
-  logic [1:0]  expect_lane [1:2];
+  logic [2:0]  expect_freg [1:2];
   logic [1:0]  expect_agent[1:2];
   logic [11:0] expect_row  [1:2];
   logic [38:0] expect_word [1:2];
@@ -184,24 +259,24 @@ module crw_bank_chk (
   // A copy must equal the decoded word at its row. A backdoor change of that
   // row after the copy last saw it is not the bank's doing, so the copy is
   // not held to it until a write to the row brings them together again.
-  time fill_read_time[0:2] = '{default: 0};
-  time fill_sync     [0:2] = '{default: 0};
+  time fill_read_time[0:4] = '{default: 0};
+  time fill_sync     [0:4] = '{default: 0};
   time wb_sync             = 0;
   time read_time           = 0;
 
   always @(posedge clk) begin
     if (ram_en && !ram_we) read_time <= $time;
-    for (int k = 0; k < 3; k++) begin
-      if (req && !init_valid && op == OP_FILL && lane == k) fill_read_time[k] <= $time;
+    for (int k = 0; k < 5; k++) begin
+      if (granted && op == OP_FILL && freg == k) fill_read_time[k] <= $time;
       if (fill_valid[k] && ram_we && ram_addr == fill_row[k*12+:12]) fill_sync[k] <= $time;
     end
-    if (expect_valid[1] && expect_kind[1] == OP_FILL) begin
-      fill_sync[expect_lane[1]] <= (ram_we && ram_addr == expect_row[1]) ? $time : fill_read_time[expect_lane[1]];
+    if (expect_valid[1] && expect_kind[1] == OP_FILL && expect_freg[1] < 5) begin
+      fill_sync[expect_freg[1]] <= (ram_we && ram_addr == expect_row[1]) ? $time : fill_read_time[expect_freg[1]];
     end
     if (!wb_valid) wb_sync <= read_time;
   end
 
-  for (genvar k = 0; k < 3; k++) begin : g_fill
+  for (genvar k = 0; k < 5; k++) begin : g_fill
     logic [40:0] word;
     logic        excused;
     logic        holds;
@@ -212,7 +287,8 @@ module crw_bank_chk (
       holds   = fill_ue[k] == word[40] && (fill_ue[k] || fill_data[k*32+:32] == word[31:0]);
     end
 
-    a_fill_rule: assert property (fill_valid[k] && !excused |-> holds);
+    a_fill_rule:  assert property (fill_valid[k] && !excused |-> holds);
+    a_fill_clear: assert property (!fill_valid[k] |-> !fill_ue[k]);
   end
 
   logic [40:0] wb_word;
@@ -237,21 +313,21 @@ module crw_bank_chk (
     end else begin
       expect_valid[1] <= ram_en && !ram_we;
       expect_valid[2] <= expect_valid[1];
-      amo_valid[1]    <= req && !init_valid && op == OP_AMO;
+      amo_valid[1]    <= granted && op == OP_AMO;
       amo_valid[2]    <= amo_valid[1];
     end
   end
 
   always @(posedge clk) begin
-    expect_kind[1]  <= (req && !init_valid) ? op : 3'd7;
-    expect_lane[1]  <= lane;
-    expect_agent[1] <= (req && !init_valid) ? agent : SCRUBBER;
+    expect_kind[1]  <= granted ? op : 3'd7;
+    expect_freg[1]  <= freg;
+    expect_agent[1] <= granted ? agent : SCRUBBER;
     expect_row[1]   <= ram_addr;
     expect_word[1]  <= u_ram.mem_q[ram_addr];
-    amo_data[1]     <= lane_data;
-    amo_ue[1]       <= lane_ue;
+    amo_data[1]     <= reg_data;
+    amo_ue[1]       <= reg_ue;
     expect_kind[2]  <= expect_kind[1];
-    expect_lane[2]  <= expect_lane[1];
+    expect_freg[2]  <= expect_freg[1];
     expect_agent[2] <= expect_agent[1];
     expect_row[2]   <= expect_row[1];
     expect_word[2]  <= expect_word[1];
@@ -279,9 +355,9 @@ module crw_bank_chk (
   c_fill_amo:      cover property (req && op == OP_FILL ##2 req && op == OP_AMO);
   c_write_in_load: cover property (req && op == OP_FILL ##1 req && is_writing && row == $past(row));
   c_poison:        cover property (req && poison);
-  c_whole_over_ue: cover property (req && op == OP_MERGE && lane_ue && wmask == 4'hf);
-  c_amo_ue:        cover property (req && op == OP_AMO && lane_ue);
-  c_wb_write:      cover property (!req && !init_valid && wb_valid);
+  c_whole_over_ue: cover property (req && op == OP_MERGE && reg_ue && src_mask == 4'hf);
+  c_amo_ue:        cover property (req && op == OP_AMO && reg_ue);
+  c_wb_write:      cover property (use_wb);
   c_wb_cancel:     cover property (wb_valid && ram_we && ram_addr == wb_row && (req || init_valid));
   c_scrub:         cover property (scrub_ack);
   c_init_follow:   cover property (init_valid && |fill_valid);
@@ -290,6 +366,12 @@ module crw_bank_chk (
   c_scrub_ce:      cover property (err_ce && expect_kind[2] == 3'd7);
   c_scrub_ue:      cover property (err_ue && expect_kind[2] == 3'd7);
   c_wb_loaded:     cover property ($rose(wb_valid));
+  c_two_regs_h0:   cover property (fill_valid[0] && fill_valid[1]);
+  c_two_regs_h1:   cover property (fill_valid[2] && fill_valid[3]);
+  c_second_write:  cover property (wsel[1] || wsel[3]);
+  c_second_merge:  cover property (req && op == OP_MERGE && (wsel[1] || wsel[3]));
+  c_hold_wb:       cover property (hold && !req && !init_valid && wb_valid);
+  c_hold_scrub:    cover property (hold && !req && !init_valid && !wb_valid && scrub_req);
 
 endmodule
 
@@ -301,13 +383,16 @@ bind crw_bank crw_bank_chk u_bank_chk (
     .lane        (lane),
     .agent       (agent),
     .row         (row),
-    .wdata       (wdata),
-    .wmask       (wmask),
+    .freg        (freg),
+    .wsel        (wsel),
+    .wo_data     (wo_data),
+    .wo_mask     (wo_mask),
+    .wo_freg     (wo_freg),
+    .wo_func     (wo_func),
     .inj         (inj),
     .inj_flip    (inj_flip),
     .inj_double  (inj_double),
-    .amo_old     (amo_old),
-    .amo_result  (amo_result),
+    .hold        (hold),
     .rdata       (rdata),
     .rue         (rue),
     .scrub_req   (scrub_req),

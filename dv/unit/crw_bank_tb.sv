@@ -56,15 +56,19 @@ module crw_bank_tb;
     return d;
   endfunction
 
-  // Stand-in for the ALU of crw_amo.
+  // AMO results from the instruction definitions.
   function automatic logic [31:0] alu(input logic [31:0] old_value, input logic [31:0] operand,
                                       input logic [3:0] func);
     case (func)
-      4'd0:    alu = operand;
+      4'd1:    alu = old_value + operand;
       4'd2:    alu = old_value ^ operand;
       4'd3:    alu = old_value & operand;
       4'd4:    alu = old_value | operand;
-      default: alu = old_value + operand;
+      4'd5:    alu = ($signed(old_value) < $signed(operand)) ? old_value : operand;
+      4'd6:    alu = ($signed(old_value) < $signed(operand)) ? operand : old_value;
+      4'd7:    alu = (old_value < operand) ? old_value : operand;
+      4'd8:    alu = (old_value < operand) ? operand : old_value;
+      default: alu = operand;
     endcase
   endfunction
 
@@ -150,18 +154,20 @@ module crw_bank_tb;
   logic [2:0]  op;
   logic [1:0]  lane;
   logic [1:0]  agent;
-  logic [11:0] row;
-  logic [31:0] wdata;
-  logic [3:0]  wmask;
-  logic [3:0]  func;
-  logic        inj;
-  logic [77:0] inj_flip;
-  logic [1:0]  inj_double;
-  logic [31:0] amo_old;
-  logic [31:0] amo_result;
-  logic [31:0] rdata;
-  logic        rue;
-  logic [2:0]  fill_ue;
+  logic [11:0]  row;
+  logic [2:0]   freg;
+  logic [4:0]   wsel;
+  logic [159:0] wo_data;
+  logic [19:0]  wo_mask;
+  logic [14:0]  wo_freg;
+  logic [7:0]   wo_func;
+  logic         inj;
+  logic [77:0]  inj_flip;
+  logic [1:0]   inj_double;
+  logic         hold;
+  logic [31:0]  rdata;
+  logic         rue;
+  logic [4:0]   fill_ue;
   logic        scrub_req;
   logic [11:0] scrub_row;
   logic        scrub_ack;
@@ -181,14 +187,16 @@ module crw_bank_tb;
       .lane        (lane),
       .agent       (agent),
       .row         (row),
-      .wdata       (wdata),
-      .wmask       (wmask),
-      .func        (func),
+      .freg        (freg),
+      .wsel        (wsel),
+      .wo_data     (wo_data),
+      .wo_mask     (wo_mask),
+      .wo_freg     (wo_freg),
+      .wo_func     (wo_func),
       .inj         (inj),
       .inj_flip    (inj_flip),
       .inj_double  (inj_double),
-      .amo_old     (amo_old),
-      .amo_result  (amo_result),
+      .hold        (hold),
       .rdata       (rdata),
       .rue         (rue),
       .fill_ue     (fill_ue),
@@ -204,8 +212,6 @@ module crw_bank_tb;
       .err_agent   (err_agent)
   );
 
-  assign amo_result = alu(amo_old, wdata, func);
-
   // ---------------------------------------------------------------- stimulus of one cycle
   typedef struct {
     logic        req;
@@ -213,12 +219,16 @@ module crw_bank_tb;
     logic [1:0]  lane;
     logic [1:0]  agent;
     logic [11:0] row;
-    logic [31:0] wdata;
-    logic [3:0]  wmask;
-    logic [3:0]  func;
+    logic [2:0]  freg;
+    logic [4:0]  wsel;
+    logic [159:0] wo_data;
+    logic [19:0] wo_mask;
+    logic [14:0] wo_freg;
+    logic [7:0]  wo_func;
     logic        inj;
     logic [77:0] inj_flip;
     logic [1:0]  inj_double;
+    logic        hold;
     logic        scrub_req;
     logic [11:0] scrub_row;
     logic        init_valid;
@@ -231,6 +241,9 @@ module crw_bank_tb;
 
   stim_t plan[$];
 
+  int p_hold;
+
+  // Every source offers a word in every cycle, granted or not.
   function automatic stim_t idle();
     stim_t s;
     s            = '{default: '0};
@@ -238,26 +251,56 @@ module crw_bank_tb;
     s.lane       = $urandom;
     s.agent      = $urandom;
     s.row        = $urandom;
-    s.wdata      = $urandom;
-    s.wmask      = $urandom;
-    s.func       = $urandom;
+    s.freg       = $urandom;
+    s.wo_data    = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    s.wo_mask    = $urandom;
+    s.wo_freg    = $urandom;
+    s.wo_func    = $urandom;
     s.inj_flip   = {$urandom, $urandom, $urandom};
     s.inj_double = $urandom;
+    s.hold       = $urandom_range(99) < p_hold;
     s.scrub_row  = $urandom;
     s.init_row   = $urandom;
     return s;
   endfunction
 
-  function automatic stim_t access(input logic [2:0] kind, input int which, input int r);
+  function automatic logic [3:0] partial_mask();
+    return $urandom_range(3) ? 4'(1 << $urandom_range(3)) : 4'($urandom_range(14, 1));
+  endfunction
+
+  // An access of fill register f (hart f / 2 register f % 2, DMA register
+  // 4). A write of a hart comes from its head or its second source, and an
+  // AMO from its head.
+  function automatic stim_t access(input logic [2:0] kind, input int f, input int r);
     stim_t s;
+    int    src;
     s       = idle();
     s.req   = 1'b1;
     s.op    = kind;
-    s.lane  = which;
-    s.agent = which;
+    s.freg  = f;
+    s.lane  = f / 2;
+    s.agent = f / 2;
     s.row   = r;
-    s.wmask = (kind != OP_MERGE) ? 4'hf : $urandom_range(3) ? 4'(1 << $urandom_range(3)) : 4'($urandom_range(15, 1));
-    s.func  = $urandom_range(4);
+    if (kind inside {OP_WRITE, OP_MERGE, OP_AMO}) begin
+      src = (f == 4) ? 4 : (kind == OP_AMO || $urandom_range(1)) ? f / 2 * 2 : f / 2 * 2 + 1;
+      s.wsel                = 5'(1 << src);
+      s.wo_mask[src*4+:4]   = (kind == OP_MERGE && $urandom_range(4) != 0) ? partial_mask() : 4'hf;
+      if (kind == OP_AMO || s.wo_mask[src*4+:4] != 4'hf || $urandom_range(1)) s.wo_freg[src*3+:3] = f;
+      if (kind == OP_AMO) s.wo_func[(f/2)*4+:4] = $urandom_range(8);
+    end
+    return s;
+  endfunction
+
+  // Moves the offer of a hart's second source to its head.
+  function automatic stim_t from_head(input stim_t s);
+    int h;
+    h = s.lane;
+    if (h < 2 && s.wsel[2*h+1]) begin
+      s.wo_data[2*h*32+:32] = s.wo_data[(2*h+1)*32+:32];
+      s.wo_mask[2*h*4+:4]   = s.wo_mask[(2*h+1)*4+:4];
+      s.wo_freg[2*h*3+:3]   = s.wo_freg[(2*h+1)*3+:3];
+      s.wsel                = 5'(1 << (2 * h));
+    end
     return s;
   endfunction
 
@@ -271,6 +314,7 @@ module crw_bank_tb;
 
   function automatic stim_t with_inj(input stim_t s, input int bits);
     logic [38:0] mask;
+    s                             = from_head(s);
     mask                          = flip_bits(bits);
     s.inj                         = 1'b1;
     s.inj_flip[s.lane[0]*39+:39]  = mask;
@@ -281,10 +325,10 @@ module crw_bank_tb;
 
   // ---------------------------------------------------------------- bank model
   logic [38:0] m_mem      [ROWS];
-  logic        m_fill_valid[3];
-  logic [11:0] m_fill_row [3];
-  logic [31:0] m_fill_data[3];
-  logic        m_fill_ue  [3];
+  logic        m_fill_valid[5];
+  logic [11:0] m_fill_row [5];
+  logic [31:0] m_fill_data[5];
+  logic        m_fill_ue  [5];
   logic        m_wb_valid;
   logic [11:0] m_wb_row;
   logic [31:0] m_wb_data;
@@ -293,7 +337,7 @@ module crw_bank_tb;
   typedef struct {
     logic        valid;
     logic [2:0]  kind;       // READ, FILL, AMO or NONE for a scrub read
-    logic [1:0]  lane;
+    logic [2:0]  freg;
     logic [1:0]  agent;
     logic [11:0] row;
     decoded_t    word;
@@ -307,13 +351,13 @@ module crw_bank_tb;
   logic        last_rue;
   int          written_row;
 
-  // lane protocol: stimulus index of the fill, or -1
+  // register protocol: stimulus index of the fill, or -1
   int          stim_index;
-  int          lane_fill_at[3];
-  int          lane_fill_row[3];
+  int          lane_fill_at[5];
+  int          lane_fill_row[5];
 
   function automatic void model_reset();
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 5; k++) begin
       m_fill_valid[k]  = 1'b0;
       lane_fill_at[k]  = -1;
     end
@@ -359,9 +403,10 @@ module crw_bank_tb;
     end
     last_rdata = rdata;
     last_rue   = rue;
-    for (int k = 0; k < 3; k++)
-      if (m_fill_valid[k] && fill_ue[k] !== m_fill_ue[k])
-        fail($sformatf("fill_ue of lane %0d is %b, expected %b", k, fill_ue[k], m_fill_ue[k]));
+    for (int k = 0; k < 5; k++)
+      if (fill_ue[k] !== (m_fill_valid[k] && m_fill_ue[k]))
+        fail($sformatf("fill_ue of register %0d is %b, expected %b", k, fill_ue[k], m_fill_valid[k] && m_fill_ue[k]));
+    if (m_fill_valid[0] && m_fill_valid[1] || m_fill_valid[2] && m_fill_valid[3]) count("two fills held by one hart");
 
     // the macro access of this cycle
     w_valid    = 1'b0;
@@ -376,37 +421,45 @@ module crw_bank_tb;
       w_cw    = 39'd0;
       count("init write");
     end else if (s.req) begin
+      int          src;
+      logic [31:0] src_data;
+      logic [3:0]  src_mask;
+      src = 0;
+      for (int i = 0; i < 5; i++) if (s.wsel[i]) src = i;
+      src_data = s.wo_data[src*32+:32];
+      src_mask = s.wo_mask[src*4+:4];
       case (s.op)
         OP_READ, OP_FILL: begin
           made.valid = 1'b1;
           made.kind  = s.op;
-          made.lane  = s.lane;
+          made.freg  = s.freg;
           made.agent = s.agent;
           made.row   = s.row;
           made.word  = ref_decode(m_mem[s.row]);
         end
         OP_WRITE: begin
           w_valid = 1'b1;
-          w_data  = s.wdata;
+          w_data  = src_data;
+          count($sformatf("WRITE from source %0d", src));
         end
         OP_MERGE: begin
-          if (amo_old !== m_fill_data[s.lane])
-            fail($sformatf("amo_old %h, expected fill data %h", amo_old, m_fill_data[s.lane]));
           w_valid = 1'b1;
           for (int b = 0; b < 4; b++)
-            w_data[b*8+:8] = s.wmask[b] ? s.wdata[b*8+:8] : m_fill_data[s.lane][b*8+:8];
-          count(!m_fill_ue[s.lane] ? "MERGE" : s.wmask == 4'hf ? "MERGE whole over UE" : "MERGE poisoned");
+            w_data[b*8+:8] = src_mask[b] ? src_data[b*8+:8] : m_fill_data[s.freg][b*8+:8];
+          count(!m_fill_ue[s.freg] ? "MERGE" : src_mask == 4'hf ? "MERGE whole over UE" : "MERGE poisoned");
+          count($sformatf("MERGE from source %0d", src));
         end
         OP_AMO: begin
-          if (amo_old !== m_fill_data[s.lane])
-            fail($sformatf("amo_old %h, expected fill data %h", amo_old, m_fill_data[s.lane]));
+          logic [3:0] fn;
+          fn            = s.wo_func[s.lane[0]*4+:4];
           made.valid    = 1'b1;
           made.kind     = OP_AMO;
-          made.amo_data = m_fill_data[s.lane];
-          made.amo_ue   = m_fill_ue[s.lane];
-          w_valid       = !m_fill_ue[s.lane];
-          w_data        = alu(m_fill_data[s.lane], s.wdata, s.func);
-          count(m_fill_ue[s.lane] ? "AMO over UE" : "AMO");
+          made.amo_data = m_fill_data[s.freg];
+          made.amo_ue   = m_fill_ue[s.freg];
+          w_valid       = !m_fill_ue[s.freg];
+          w_data        = alu(m_fill_data[s.freg], src_data, fn);
+          count(m_fill_ue[s.freg] ? "AMO over UE" : "AMO");
+          if (!m_fill_ue[s.freg]) count($sformatf("AMO function %0d", fn));
         end
         default: ;
       endcase
@@ -414,12 +467,15 @@ module crw_bank_tb;
         w_row = s.row;
         w_cw  = crw_ecc_ref_encode(w_data);
         // a merge whose mask has become whole replaces the word
-        if (s.op == OP_MERGE && m_fill_ue[s.lane] && s.wmask != 4'hf) w_cw[38:32] = ~w_cw[38:32];
+        if (s.op == OP_MERGE && m_fill_ue[s.freg] && src_mask != 4'hf) w_cw[38:32] = ~w_cw[38:32];
         if (s.inj) begin
           w_cw ^= s.inj_flip[s.lane[0]*39+:39];
           count($sformatf("injection of %0d bits", $countones(s.inj_flip[s.lane[0]*39+:39])));
         end
       end
+    end else if (s.hold) begin
+      if (m_wb_valid) count("hold over a write-back");
+      else if (s.scrub_req) count("hold over a scrub read");
     end else if (m_wb_valid) begin
       w_valid = 1'b1;
       w_row   = m_wb_row;
@@ -439,10 +495,10 @@ module crw_bank_tb;
     w_word = ref_decode(w_cw);
 
     // fill and write-back registers
-    for (int k = 0; k < 3; k++) begin
-      if (s.req && (s.op == OP_MERGE || s.op == OP_AMO) && s.lane == k) begin
+    for (int k = 0; k < 5; k++) begin
+      if (s.req && (s.op == OP_MERGE || s.op == OP_AMO) && s.freg == k) begin
         m_fill_valid[k] = 1'b0;
-      end else if (due_next.valid && due_next.kind == OP_FILL && due_next.lane == k) begin
+      end else if (due_next.valid && due_next.kind == OP_FILL && due_next.freg == k) begin
         m_fill_valid[k] = 1'b1;
         m_fill_row[k]   = due_next.row;
         if (w_valid && w_row == due_next.row) begin
@@ -509,19 +565,19 @@ module crw_bank_tb;
     end
     if ($urandom_range(99) >= p_req) return s;
 
-    // a lane whose fill is due for its write grant goes first half the time
-    k = $urandom_range(2);
+    // a register whose fill is due for its write grant goes first half the time
+    k = $urandom_range(4);
     if (lane_fill_at[k] >= 0 && stim_index >= lane_fill_at[k] + 2 && $urandom_range(1)) begin
-      s = access((k < 2 && $urandom_range(2) == 0) ? OP_AMO : OP_MERGE, k, lane_fill_row[k]);
+      s = access((k < 4 && $urandom_range(2) == 0) ? OP_AMO : OP_MERGE, k, lane_fill_row[k]);
       s.scrub_req = $urandom_range(99) < p_scrub;
       s.scrub_row = pick_row();
-      if (k < 2 && !m_fill_ue[k] && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
+      if (k < 4 && !m_fill_ue[k] && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
       return s;
     end
     choice = $urandom_range(99);
     if (choice < p_write_op) begin
       s = access(OP_WRITE, k, pick_row());
-      if (k < 2 && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
+      if (k < 4 && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
     end else if (choice < p_write_op + 25 && lane_fill_at[k] < 0) begin
       s = access(OP_FILL, k, pick_row());
     end else begin
@@ -538,6 +594,7 @@ module crw_bank_tb;
     p_inj      = $urandom_range(1) ? 0 : 10;
     p_flip     = $urandom_range(8);
     p_scrub    = $urandom_range(2) * 40;
+    p_hold     = $urandom_range(2) * 15;
     row_span   = $urandom_range(1) ? $urandom_range(6, 1) : ROWS;
     row_base   = $urandom_range(ROWS - 1);
   endtask
@@ -556,19 +613,23 @@ module crw_bank_tb;
           m_mem[s.bd_row][i] = ~m_mem[s.bd_row][i];
         end
       end
-      for (int k = 0; k < 3; k++) if (m_fill_valid[k] && m_fill_row[k] == s.bd_row) count("backdoor flip of a held row");
+      for (int k = 0; k < 5; k++) if (m_fill_valid[k] && m_fill_row[k] == s.bd_row) count("backdoor flip of a held row");
     end
     req        = s.req;
     op         = s.op;
     lane       = s.lane;
     agent      = s.agent;
     row        = s.row;
-    wdata      = s.wdata;
-    wmask      = s.wmask;
-    func       = s.func;
+    freg       = s.freg;
+    wsel       = s.wsel;
+    wo_data    = s.wo_data;
+    wo_mask    = s.wo_mask;
+    wo_freg    = s.wo_freg;
+    wo_func    = s.wo_func;
     inj        = s.inj;
     inj_flip   = s.inj_flip;
     inj_double = s.inj_double;
+    hold       = s.hold;
     scrub_req  = s.scrub_req;
     scrub_row  = s.scrub_row;
     init_valid = s.init_valid;
@@ -588,10 +649,10 @@ module crw_bank_tb;
     @(posedge clk);
     model_step(s);
     if (s.req && s.op == OP_FILL) begin
-      lane_fill_at[s.lane]  = stim_index;
-      lane_fill_row[s.lane] = s.row;
+      lane_fill_at[s.freg]  = stim_index;
+      lane_fill_row[s.freg] = s.row;
     end
-    if (s.req && (s.op == OP_MERGE || s.op == OP_AMO)) lane_fill_at[s.lane] = -1;
+    if (s.req && (s.op == OP_MERGE || s.op == OP_AMO)) lane_fill_at[s.freg] = -1;
     stim_index++;
   endtask
 
@@ -610,7 +671,7 @@ module crw_bank_tb;
     @(negedge clk);
     drive(idle());
     rst_ni = 1'b0;
-    for (int k = 0; k < 3; k++) if (m_fill_valid[k]) count("reset with a fill held");
+    for (int k = 0; k < 5; k++) if (m_fill_valid[k]) count("reset with a fill held");
     model_reset();
     repeat (2) @(posedge clk);
     @(negedge clk);
@@ -642,106 +703,133 @@ module crw_bank_tb;
     return s;
   endfunction
 
+  // Sets the byte mask of the granted source.
+  function automatic stim_t with_mask(input stim_t s, input logic [3:0] mask);
+    for (int i = 0; i < 5; i++) begin
+      if (s.wsel[i]) begin
+        s.wo_mask[i*4+:4] = mask;
+        s.wo_freg[i*3+:3] = s.freg;
+      end
+    end
+    return s;
+  endfunction
+
+  // Moves the offer of a hart's head source to its second source.
+  function automatic stim_t to_second(input stim_t s);
+    int h;
+    h = s.lane;
+    if (h < 2 && s.wsel[2*h]) begin
+      s.wo_data[(2*h+1)*32+:32] = s.wo_data[2*h*32+:32];
+      s.wo_mask[(2*h+1)*4+:4]   = s.wo_mask[2*h*4+:4];
+      s.wo_freg[(2*h+1)*3+:3]   = s.wo_freg[2*h*3+:3];
+      s.wsel                    = 5'(1 << (2 * h + 1));
+    end
+    return s;
+  endfunction
+
   function automatic void plan_directed();
     int r;
     int other;
+    int saved_hold;
+    saved_hold = p_hold;
+    p_hold     = 0;
     r     = $urandom_range(ROWS - 1);
     other = (r + 1) % ROWS;
-    plan.push_back(access(OP_WRITE, 2, other));
+    plan.push_back(access(OP_WRITE, 4, other));
 
     // a clean word put in by the backdoor, read back and merged over
     begin
       stim_t s;
-      s         = access(OP_FILL, 2, r);
+      s         = access(OP_FILL, 4, r);
       s.bd_row  = r;
       s.bd_put  = 1'b1;
       s.bd_word = crw_ecc_ref_encode($urandom);
       plan.push_back(s);
       plan.push_back(access(OP_READ, 0, r));
-      plan.push_back(access(OP_MERGE, 2, r));
+      plan.push_back(access(OP_MERGE, 4, r));
     end
 
-    // writes of other lanes in the fill's loading cycle and before its write
-    plan.push_back(access(OP_WRITE, 1, r));
+    // writes of other agents in the fill's loading cycle and before its write
+    plan.push_back(access(OP_WRITE, 3, r));
     plan.push_back(access(OP_FILL, 0, r));
-    plan.push_back(access(OP_WRITE, 2, r));
+    plan.push_back(access(OP_WRITE, 4, r));
     plan.push_back(access(OP_MERGE, 0, r));
-    plan.push_back(access(OP_READ, 1, r));
-    plan.push_back(access(OP_FILL, 1, r));
+    plan.push_back(access(OP_READ, 3, r));
+    plan.push_back(access(OP_FILL, 3, r));
     plan.push_back(access(OP_READ, 0, other));
     plan.push_back(access(OP_WRITE, 0, r));
-    plan.push_back(access(OP_AMO, 1, r));
-    plan.push_back(access(OP_READ, 2, r));
+    plan.push_back(access(OP_AMO, 3, r));
+    plan.push_back(access(OP_READ, 4, r));
     plan_idle(2);
 
     // poison, then a whole-word write that replaces it
     begin
       stim_t s;
-      plan.push_back(flipped(access(OP_FILL, 2, r), r, 2));
+      plan.push_back(flipped(access(OP_FILL, 4, r), r, 2));
       plan.push_back(idle());
-      s       = access(OP_MERGE, 2, r);
-      s.wmask = 4'b0110;
+      s       = access(OP_MERGE, 4, r);
+      s       = with_mask(s, 4'b0110);
       plan.push_back(s);
       plan.push_back(access(OP_READ, 0, r));
       plan.push_back(access(OP_WRITE, 0, r));
-      plan.push_back(access(OP_READ, 1, r));
+      plan.push_back(access(OP_READ, 3, r));
       plan_idle(2);
 
       // a merge whose mask has become whole writes a clean word
       plan.push_back(flipped(access(OP_FILL, 0, r), r, 2));
       plan.push_back(idle());
       s       = access(OP_MERGE, 0, r);
-      s.wmask = 4'hf;
+      s       = with_mask(s, 4'hf);
       plan.push_back(s);
-      plan.push_back(access(OP_READ, 2, r));
+      plan.push_back(access(OP_READ, 4, r));
       plan_idle(2);
     end
 
     // AMO over an uncorrectable word
-    plan.push_back(flipped(access(OP_FILL, 1, r), r, 2));
+    plan.push_back(flipped(access(OP_FILL, 3, r), r, 2));
     plan.push_back(access(OP_READ, 0, other));
-    plan.push_back(access(OP_AMO, 1, r));
+    plan.push_back(access(OP_AMO, 3, r));
     plan.push_back(access(OP_READ, 0, r));
-    plan.push_back(access(OP_WRITE, 2, r));
+    plan.push_back(access(OP_WRITE, 4, r));
     plan_idle(2);
 
     // write-back loaded and written in an idle cycle
     plan.push_back(flipped(access(OP_READ, 0, r), r, 1));
     plan_idle(3);
-    plan.push_back(access(OP_READ, 1, r));
+    plan.push_back(access(OP_READ, 3, r));
 
     // write-back cancelled by a write in its loading cycle
     plan.push_back(flipped(access(OP_READ, 0, r), r, 1));
-    plan.push_back(access(OP_WRITE, 1, r));
+    plan.push_back(access(OP_WRITE, 3, r));
     plan_idle(3);
 
     // write-back emptied by a write after loading
     plan.push_back(flipped(access(OP_READ, 0, r), r, 1));
     plan.push_back(access(OP_READ, 0, other));
-    plan.push_back(access(OP_WRITE, 2, r));
+    plan.push_back(access(OP_WRITE, 4, r));
     plan_idle(3);
 
     // injection of one and two bits on each kind of write
     for (int bits = 1; bits <= 2; bits++) begin
       plan.push_back(with_inj(access(OP_WRITE, 0, r), bits));
-      plan.push_back(access(OP_READ, 1, r));
-      plan.push_back(access(OP_FILL, 1, other));
-      plan.push_back(access(OP_WRITE, 2, other));
-      plan.push_back(with_inj(access(OP_MERGE, 1, other), bits));
+      plan.push_back(access(OP_READ, 3, r));
+      plan.push_back(access(OP_FILL, 3, other));
+      plan.push_back(access(OP_WRITE, 4, other));
+      plan.push_back(with_inj(access(OP_MERGE, 3, other), bits));
       plan.push_back(access(OP_READ, 0, other));
-      plan.push_back(access(OP_WRITE, 1, r));
+      plan.push_back(access(OP_WRITE, 3, r));
       plan.push_back(access(OP_FILL, 0, r));
       plan.push_back(idle());
       plan.push_back(with_inj(access(OP_AMO, 0, r), bits));
-      plan.push_back(access(OP_READ, 2, r));
+      plan.push_back(access(OP_READ, 4, r));
       plan_idle(3);
     end
 
     // fill and write-back held across an initialization
-    plan.push_back(access(OP_WRITE, 1, r));
+    plan.push_back(access(OP_WRITE, 3, r));
     plan.push_back(access(OP_FILL, 0, r));
-    plan.push_back(flipped(access(OP_READ, 2, other), other, 1));
-    plan.push_back(access(OP_READ, 1, other));
+    plan.push_back(flipped(access(OP_READ, 4, other), other, 1));
+    plan.push_back(access(OP_READ, 3, other));
     for (int i = -2; i <= 2; i++) begin
       stim_t s;
       s            = idle();
@@ -756,17 +844,70 @@ module crw_bank_tb;
     // scrub reads wait for a cycle without a grant or a write-back
     for (int i = 0; i < 8; i++) begin
       stim_t s;
-      s           = (i < 3) ? access(OP_READ, i % 3, r) : idle();
+      s           = (i < 3) ? access(OP_READ, (i % 3) * 2, r) : idle();
       s.scrub_req = 1'b1;
       s.scrub_row = other;
       if (i == 0) s = flipped(s, other, 1);
       plan.push_back(s);
     end
+
+    // both registers of a hart held at once, merged by the second source
+    // and by the head, with writes to both rows in between
+    begin
+      stim_t s;
+      plan.push_back(access(OP_FILL, 2, r));
+      plan.push_back(access(OP_FILL, 3, other));
+      plan.push_back(access(OP_WRITE, 0, r));
+      plan.push_back(access(OP_WRITE, 4, other));
+      s      = access(OP_MERGE, 3, other);
+      s      = with_mask(to_second(s), 4'b0001);
+      plan.push_back(s);
+      s      = access(OP_MERGE, 2, r);
+      s      = with_mask(from_head(s), 4'b1000);
+      plan.push_back(s);
+      plan.push_back(access(OP_READ, 0, r));
+      plan.push_back(access(OP_READ, 4, other));
+      plan_idle(2);
+    end
+
+    // a second-source merge over a poisoned fill, then an AMO from register 1
+    begin
+      stim_t s;
+      plan.push_back(flipped(access(OP_FILL, 1, r), r, 2));
+      plan.push_back(access(OP_FILL, 0, other));
+      s = access(OP_MERGE, 1, r);
+      s = with_mask(to_second(s), 4'b0010);
+      plan.push_back(s);
+      plan.push_back(access(OP_AMO, 0, other));
+      plan.push_back(access(OP_READ, 3, r));
+      plan_idle(2);
+    end
+
+    // a write-back and a scrub read held back while a second entry is offered
+    begin
+      stim_t s;
+      plan.push_back(flipped(access(OP_READ, 0, r), r, 1));
+      plan.push_back(idle());
+      s      = idle();
+      s.hold = 1'b1;
+      plan.push_back(s);
+      plan.push_back(s);
+      plan.push_back(idle());
+      s           = idle();
+      s.hold      = 1'b1;
+      s.scrub_req = 1'b1;
+      s.scrub_row = other;
+      plan.push_back(s);
+      s.hold = 1'b0;
+      plan.push_back(s);
+      plan_idle(2);
+    end
+    p_hold = saved_hold;
   endfunction
 
   // Completes every held fill, so that a directed sequence starts with free lanes.
   task automatic finish_fills();
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 5; k++) begin
       if (lane_fill_at[k] >= 0) begin
         while (stim_index < lane_fill_at[k] + 2) run_one(idle());
         run_one(access(OP_MERGE, k, lane_fill_row[k]));
@@ -776,7 +917,7 @@ module crw_bank_tb;
 
   // Makes sure that a reset meets a loaded fill register.
   task automatic hold_fill();
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 5; k++) begin
       if (lane_fill_at[k] < 0) begin
         run_one(access(OP_FILL, k, pick_row()));
         run_one(idle());
@@ -863,6 +1004,15 @@ module crw_bank_tb;
     need("reset with a fill held");
     need("backdoor flip of a held row");
     need("backdoor write");
+    need("two fills held by one hart");
+    need("MERGE from source 1");
+    need("MERGE from source 3");
+    need("MERGE from source 4");
+    need("WRITE from source 1");
+    need("WRITE from source 3");
+    need("hold over a write-back");
+    need("hold over a scrub read");
+    for (int fn = 0; fn <= 8; fn++) need($sformatf("AMO function %0d", fn));
     if (errors == 0) begin
       $display("crw_bank_tb: PASS");
       $finish;
