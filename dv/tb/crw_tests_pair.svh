@@ -1037,6 +1037,175 @@ class crw_test_pair_reset extends crw_test_pair;
   endtask
 endclass
 
+// ---------------------------------------------------------------- pair write cycle
+// Hart 0 writes two or three stores to idle banks, committed in consecutive
+// cycles, and a FENCE W, which is accepted in the cycle after the last write
+// grant. The cycles come from the rules of section 5.6 at free banks, with
+// A the oldest store committed in cA:
+//
+// * A is offered from cA + 1, a whole word is written then, a partial word
+//   takes its fill in cA + 1 and its write in cA + 3;
+// * a partial word of a later store takes its fill ahead in the first cycle
+//   in which A is offered and does not request that bank;
+// * the next store is written with the last word of A, at another bank, when
+//   it was committed before that cycle and each partial word of it had its
+//   fill two or more cycles before;
+// * every other write goes in the cycle after the previous one, or after
+//   its commit or two cycles after its fill when later.
+//
+// The rounds cover a partial oldest with a whole or partial second, a second
+// over two words, a second at the oldest's bank, two whole stores and a
+// third store behind a pair.
+class crw_planned_store;
+  crw_op  op;
+  int     banks[$];
+  bit     partial[$];
+  longint fill[$];
+  longint write;
+endclass
+
+class crw_test_pair_timing extends crw_test_pair;
+  localparam int VARIANTS = 6;
+
+  string variant_name[VARIANTS] = '{"partial oldest, whole second", "partial oldest, partial second",
+                                    "second at the oldest's bank", "second over two words",
+                                    "two whole stores", "third store behind a pair"};
+  int    paired;
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  function crw_planned_store planned(bit [4:0] op, bit [31:0] addr);
+    crw_planned_store p = new();
+    bit [3:0]  m;
+    bit [31:0] lanes;
+    p.op = fresh_store(op, addr);
+    for (int i = 0; i < crw_size(op); i++) begin
+      bit [31:0] a = addr + i;
+      int        b = a[4:2];
+      bit        seen = 0;
+      foreach (p.banks[k]) if (p.banks[k] == b) seen = 1;
+      if (!seen) p.banks.push_back(b);
+    end
+    foreach (p.banks[k]) begin
+      int n = 0;
+      for (int i = 0; i < crw_size(op); i++) begin
+        bit [31:0] a = addr + i;
+        if (a[4:2] == p.banks[k]) n++;
+      end
+      p.partial.push_back(n < 4);
+      p.fill.push_back(-1);
+    end
+    return p;
+  endfunction
+
+  // Write cycles of the stores from their commits, by the rules above
+  function void plan(crw_planned_store s[$]);
+    longint c_a  = s[0].op.t_commit;
+    longint prev;
+    int     used[$];
+    foreach (s[i]) s[i].write = -1;
+
+    // oldest
+    s[0].write = c_a + 1;
+    foreach (s[0].banks[k]) if (s[0].partial[k]) begin
+      s[0].fill[k] = c_a + 1;
+      s[0].write   = c_a + 3;
+    end
+    foreach (s[0].banks[k]) used.push_back(s[0].banks[k]);
+
+    // fills ahead while the oldest is offered, at banks it does not use
+    for (int i = 1; i < s.size(); i++) begin
+      foreach (s[i].banks[k]) begin
+        bit busy = 0;
+        if (!s[i].partial[k]) continue;
+        foreach (used[u]) if (used[u] == s[i].banks[k]) busy = 1;
+        s[i].fill[k] = busy ? s[0].write + 1 : c_a + 1;
+      end
+    end
+
+    // the second, with the oldest or after it
+    prev = s[0].write;
+    for (int i = 1; i < s.size(); i++) begin
+      longint w = (s[i].op.t_commit + 1 > prev + 1) ? s[i].op.t_commit + 1 : prev + 1;
+      bit     pair = i == 1 && s[i].op.t_commit < s[0].write;
+      foreach (s[i].banks[k]) begin
+        foreach (used[u]) if (used[u] == s[i].banks[k]) pair = 0;
+        if (s[i].partial[k] && s[i].fill[k] > s[0].write - 2) pair = 0;
+        if (s[i].partial[k] && s[i].fill[k] + 2 > w) w = s[i].fill[k] + 2;
+      end
+      s[i].write = pair ? s[0].write : w;
+      prev = s[i].write;
+    end
+  endfunction
+
+  task automatic round(int n, int v);
+    string            what  = $sformatf("round %0d: %s", n, variant_name[v]);
+    int               pool[$];
+    int               a;
+    int               b;
+    int               c;
+    bit [31:0]        words[$];
+    crw_planned_store s[$];
+    crw_op            fe    = fence(4'b0001, 4'b0001);
+    longint           expected;
+    string            text  = "";
+
+    for (int k = 0; k < BANKS; k++) pool.push_back(k);
+    pool.shuffle();
+    a = pool[0];
+    b = pool[1];
+    c = pool[2];
+    case (v)
+      0: s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, b))};
+      1: s = '{planned(CRW_OP_SH, pair_word(n, a) + 2 * (n % 2)), planned(CRW_OP_SB, pair_word(n, b) + 3 - n % 4)};
+      2: s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, a, 1))};
+      3: begin
+        int even = 2 * $urandom_range(0, 3);
+        if (a / 2 == even / 2) a = (a + 2) % BANKS;
+        s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, even) + 1 + n % 3)};
+      end
+      4: s = '{planned(CRW_OP_SW, pair_word(n, a)), planned(CRW_OP_SW, pair_word(n, b))};
+      default: s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, b)),
+                     planned(CRW_OP_SW, pair_word(n, c))};
+    endcase
+    foreach (s[i]) foreach (s[i].banks[k]) begin
+      bit [31:0] w = {s[i].op.addr[31:5], 3'(s[i].banks[k]), 2'b00};
+      bit        seen = 0;
+      foreach (words[j]) if (words[j] == w) seen = 1;
+      if (!seen) words.push_back(w);
+    end
+    settle_words(words);
+    quiet_cycles(4);
+
+    foreach (s[i]) h[0].push(s[i].op);
+    h[0].push(fe);
+    h[0].wait_done(fe);
+    quiet_all();
+
+    plan(s);
+    expected = s[s.size() - 1].write + 1;
+    if (s.size() > 1 && s[1].write == s[0].write) paired++;
+    foreach (s[i]) begin
+      text = {text, $sformatf(" S%0d %s 0x%04h commit %0d write %0d;", i, s[i].op.name(), s[i].op.addr[15:0],
+                              s[i].op.t_commit, s[i].write)};
+      apply(s[i].op);
+    end
+    check_op({what, ": FENCE W accepted in the cycle after the last write of the plan"}, fe, fe.t_issue == expected,
+             $sformatf("cycle %0d (%s)", expected, text), $sformatf("cycle %0d", fe.t_issue));
+    check_final(what, words);
+    crw_log::note($sformatf("%s:%s FENCE %0d", what, text, fe.t_issue));
+  endtask
+
+  virtual task body();
+    setup_harts();
+    h[0].same_cycle_pct = 100;
+    for (int n = 0; n < 4 * VARIANTS; n++) round(n, n % VARIANTS);
+    crw_log::note($sformatf("%0d rounds planned with a pair write", paired));
+  endtask
+endclass
+
 // ---------------------------------------------------------------- test selection
 function automatic crw_test crw_make_test_pair(string name, crw_env env);
   case (name)
@@ -1050,6 +1219,7 @@ function automatic crw_test crw_make_test_pair(string name, crw_env env);
     "pair_squash_fill": begin crw_test_pair_squash_fill t = new(env); return t; end
     "pair_fault_fill":  begin crw_test_pair_fault_fill t = new(env);  return t; end
     "pair_reset":       begin crw_test_pair_reset t = new(env);       return t; end
+    "pair_timing":      begin crw_test_pair_timing t = new(env);      return t; end
     default: return null;
   endcase
 endfunction
