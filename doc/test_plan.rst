@@ -22,7 +22,10 @@ initialize the TCM first). The reference model keeps the error state of
 every word (clean, CE, or UE with the syndromes it may read with over time)
 and from it expects the faults, SLVERR responses, poisoned words, error
 record, counters and interrupt. Bit errors are planted through the
-backdoor, which can flip one bit of a row.
+backdoor, which can flip one bit of a row. A partial word of a buffered
+store may be filled from the cycle after its acceptance, before its commit,
+so the model allows the error such a fill finds without requiring it, also
+for a store that is squashed or merged later.
 
 The kinds of check and the make target that runs each are listed below.
 
@@ -372,6 +375,54 @@ The top-level tests are listed below with the seed they run at.
                                  other hart and FENCE W against a planner of the rules (5.6)
    lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
                                  and without a store of the other hart accepted during it (10.8)
+   pair_merge              800   A word store held by an LR guard or waiting at a busy bank, a
+                                 byte store behind it in the same 64-bit word as a later
+                                 uncommitted byte that merges at its commit, and a byte of the
+                                 next row filled before its commit: stored words, reads of all
+                                 agents, FENCE W within the write bounds (5.1, 5.6)
+   pair_merge              810   The same at another seed
+   pair_int8               801   Byte output loops over two words of every bank, in address
+                                 order and column by column, with late data and commit delays,
+                                 read by hart 1 and DMA meanwhile (5.1, 5.6)
+   pair_int8               811   The same at another seed
+   pair_lost_half          802   An oldest store over both words of a 64-bit word whose upper
+                                 half competes with hart 1 and DMA, and a second at another
+                                 bank: the second never seen before either half (5.1, 5.6)
+   pair_lost_half          812   The same at another seed
+   pair_banks              803   Seconds of both harts at one idle bank, whole and partial, an
+                                 oldest and a second at one bank, and a partial second whose
+                                 bank stays busy until the oldest is written (5.6)
+   pair_banks              813   The same at another seed
+   pair_guard              804   An oldest store held by the other hart's guard with the second
+                                 ready, a second held by the guard, a pair breaking a
+                                 reservation after the guard ended, and an SC at random cycles
+                                 around the pair (5.4, 5.6)
+   pair_guard              814   The same at another seed
+   pair_inject             805   An injection armed before a pair of stores lands on the older
+                                 store's word only, record and counters from the later read
+                                 (10.11)
+   pair_inject             815   The same at another seed
+   pair_split              806   A store over a 64-bit boundary and the next store: lower write
+                                 first, the next store after both (5.1, 5.6)
+   pair_split              816   The same at another seed
+   pair_squash_fill        807   A partial store behind a held oldest, squashed after it may
+                                 have filled its word, which holds a planted CE: word kept,
+                                 count of 0 or 1 with its record, later stores written (5.6,
+                                 10.3)
+   pair_squash_fill        817   The same at another seed
+   pair_fault_fill         808   A U-mode SW to 0x81FE whose upper word is denied by PMP, with
+                                 a CE planted at 0x81FC, alone or behind a held store: fault 7,
+                                 no count, record or ecc_irq (4.6, 5.6)
+   pair_fault_fill         818   The same at another seed
+   pair_reset              809   Reset in mid-stream of stores of both harts: words no store
+                                 reached keep their codewords, written bytes old or stored, a
+                                 load and a store presented in the first cycle after reset
+                                 accepted in the third (9)
+   pair_reset              819   The same at another seed
+   pair_timing             820   Write cycles of two or three stores at idle banks against a
+                                 planner of the pair and fill-ahead rules, seen through FENCE W
+                                 (5.6)
+   pair_timing             821   The same at another seed
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -1146,6 +1197,19 @@ state of every word it reads through the reference model.
          (5.6)
    F-125 Candidates behind an LR, SC or AMO at the head --                              crw_stb_tb  crw_bxb          --
          (5.6)
+   F-126 Second store written with the last word of the pair_timing, pair_lost_half,    --          --               --
+         oldest at another idle bank, never seen before pair_split
+         it (5.6)
+   F-127 Seconds of both harts at one bank, a second at pair_banks, pair_timing         --          --               --
+         the oldest's bank or without its fill (5.6)
+   F-128 Fill made ahead of the commit, kept as a read  pair_squash_fill, pair_merge,   --          --               --
+         after a squash, none for a faulting store      pair_fault_fill
+         (5.6, 10.3)
+   F-129 Second of a pair held by a guard, a pair       pair_guard                      --          --               --
+         clearing a reservation (5.4)
+   F-130 Injection on the older store of a pair (10.11) pair_inject                     --          --               --
+   F-131 Both writes of a pair at reset, access in the  pair_reset                      --          --               --
+         first cycle after reset (9)
    ===== ============================================== =============================== =========== ================ ============
 
 4. Cover points
@@ -1286,6 +1350,18 @@ section 3.14 the following has no top-level test that aims at it:
   tests a store is committed only after every older operation has answered,
   so no committed store waits behind an atomic at the head, and the case is
   reached only by ``crw_stb_tb``.
+* The round-robin order at a bank after a pair write, and the choice
+  between the seconds of both harts at one bank. A pair write takes no turn,
+  which the ports show only through the grants of later requests at that
+  bank, and ``pair_banks`` checks the values and the write bounds of such
+  rounds but not which hart was written first.
+* The fill registers given up by a younger store to an older one and the
+  fill handed over by a store merged at its commit. The ports show a fill
+  only through the error it finds, and ``pair_merge`` plants no error.
+* The upper half of an oldest store written after its lower half, before
+  the second. ``pair_lost_half`` counts the rounds in which a misaligned
+  load of hart 1 shows it, and no round showed it on the design before the
+  pair write.
 
 6. Known failures
 =================
