@@ -15,9 +15,8 @@ module crw_amo_formal (
     input logic [2:0]   wr_gnt,
     input logic [2:0]   wr_last,
     input logic [1:0]   lr_ue,
-    input logic [255:0] amo_old,
-    input logic [255:0] amo_operand,
-    input logic [31:0]  amo_func
+    input logic [1:0]   wr2_gnt,
+    input logic [27:0]  wr2_dwaddr
 );
 
   localparam logic [1:0] KIND_STORE = 2'd0;
@@ -40,10 +39,6 @@ module crw_amo_formal (
   crw_amo dut (
       .clk         (clk),
       .rst_ni      (rst_ni),
-      .amo_old     (amo_old),
-      .amo_operand (amo_operand),
-      .amo_func    (amo_func),
-      .amo_result  (),
       .st_valid    (st_valid),
       .st_kind     (st_kind),
       .st_dwaddr   (st_dwaddr),
@@ -54,6 +49,8 @@ module crw_amo_formal (
       .wr_dwaddr   (wr_dwaddr),
       .wr_gnt      (wr_gnt),
       .wr_last     (wr_last),
+      .wr2_gnt     (wr2_gnt),
+      .wr2_dwaddr  (wr2_dwaddr),
       .lr_ue       (lr_ue),
       .guard_valid (guard_valid),
       .guard_dwaddr(guard_dwaddr)
@@ -67,6 +64,7 @@ module crw_amo_formal (
   logic [1:0] lane_lr;
   logic [1:0] lane_sc;
   logic [2:0] wr_held;
+  logic [1:0] wr2_held;
   logic [2:0] wrote;
 
   always_comb begin
@@ -82,6 +80,9 @@ module crw_amo_formal (
           wr_held[a] = 1'b1;
         end
       end
+    end
+    for (int h = 0; h < 2; h++) begin
+      wr2_held[h] = guard_valid[1-h] && guard_dwaddr[(1-h)*14+:14] == wr2_dwaddr[h*14+:14];
     end
     // a failed SC is granted its slot but writes nothing
     wrote = wr_gnt;
@@ -107,6 +108,14 @@ module crw_amo_formal (
       end
       for (int a = 0; a < 3; a++) begin
         assume (!wr_gnt[a] || (wr_valid[a] && !wr_held[a]));
+      end
+      // the second store of a pair is a plain store behind a plain store
+      // head, to any 64-bit word that no guard of the other hart holds, the
+      // head's own word included. The crossbar writes it only with the last
+      // half of the head, but the proof leaves the head's grant free, so a
+      // second write must end the guard and break the reservation alone.
+      for (int h = 0; h < 2; h++) begin
+        assume (!wr2_gnt[h] || (lane_busy[h] && st_kind[h*2+:2] == KIND_STORE && !wr2_held[h]));
       end
       // wr_last is left free, so the record must end at any last grant the
       // crossbar reports. The crossbar proof checks what it reports.
@@ -136,7 +145,8 @@ module crw_amo_formal (
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       guard_stays[g] = guard_valid[g] &&
-                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || lr_ue[g] || guard_age_q[g] == 7'd63);
+                       !(sc_gnt[g] || lr_gnt[g] || wr_gnt[g] || wr2_gnt[g] || lr_ue[g] ||
+                         guard_age_q[g] == 7'd63);
     end
     for (int h = 0; h < 2; h++) begin
       lr_blocked[h] = 1'b0;
@@ -159,6 +169,9 @@ module crw_amo_formal (
   // ---------------------------------------------------------------- LR answered with a UE
   logic [1:0] lr_ue_alone_q;
 
+  // ---------------------------------------------------------------- second write of the hart
+  logic [1:0] second_alone_q;
+
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       held_wait_q   <= '0;
@@ -166,8 +179,10 @@ module crw_amo_formal (
       lr_free_q     <= '0;
       lr_tie_free_q <= 1'b0;
       lr_ue_alone_q <= '0;
+      second_alone_q <= '0;
     end else begin
       lr_ue_alone_q <= lr_ue & ~lr_gnt;
+      second_alone_q <= wr2_gnt & ~lr_gnt;
       for (int a = 0; a < 3; a++) begin
         held_wait_q[a] <= wr_valid[a] && !wr_last[a] &&
                           (wr_held[a] || (held_wait_q[a] &&
@@ -193,9 +208,15 @@ module crw_amo_formal (
         logic [13:0] dwaddr;
         valid  = resv_valid_q[h];
         dwaddr = resv_dwaddr_q[h*14+:14];
-        // a write performed with the LR is ordered before it
+        // a write performed with the LR is ordered before it, both writes
+        // of a pair of the other hart included
         for (int a = 0; a < 3; a++) begin
           if (a != h && wrote[a] && wr_dwaddr[a*14+:14] == dwaddr) begin
+            valid = 1'b0;
+          end
+        end
+        for (int g = 0; g < 2; g++) begin
+          if (g != h && wr2_gnt[g] && wr2_dwaddr[g*14+:14] == dwaddr) begin
             valid = 1'b0;
           end
         end
@@ -279,6 +300,9 @@ module crw_amo_formal (
         // LR of the hart is granted in that cycle.
         a_lr_ue_resv:  assert (!lr_ue_alone_q[h] || !dut.resv_valid_q[h]);
         a_lr_ue_guard: assert (!lr_ue_alone_q[h] || !guard_valid[h]);
+
+        // ---------------------------------------------------------------- a second write ends the guard
+        a_second_end:  assert (!second_alone_q[h] || !guard_valid[h]);
 
         // ---------------------------------------------------------------- induction helpers
         a_resv_state:  assert (resv_valid_q[h] == dut.resv_valid_q[h] &&

@@ -4,11 +4,14 @@
 #
 # The harness replaces the RAM wrapper by a model that keeps one arbitrary
 # row and reads a free value from every other row, so the proof holds for
-# every row of the shipped bank and for any contents of the others. The
-# prove task is a complete proof by k-induction. The reach task shows that
-# the assumptions let a watched fill register see a poisoning merge, an AMO
-# over a UE, a write-back, a write in its loading cycle, a two-bit injection
-# and an initialization write.
+# every row of the shipped bank and for any contents of the others. All
+# five fill registers and all five write sources are free, within the rules
+# of the crossbar. The prove task is a complete proof by k-induction. The
+# reach task shows that the assumptions let a watched fill register see a
+# poisoning merge, an AMO over a UE, a write-back, a write in its loading
+# cycle, a two-bit injection, an initialization write and a merge of a
+# second source with both registers of its hart at the watched row, and a
+# write-back held back by an offered second entry.
 
 [tasks]
 prove
@@ -24,7 +27,7 @@ reach: depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -I include crw_ecc_enc.v crw_ecc_dec.v crw_bank.v crw_bank_formal.sv --top crw_bank_formal
+read_slang -I include crw_ecc_enc.v crw_ecc_dec.v crw_amo_alu.v crw_bank.v crw_bank_formal.sv --top crw_bank_formal
 prep -top crw_bank_formal
 
 [files]
@@ -33,5 +36,6 @@ include/crw_ops.vh      ../rtl/include/crw_ops.vh
 include/crw_ecc.vh      ../rtl/include/crw_ecc.vh
 crw_ecc_enc.v           ../rtl/crw_ecc_enc.v
 crw_ecc_dec.v           ../rtl/crw_ecc_dec.v
+crw_amo_alu.v           ../rtl/crw_amo_alu.v
 crw_bank.v              ../rtl/crw_bank.v
 crw_bank_formal.sv

@@ -47,14 +47,17 @@ module crw_bank_formal (
     input logic [2:0]  op,
     input logic [1:0]  lane,
     input logic [1:0]  agent,
-    input logic [11:0] row,
-    input logic [31:0] wdata,
-    input logic [3:0]  wmask,
-    input logic [3:0]  func,
-    input logic        inj,
-    input logic [77:0] inj_flip,
-    input logic [1:0]  inj_double,
-    input logic [31:0] amo_result,
+    input logic [11:0]  row,
+    input logic [2:0]   freg,
+    input logic [4:0]   wsel,
+    input logic [159:0] wo_data,
+    input logic [19:0]  wo_mask,
+    input logic [14:0]  wo_freg,
+    input logic [7:0]   wo_func,
+    input logic         inj,
+    input logic [77:0]  inj_flip,
+    input logic [1:0]   inj_double,
+    input logic         hold,
     input logic        scrub_req,
     input logic [11:0] scrub_row,
     input logic        init_valid,
@@ -70,10 +73,9 @@ module crw_bank_formal (
   wire rst_ni = started && !reset_now;
 
   // ---------------------------------------------------------------- design
-  logic [31:0] amo_old;
   logic [31:0] rdata;
   logic        rue;
-  logic [2:0]  fill_ue;
+  logic [4:0]  fill_ue;
   logic        scrub_ack;
   logic        err_ce;
   logic        err_ue;
@@ -89,14 +91,16 @@ module crw_bank_formal (
       .lane        (lane),
       .agent       (agent),
       .row         (row),
-      .wdata       (wdata),
-      .wmask       (wmask),
-      .func        (func),
+      .freg        (freg),
+      .wsel        (wsel),
+      .wo_data     (wo_data),
+      .wo_mask     (wo_mask),
+      .wo_freg     (wo_freg),
+      .wo_func     (wo_func),
       .inj         (inj),
       .inj_flip    (inj_flip),
       .inj_double  (inj_double),
-      .amo_old     (amo_old),
-      .amo_result  (amo_result),
+      .hold        (hold),
       .rdata       (rdata),
       .rue         (rue),
       .fill_ue     (fill_ue),
@@ -138,9 +142,29 @@ module crw_bank_formal (
       .syndrome(watch_syndrome)
   );
 
+  // ---------------------------------------------------------------- granted source
+  int          src;
+  logic [31:0] src_data;
+  logic [3:0]  src_mask;
+  logic [2:0]  src_freg;
+  logic [3:0]  src_func;
+
+  always_comb begin
+    src = 0;
+    for (int s = 0; s < 5; s++) begin
+      if (wsel[s]) src = s;
+    end
+    src_data = wo_data[src*32+:32];
+    src_mask = wo_mask[src*4+:4];
+    src_freg = wo_freg[src*3+:3];
+    src_func = wo_func[lane[0]*4+:4];
+  end
+
   // ---------------------------------------------------------------- expected codewords
+  // The AMO result is written from the instruction definitions, so the
+  // design's ALU is checked too.
   logic [31:0] merged;
-  logic [6:0]  write_check;
+  logic [31:0] amo_result;
   logic [6:0]  merge_check;
   logic [6:0]  amo_check;
   logic [6:0]  watch_check;
@@ -148,12 +172,22 @@ module crw_bank_formal (
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      merged[b*8+:8] = wmask[b] ? wdata[b*8+:8] : watch_data[b*8+:8];
+      merged[b*8+:8] = src_mask[b] ? src_data[b*8+:8] : watch_data[b*8+:8];
     end
+    case (src_func)
+      4'd1:    amo_result = watch_data + src_data;
+      4'd2:    amo_result = watch_data ^ src_data;
+      4'd3:    amo_result = watch_data & src_data;
+      4'd4:    amo_result = watch_data | src_data;
+      4'd5:    amo_result = ($signed(watch_data) < $signed(src_data)) ? watch_data : src_data;
+      4'd6:    amo_result = ($signed(watch_data) < $signed(src_data)) ? src_data : watch_data;
+      4'd7:    amo_result = (watch_data < src_data) ? watch_data : src_data;
+      4'd8:    amo_result = (watch_data < src_data) ? src_data : watch_data;
+      default: amo_result = src_data;
+    endcase
     flip = (inj && lane < 2'd2) ? inj_flip[lane[0]*39+:39] : 39'd0;
   end
 
-  crw_ecc_enc u_write_enc (.data(wdata),      .check(write_check));
   crw_ecc_enc u_merge_enc (.data(merged),     .check(merge_check));
   crw_ecc_enc u_amo_enc   (.data(amo_result), .check(amo_check));
   crw_ecc_enc u_watch_enc (.data(watch_data), .check(watch_check));
@@ -187,23 +221,23 @@ module crw_bank_formal (
   wire is_merge = req && op == OP_MERGE;
   wire is_amo   = req && op == OP_AMO;
 
-  // ---------------------------------------------------------------- fills outstanding per lane
-  logic [2:0]  pending_q;
-  logic [1:0]  pending_age_q [0:2];
-  logic [11:0] pending_row_q [0:2];
+  // ---------------------------------------------------------------- fills outstanding per register
+  logic [4:0]  pending_q;
+  logic [1:0]  pending_age_q [0:4];
+  logic [11:0] pending_row_q [0:4];
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < 3; l++) begin
+    for (int f = 0; f < 5; f++) begin
       if (!rst_ni) begin
-        pending_q[l] <= 1'b0;
-      end else if (is_fill && lane == 2'(l)) begin
-        pending_q[l]     <= 1'b1;
-        pending_age_q[l] <= 2'd1;
-        pending_row_q[l] <= row;
-      end else if ((is_merge || is_amo) && lane == 2'(l)) begin
-        pending_q[l] <= 1'b0;
-      end else if (pending_age_q[l] != 2'd2) begin
-        pending_age_q[l] <= pending_age_q[l] + 2'd1;
+        pending_q[f] <= 1'b0;
+      end else if (is_fill && freg == 3'(f)) begin
+        pending_q[f]     <= 1'b1;
+        pending_age_q[f] <= 2'd1;
+        pending_row_q[f] <= row;
+      end else if ((is_merge || is_amo) && freg == 3'(f)) begin
+        pending_q[f] <= 1'b0;
+      end else if (pending_age_q[f] != 2'd2) begin
+        pending_age_q[f] <= pending_age_q[f] + 2'd1;
       end
     end
   end
@@ -212,23 +246,58 @@ module crw_bank_formal (
     return $countones(value);
   endfunction
 
+  wire writing = is_write || is_merge || is_amo;
+  wire src_ue  = freg <= 3'd4 && fill_ue[freg];
+
+  // the four uses of a macro cycle, in order of priority
+  wire use_init  = init_valid;
+  wire use_agent = req && !init_valid && !(is_amo && src_ue);
+  wire use_wb    = dut.wb_valid_q && !req && !init_valid && !hold;
+  wire use_scrub = scrub_ack;
+
   always_comb begin
     if (rst_ni) begin
       assume (!req || op <= OP_AMO);
-      assume (!(is_fill || is_merge || is_amo) || lane <= 2'd2);
       assume (!(init_valid && req));
 
-      // a write grant follows its own fill by two cycles or more, at its row
-      for (int l = 0; l < 3; l++) begin
-        if ((is_merge || is_amo) && lane == 2'(l)) begin
-          assume (pending_q[l] && pending_age_q[l] == 2'd2 && pending_row_q[l] == row);
+      // the register of a fill or write grant belongs to its lane
+      if (is_fill || is_merge || is_amo) begin
+        assume (lane <= 2'd2);
+        assume (lane == 2'd2 ? freg == 3'd4 : freg[2:1] == lane);
+      end
+
+      // exactly one source for a write, of the granted lane, an AMO from a head
+      assume ((wsel & (wsel - 5'd1)) == 5'd0);
+      assume ((wsel != 5'd0) == writing);
+      if (writing) begin
+        assume (lane <= 2'd2);
+        assume (lane == 2'd2 ? src == 4 : (src < 4 && src / 2 == int'(lane)));
+      end
+      if (is_amo) begin
+        assume (lane <= 2'd1 && src == 2 * int'(lane));
+      end
+      if (is_write) begin
+        assume (src_mask == 4'hf);
+      end
+      if (is_amo || (is_merge && src_mask != 4'hf)) begin
+        assume (src_freg == freg);
+      end
+
+      // a fill goes into a free register, and a write grant follows its own
+      // fill by two cycles or more, at its row
+      for (int f = 0; f < 5; f++) begin
+        if (is_fill && freg == 3'(f)) begin
+          assume (!pending_q[f]);
+        end
+        if ((is_merge || is_amo) && freg == 3'(f)) begin
+          assume (pending_q[f] && pending_age_q[f] == 2'd2 && pending_row_q[f] == row);
         end
       end
 
-      // injection comes with a writing grant of a hart, never with a poisoned
-      // merge or an AMO over a UE fill
-      assume (!inj || ((is_write || is_merge || is_amo) && lane <= 2'd1));
-      assume (!(inj && (is_amo || (is_merge && wmask != 4'hf)) && fill_ue[lane[0]]));
+      // injection comes with a head-source write of a hart, never with a
+      // poisoned merge or an AMO over a UE fill
+      assume (!inj || (writing && lane <= 2'd1 && src == 2 * int'(lane)));
+      assume (!(inj && (is_amo || (is_merge && src_mask != 4'hf)) && src_ue));
     end
 
     // the flip of each hart has at most two bits and says when it has two
@@ -293,61 +362,66 @@ module crw_bank_formal (
         a_wb_data:  assert (dut.wb_data_q == watch_data);
       end
 
-      // ---------------------------------------------------------------- the fill of a write grant
+      // ---------------------------------------------------------------- the register of a write grant holds its row
       if (is_merge || is_amo) begin
-        a_write_filled: assert (dut.fill_valid_q[lane] && dut.fill_row_q[lane*12+:12] == row);
+        a_write_filled: assert (dut.fill_valid_q[freg] && dut.fill_row_q[freg*12+:12] == row);
       end
 
-      // ---------------------------------------------------------------- one macro cycle per grant
+      // ---------------------------------------------------------------- one macro access per cycle
+      a_one_access: assert ($countones({use_init, use_agent, use_wb, use_scrub}) <= 1 &&
+                            ram_en == (use_init || use_agent || use_wb || use_scrub));
       if (init_valid) begin
         a_init_write: assert (ram_en && ram_we && ram_addr == init_row && ram_wdata == 39'd0);
       end
-      if (req && !init_valid && !(is_amo && fill_ue[lane])) begin
+      if (req && !init_valid && !(is_amo && src_ue)) begin
         a_req_access: assert (ram_en && ram_addr == row &&
                               ram_we == (is_write || is_merge || is_amo));
       end
-      if (is_amo && fill_ue[lane]) begin
+      if (is_amo && src_ue) begin
         a_amo_ue_quiet: assert (!ram_en);
       end
 
       // ---------------------------------------------------------------- idle cycles
-      // A pending write-back takes the first cycle without a grant or an
-      // initialization, and a due scrub read the first one after that.
-      if (dut.wb_valid_q && !req && !init_valid) begin
+      // A pending write-back takes the first cycle without a grant, an
+      // initialization or an offered second entry, and a due scrub read the
+      // first one after that.
+      if (dut.wb_valid_q && !req && !init_valid && !hold) begin
         a_wb_idle:    assert (ram_write && ram_addr == dut.wb_row_q);
       end
-      if (scrub_req && !dut.wb_valid_q && !req && !init_valid) begin
+      if (scrub_req && !dut.wb_valid_q && !req && !init_valid && !hold) begin
         a_scrub_due:  assert (scrub_ack);
+      end
+      if (hold && !req && !init_valid) begin
+        a_hold_quiet: assert (!ram_en);
       end
 
       // ---------------------------------------------------------------- scrub reads
       if (scrub_ack) begin
-        a_scrub_idle: assert (scrub_req && !req && !init_valid && !dut.wb_valid_q &&
+        a_scrub_idle: assert (scrub_req && !req && !init_valid && !hold && !dut.wb_valid_q &&
                               ram_en && !ram_we && ram_addr == scrub_row);
       end
 
       // ---------------------------------------------------------------- words written to the watched row
       if (watch_write && is_write) begin
-        a_write_word: assert (ram_wdata == ({write_check, wdata} ^ flip));
+        a_write_word: assert (ram_wdata == ({merge_check, merged} ^ flip));
       end
-      if (watch_write && is_merge && !(watch_ue && wmask != 4'hf)) begin
+      if (watch_write && is_merge && !(watch_ue && src_mask != 4'hf)) begin
         a_merge_word: assert (ram_wdata == ({merge_check, merged} ^ flip));
       end
-      if (watch_write && is_merge && watch_ue && wmask != 4'hf) begin
+      if (watch_write && is_merge && watch_ue && src_mask != 4'hf) begin
         // the store's own bytes stay, and the word still reads as a UE
-        a_merge_poison: assert (written_ue && ((ram_wdata[31:0] ^ wdata) &
-                                               {{8{wmask[3]}}, {8{wmask[2]}},
-                                                {8{wmask[1]}}, {8{wmask[0]}}}) == 32'd0);
+        a_merge_poison: assert (written_ue && ((ram_wdata[31:0] ^ src_data) &
+                                               {{8{src_mask[3]}}, {8{src_mask[2]}},
+                                                {8{src_mask[1]}}, {8{src_mask[0]}}}) == 32'd0);
       end
       if (watch_amo && !watch_ue) begin
-        a_amo_old:    assert (amo_old == watch_data);
         a_amo_word:   assert (watch_write && ram_wdata == ({amo_check, amo_result} ^ flip));
       end
       if (watch_amo && watch_ue) begin
         a_amo_no_write: assert (!watch_write);
       end
       if (watch_write && !req && !init_valid) begin
-        a_wb_word:    assert (watch_ce && !watch_ue && ram_wdata == {watch_check, watch_data});
+        a_wb_word:    assert (!hold && watch_ce && !watch_ue && ram_wdata == {watch_check, watch_data});
       end
 
       // ---------------------------------------------------------------- results two cycles after the grant
@@ -389,7 +463,7 @@ module crw_bank_formal (
     end
   end
 
-  for (genvar l = 0; l < 3; l++) begin : g_lane
+  for (genvar l = 0; l < 5; l++) begin : g_freg
     always_comb begin
       if (rst_ni) begin
         // ---------------------------------------------------------------- fill registers
@@ -401,7 +475,7 @@ module crw_bank_formal (
 
         // ---------------------------------------------------------------- induction helpers
         if (pending_q[l] && pending_age_q[l] == 2'd1) begin
-          h_fill_flight: assert (dut.fill_q && dut.fill_lane_q == 2'(l) &&
+          h_fill_flight: assert (dut.fill_q && dut.fill_freg_q == 3'(l) &&
                                  dut.read_row_q == pending_row_q[l]);
         end
         if (pending_q[l] && pending_age_q[l] == 2'd2) begin
@@ -418,17 +492,21 @@ module crw_bank_formal (
 
   always_comb begin
     if (rst_ni) begin
-      c_poison:      cover (watch_write && is_merge && watch_ue && wmask != 4'hf);
-      c_whole_ue:    cover (watch_write && is_merge && watch_ue && wmask == 4'hf && inj);
+      c_poison:      cover (watch_write && is_merge && watch_ue && src_mask != 4'hf);
+      c_whole_ue:    cover (watch_write && is_merge && watch_ue && src_mask == 4'hf && inj);
       c_amo_ue:      cover (watch_amo && watch_ue);
       c_wb_write:    cover (watch_write && !req && !init_valid);
       c_fill_follow: cover (dut.fill_valid_q[0] && dut.fill_row_q[11:0] == watch_row &&
                             watch_write && is_merge && lane == 2'd2);
       c_fill_race:   cover (dut.fill_q && dut.read_row_q == watch_row && watch_write);
-      c_inj_double:  cover (dut.fill_valid_q[1] && dut.fill_row_q[23:12] == watch_row &&
+      c_inj_double:  cover (dut.fill_valid_q[3] && dut.fill_row_q[47:36] == watch_row &&
                             watch_write && inj && inj_double[0]);
-      c_init_fill:   cover (dut.fill_valid_q[2] && dut.fill_row_q[35:24] == watch_row &&
+      c_init_fill:   cover (dut.fill_valid_q[4] && dut.fill_row_q[59:48] == watch_row &&
                             init_valid && init_row == watch_row && watch_ue);
+      c_second:      cover (dut.fill_valid_q[2] && dut.fill_valid_q[3] &&
+                            dut.fill_row_q[35:24] == watch_row && dut.fill_row_q[47:36] == watch_row &&
+                            watch_write && is_merge && wsel[3]);
+      c_hold_wb:     cover (dut.wb_valid_q && dut.wb_row_q == watch_row && hold && !req && !init_valid);
     end
   end
 

@@ -167,7 +167,7 @@ module crw_bank_chk (
   a_wsel_onehot:    assert property ($onehot0(wsel));
   a_wsel_write:     assert property ((wsel != 0) == (req && is_writing));
   a_wsel_lane:      assert property (wsel != 0 |-> (lane < 2) ? (src / 2 == lane && src < 4) : src == 4);
-  a_wsel_amo:       assert property (req && op == OP_AMO |-> src == 2 * lane);
+  a_wsel_amo:       assert property (req && op == OP_AMO |-> lane < 2 && src == 2 * lane);
   a_write_whole:    assert property (req && op == OP_WRITE |-> src_mask == 4'hf);
   a_wsel_freg:      assert property (req && (op == OP_AMO || (op == OP_MERGE && src_mask != 4'hf))
                                      |-> src_freg == freg);
