@@ -5,7 +5,6 @@ rtl/crw_ecc_enc.v
 rtl/crw_ecc_dec.v
 rtl/crw_amo_alu.v
 rtl/crw_bank.v
-rtl/crw_amo_alu.v
 rtl/crw_amo.v
 rtl/crw_bxb.v
 rtl/crw_ecc.v
