@@ -1076,8 +1076,8 @@ endclass
 //   its commit or two cycles after its fill when later.
 //
 // The rounds cover a partial oldest with a whole or partial second, a second
-// over two words, a second at the oldest's bank, two whole stores and a
-// third store behind a pair.
+// over two words, a second at the oldest's bank, two whole stores, a third
+// store behind a pair and the seconds of both harts at one bank.
 class crw_planned_store;
   crw_op  op;
   int     banks[$];
@@ -1220,11 +1220,62 @@ class crw_test_pair_timing extends crw_test_pair;
     crw_log::note($sformatf("%s:%s FENCE %0d", what, text, fe.t_issue));
   endtask
 
+  // Seconds of both harts at one bank in the same cycle. The words are
+  // written last by hart 0 before the round, so hart 1 has the highest
+  // priority at that bank, and a pair write leaves the order unchanged.
+  // Hart 1's second goes with its oldest, and hart 0's goes in the next
+  // cycle as its oldest.
+  task automatic both_round(int n);
+    string            what = $sformatf("round %0d: seconds of both harts at one bank", n);
+    int               pool[$];
+    crw_planned_store s[2][$];
+    crw_op            fe[2];
+    bit [31:0]        words[$];
+    longint           expected[2];
+    for (int k = 0; k < BANKS; k++) pool.push_back(k);
+    pool.shuffle();
+    for (int k = 0; k < 2; k++) begin
+      fe[k] = fence(4'b0001, 4'b0001);
+      s[k].push_back(planned(CRW_OP_SB, pair_word(n, pool[k]) + $urandom_range(0, 3)));
+      s[k].push_back(planned(CRW_OP_SW, pair_word(n, pool[2], k)));
+      words.push_back(pair_word(n, pool[k]));
+    end
+    words.push_back(pair_word(n, pool[2], 0));
+    words.push_back(pair_word(n, pool[2], 1));
+    settle_words(words);
+    quiet_cycles(4);
+
+    for (int k = 0; k < 2; k++) begin
+      foreach (s[k][i]) h[k].push(s[k][i].op);
+      h[k].push(fe[k]);
+    end
+    for (int k = 0; k < 2; k++) h[k].wait_done(fe[k]);
+    quiet_all();
+
+    for (int k = 0; k < 2; k++) plan(s[k]);
+    if (s[0][1].write == s[0][0].write && s[1][1].write == s[1][0].write && s[0][0].write == s[1][0].write)
+      s[0][1].write = s[0][0].write + 1;
+    else count_case("seconds of both harts not planned for one cycle");
+    for (int k = 0; k < 2; k++) begin
+      expected[k] = s[k][1].write + 1;
+      check_op({what, $sformatf(": FENCE W of hart %0d", k)}, fe[k], fe[k].t_issue == expected[k],
+               $sformatf("cycle %0d (commits %0d and %0d)", expected[k], s[k][0].op.t_commit, s[k][1].op.t_commit),
+               $sformatf("cycle %0d", fe[k].t_issue));
+      foreach (s[k][i]) apply(s[k][i].op);
+    end
+    check_final(what, words);
+  endtask
+
   virtual task body();
     setup_harts();
     h[0].same_cycle_pct = 100;
+    h[1].same_cycle_pct = 100;
     for (int n = 0; n < 4 * VARIANTS; n++) round(n, n % VARIANTS);
+    for (int n = 4 * VARIANTS; n < 5 * VARIANTS; n++) both_round(n);
     crw_log::note($sformatf("%0d rounds planned with a pair write", paired));
+    if (cases.exists("seconds of both harts not planned for one cycle"))
+      crw_log::note($sformatf("%0d rounds of both harts without seconds in one cycle",
+                              cases["seconds of both harts not planned for one cycle"]));
   endtask
 endclass
 
