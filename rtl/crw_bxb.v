@@ -19,10 +19,22 @@ module crw_bxb (
     st_kind,
     st_func,
     st_full,
+    st_fill,
+    st_ripe,
+    st_freg,
+    nx_valid,
+    nx_dwaddr,
+    nx_wdata,
+    nx_wmask,
+    nx_fill,
+    nx_freg,
     pf_valid,
     pf_dwaddr,
-    pf_wmask,
+    pf_freg,
     st_gnt,
+    st_fgnt,
+    nx_gnt,
+    pf_gnt,
     st_held,
     st_rvalid,
     st_rdata,
@@ -95,10 +107,22 @@ module crw_bxb (
   input  wire [CRW_NUM_HARTS*CRW_KIND_W-1:0]                  st_kind;
   input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]                st_func;
   input  wire [CRW_NUM_HARTS-1:0]                             st_full;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           st_fill;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           st_ripe;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           st_freg;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           nx_valid;
+  input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]                nx_dwaddr;
+  input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]                  nx_wdata;
+  input  wire [CRW_NUM_HARTS*CRW_DW_BYTES-1:0]                nx_wmask;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           nx_fill;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           nx_freg;
   input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0]              pf_valid;
   input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0]   pf_dwaddr;
-  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0]   pf_wmask;
+  input  wire [CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0]              pf_freg;
   output wire [CRW_NUM_HARTS*2-1:0]                           st_gnt;
+  output wire [CRW_NUM_HARTS*2-1:0]                           st_fgnt;
+  output wire [CRW_NUM_HARTS*2-1:0]                           nx_gnt;
+  output wire [CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0]              pf_gnt;
   output wire [CRW_NUM_HARTS-1:0]                             st_held;
   output wire [CRW_NUM_HARTS-1:0]                             st_rvalid;
   output wire [CRW_NUM_HARTS*CRW_XLEN-1:0]                    st_rdata;
@@ -208,18 +232,42 @@ module crw_bxb (
 
   // ---------------------------------------------------------------- writing halves
   // A partial half and every AMO take a FILL grant first and their writing
-  // grant from two cycles later. The phase stays through holds and cycles
-  // without an offer, because the lane keeps the same half until its writing
-  // grant.
-  reg [          NUM_HALVES-1:0] fill_done_q;
-  reg [          NUM_HALVES-1:0] fill_ripe_q;
+  // grant from two cycles later. The store buffer keeps the phases of the
+  // hart lanes per slot, the DMA lane keeps its own here. The phase stays
+  // through holds and cycles without an offer, because the DMA lane keeps the
+  // same beat until its writing grant.
+  reg [        CRW_DW_WORDS-1:0] dma_fill_q;
+  reg [        CRW_DW_WORDS-1:0] dma_ripe_q;
+  wire [         NUM_HALVES-1:0] fill_done = {dma_fill_q, st_fill};
+  wire [         NUM_HALVES-1:0] fill_ripe = {dma_ripe_q, st_ripe};
+
+  // fill register of each writing half
+  function automatic [CRW_FREG_W-1:0] hart_freg;
+    input [CRW_FREG_W-2:0] hart;
+    input reg_index;
+    begin
+      hart_freg = {hart, reg_index};
+    end
+  endfunction
+
+  reg [NUM_HALVES*CRW_FREG_W-1:0] half_freg;
+
+  always @* begin : p_half_freg
+    integer i;
+    for (i = 0; i < NUM_HALVES; i = i + 1) begin
+      if (i < CRW_NUM_HARTS * 2) begin
+        half_freg[i*CRW_FREG_W+:CRW_FREG_W] = hart_freg(i[CRW_FREG_W-1:1], st_freg[i]);
+      end else begin
+        half_freg[i*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
+      end
+    end
+  end
 
   reg [          NUM_HALVES-1:0] half_valid;
   reg [          NUM_HALVES-1:0] half_ready;
   reg [   NUM_HALVES*PAIR_W-1:0] half_pair;
   reg [NUM_HALVES*CRW_BOP_W-1:0] half_op;
   reg [          NUM_HALVES-1:0] half_fill_ue;
-  reg [          NUM_HALVES-1:0] half_need;
 
   always @* begin : p_half
     integer                 i;
@@ -230,6 +278,7 @@ module crw_bxb (
     reg                     fill;
     reg                     amo;
     reg                     ue;
+    reg     [CRW_NUM_FREGS-1:0] bank_ue;
     reg     [   PAIR_W-1:0] pair;
     reg     [CRW_BOP_W-1:0] op;
     for (i = 0; i < NUM_HALVES; i = i + 1) begin
@@ -249,11 +298,12 @@ module crw_bxb (
         whole         = &dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
       end
       fill = write & (amo | ~whole);
-      ue   = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+l*CRW_FILL_REGS];
+      bank_ue = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+:CRW_NUM_FREGS];
+      ue   = bank_ue[half_freg[i*CRW_FREG_W+:CRW_FREG_W]];
 
       // A filled half is always written as a MERGE, so that its fill register
       // is freed, also when a later store merged at commit made it whole.
-      if (fill_done_q[i]) begin
+      if (fill_done[i]) begin
         op = amo ? CRW_BOP_AMO : CRW_BOP_MERGE;
       end else if (fill) begin
         op = CRW_BOP_FILL;
@@ -263,63 +313,27 @@ module crw_bxb (
         op = CRW_BOP_READ;
       end
 
-      half_ready[i]                   = ~fill_done_q[i] | fill_ripe_q[i];
+      half_ready[i]                   = ~fill_done[i] | fill_ripe[i];
       half_pair[i*PAIR_W+:PAIR_W]     = pair;
       half_op[i*CRW_BOP_W+:CRW_BOP_W] = op;
       half_fill_ue[i]                 = ue;
-      half_need[i]                    = fill;
     end
   end
 
   // ---------------------------------------------------------------- fill-ahead candidates
   // Candidate c of hart h is the store-buffer entry c + 1 places behind the
-  // head, index (h*CRW_PF_DEPTH + c)*2 + parity. A partial half of a
-  // candidate may take its FILL while older entries drain, as the lowest
-  // request of its hart at that bank. A lane's fill register at a bank
-  // belongs to the oldest of head and candidates that has an unwritten half
-  // there needing it, so a fill is never overwritten before its write.
+  // head, index (h*CRW_PF_DEPTH + c)*2 + parity. The store buffer offers a
+  // candidate half only while it owns one of the lane's fill registers at
+  // that bank. Its FILL is the lowest request of its hart there, and the
+  // oldest candidate of the hart at a bank is offered.
   localparam integer PF_HALVES = CRW_NUM_HARTS * CRW_PF_DEPTH * CRW_DW_WORDS;
 
-  reg [       PF_HALVES-1:0] pf_done_q;
-
-  reg [ CRW_NUM_HARTS*2-1:0] head_claim;
-  reg [       PF_HALVES-1:0] pf_claim;
-  reg [       PF_HALVES-1:0] pf_req;
   reg [PF_HALVES*PAIR_W-1:0] pf_pair;
 
   always @* begin : p_fill_ahead
-    integer              h;
-    integer              c;
-    integer              k;
-    integer              e;
-    integer              j;
-    reg                  partial;
-    reg                  free;
-    reg     [PAIR_W-1:0] pair;
-    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        head_claim[h*2+e] = fill_done_q[h*2+e] | (st_valid[h*2+e] & half_need[h*2+e]);
-      end
-      for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-        for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-          j       = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + e;
-          pair    = pf_dwaddr[(h*CRW_PF_DEPTH+c)*CRW_DWADDR_W+:PAIR_W];
-          partial = ~&pf_wmask[(h*CRW_PF_DEPTH+c)*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
-
-          // ownership of the fill register
-          free    = ~(head_claim[h*2+e] & (st_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == pair));
-          for (k = 0; k < c; k = k + 1) begin
-            free = free & ~(pf_claim[(h*CRW_PF_DEPTH+k)*CRW_DW_WORDS+e] &
-                            (pf_pair[((h*CRW_PF_DEPTH+k)*CRW_DW_WORDS+e)*PAIR_W+:PAIR_W] == pair));
-          end
-
-          // An atomic head off the lane has no known bank, so candidates wait
-          // until the head is presented.
-          pf_pair[j*PAIR_W+:PAIR_W] = pair;
-          pf_claim[j] = pf_valid[j] & (pf_done_q[j] | partial);
-          pf_req[j] = pf_valid[j] & partial & ~pf_done_q[j] & free & (|st_valid[h*2+:2]);
-        end
-      end
+    integer j;
+    for (j = 0; j < PF_HALVES; j = j + 1) begin
+      pf_pair[j*PAIR_W+:PAIR_W] = pf_dwaddr[(j/2)*CRW_DWADDR_W+:PAIR_W];
     end
   end
 
@@ -335,6 +349,8 @@ module crw_bxb (
   reg [ CRW_NUM_BANKS-1:0] st_first  [              0:CRW_NUM_HARTS-1];
   reg [ CRW_NUM_BANKS-1:0] pf_hit    [              0:CRW_NUM_HARTS-1];
   reg [     CRW_ROW_W-1:0] pf_row    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
+  reg                      pf_reg    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
+  reg [  CRW_PF_DEPTH-1:0] pf_sel    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
   reg [ CRW_NUM_BANKS-1:0] dma_hit;
   reg [ CRW_NUM_BANKS-1:0] gave_way_q[              0:CRW_NUM_HARTS-1];
   reg [ CRW_NUM_BANKS-1:0] own_turn_q[              0:CRW_NUM_HARTS-1];
@@ -354,12 +370,16 @@ module crw_bxb (
       pf_hit[h]  = {CRW_NUM_BANKS{1'b0}};
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
         pf_row[h*CRW_NUM_BANKS+b] = {CRW_ROW_W{1'b0}};
-        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+        pf_reg[h*CRW_NUM_BANKS+b] = 1'b0;
+        pf_sel[h*CRW_NUM_BANKS+b] = {CRW_PF_DEPTH{1'b0}};
+        for (c = CRW_PF_DEPTH - 1; c >= 0; c = c - 1) begin
           j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + b % 2;
-          if (pf_req[j] && pf_pair[j*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) begin
+          if (pf_valid[j] && pf_pair[j*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) begin
             pf_hit[h][b] = 1'b1;
             pf_row[h*CRW_NUM_BANKS+b] =
                 pf_dwaddr[(h*CRW_PF_DEPTH+c)*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
+            pf_reg[h*CRW_NUM_BANKS+b] = pf_freg[j];
+            pf_sel[h*CRW_NUM_BANKS+b] = {{CRW_PF_DEPTH - 1{1'b0}}, 1'b1} << c;
           end
         end
         for (w = 1; w >= 0; w = w - 1) begin
@@ -433,7 +453,6 @@ module crw_bxb (
     integer b;
     integer i;
     integer c;
-    integer j;
     ld_gnt_d    = {CRW_NUM_HARTS * 2{1'b0}};
     half_gnt    = {NUM_HALVES{1'b0}};
     pf_fill_gnt = {PF_HALVES{1'b0}};
@@ -443,9 +462,8 @@ module crw_bxb (
         ld_won[h][b] = bank_gnt[b][h] & ~st_first[h][b] & ld_hit[h][b];
         pf_won[h][b] = bank_gnt[b][h] & ~st_first[h][b] & ~ld_hit[h][b];
         for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-          j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + b % 2;
-          if (pf_won[h][b] && pf_req[j] && pf_pair[j*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) begin
-            pf_fill_gnt[j] = 1'b1;
+          if (pf_won[h][b] && pf_sel[h*CRW_NUM_BANKS+b][c]) begin
+            pf_fill_gnt[(h*CRW_PF_DEPTH+c)*CRW_DW_WORDS+b%2] = 1'b1;
           end
         end
         if (ld_won[h][b]) begin
@@ -471,7 +489,59 @@ module crw_bxb (
 
   assign ld_gnt  = ld_gnt_d;
   assign st_gnt  = st_gnt_d;
+  assign st_fgnt = half_fill_gnt[CRW_NUM_HARTS*2-1:0];
+  assign pf_gnt  = pf_fill_gnt;
   assign dma_gnt = dma_gnt_d;
+
+  // ---------------------------------------------------------------- second entries
+  // A second half is offered only at a bank with no other request, so it
+  // never meets the round robin and leaves the pointer and the own-turn and
+  // give-way flags alone. Seconds of both harts at one bank are split by the
+  // pointer. The offer is built from registers and the request lines of the
+  // bank, and the grant of the head's last half at its own bank is ANDed in
+  // last. That AND is the only cross-bank path and must stay shallow.
+  reg [CRW_NUM_HARTS-1:0] nx_hold;
+  reg [CRW_NUM_BANKS-1:0] nx_offer [0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_BANKS-1:0] nx_pick  [0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_BANKS-1:0] nx_won   [0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_HARTS-1:0] head_last_gnt;
+  reg [CRW_NUM_BANKS-1:0] hold_d;
+  reg [CRW_NUM_HARTS*2-1:0] nx_gnt_d;
+
+  always @* begin : p_second
+    integer h;
+    integer b;
+    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+      nx_hold[h] = guard_valid[CRW_NUM_HARTS-1-h] &
+                   (guard_dwaddr[(CRW_NUM_HARTS-1-h)*CRW_DWADDR_W+:CRW_DWADDR_W] ==
+                    nx_dwaddr[h*CRW_DWADDR_W+:CRW_DWADDR_W]);
+      head_last_gnt[h] = |st_gnt_d[h*2+:2];
+      for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+        nx_offer[h][b] = nx_valid[h*2+b%2] & ~nx_hold[h] & ~init_busy &
+                         (nx_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) &
+                         (agent_req[b] == {CRW_NUM_AGENTS{1'b0}});
+      end
+    end
+    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+      nx_pick[0][b] = nx_offer[0][b] & (~nx_offer[1][b] | (rr_ptr_q[b] != 2'd1));
+      nx_pick[1][b] = nx_offer[1][b] & (~nx_offer[0][b] | (rr_ptr_q[b] == 2'd1));
+      hold_d[b]     = nx_offer[0][b] | nx_offer[1][b];
+    end
+    nx_gnt_d = {CRW_NUM_HARTS * 2{1'b0}};
+    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+      nx_won[h] = nx_pick[h] & {CRW_NUM_BANKS{head_last_gnt[h]}};
+      for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+        if (nx_won[h][b]) begin
+          nx_gnt_d[h*2+b%2] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign nx_gnt     = nx_gnt_d;
+  assign bank_hold  = hold_d;
+  assign wr2_gnt    = {|nx_gnt_d[3:2], |nx_gnt_d[1:0]};
+  assign wr2_dwaddr = nx_dwaddr;
 
   // ---------------------------------------------------------------- DMA poison
   reg [CRW_DW_WORDS-1:0] dma_poison_d;
@@ -545,15 +615,6 @@ module crw_bxb (
   // ---------------------------------------------------------------- write offers
   // Every source offers its word at each bank of its parity, granted or not,
   // so that the bank can encode all of them while the arbitration runs.
-  function automatic [CRW_FREG_W-1:0] hart_freg;
-    input integer hart;
-    integer index;
-    begin
-      index     = hart * CRW_FILL_REGS;
-      hart_freg = index[CRW_FREG_W-1:0];
-    end
-  endfunction
-
   function automatic is_write_op;
     input [CRW_BOP_W-1:0] op;
     begin
@@ -582,7 +643,12 @@ module crw_bxb (
         wo_data[s*CRW_XLEN+:CRW_XLEN] = st_wdata[(h*2+e)*CRW_XLEN+:CRW_XLEN];
         wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
             st_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
-        wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h);
+        wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = half_freg[(h*2+e)*CRW_FREG_W+:CRW_FREG_W];
+        s = b * CRW_NUM_WSRC + h * 2 + 1;
+        wo_data[s*CRW_XLEN+:CRW_XLEN] = nx_wdata[(h*2+e)*CRW_XLEN+:CRW_XLEN];
+        wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
+            nx_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
+        wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], nx_freg[h*2+e]);
         wo_func[(b*CRW_NUM_HARTS+h)*CRW_AMO_FN_W+:CRW_AMO_FN_W] =
             st_func[h*CRW_AMO_FN_W+:CRW_AMO_FN_W];
       end
@@ -597,9 +663,6 @@ module crw_bxb (
   assign bank_wo_mask = wo_mask;
   assign bank_wo_freg = wo_freg;
   assign bank_wo_func = wo_func;
-  assign bank_hold    = {CRW_NUM_BANKS{1'b0}};
-  assign wr2_gnt      = {CRW_NUM_HARTS{1'b0}};
-  assign wr2_dwaddr   = {CRW_NUM_HARTS * CRW_DWADDR_W{1'b0}};
 
   // ---------------------------------------------------------------- bank requests
   reg [                CRW_NUM_BANKS-1:0] bank_req_d;
@@ -656,7 +719,18 @@ module crw_bxb (
           bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
           bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
           bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = pf_row[h*CRW_NUM_BANKS+b];
-          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h);
+          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], pf_reg[h*CRW_NUM_BANKS+b]);
+        end
+
+        // second entry half
+        if (nx_won[h][b]) begin
+          bank_req_d[b] = 1'b1;
+          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = nx_fill[i] ? CRW_BOP_MERGE : CRW_BOP_WRITE;
+          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
+          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
+          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = nx_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
+          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], nx_freg[i]);
+          bank_wsel_d[b*CRW_NUM_WSRC+h*2+1] = 1'b1;
         end
 
         // hart store-lane half
@@ -666,7 +740,7 @@ module crw_bxb (
           bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
           bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
           bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
-          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h);
+          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = half_freg[i*CRW_FREG_W+:CRW_FREG_W];
           bank_wsel_d[b*CRW_NUM_WSRC+h*2] = bank_req_d[b] & is_write_op(op);
           bank_inj_d[b] = inj_half[i];
           ret_valid_d[b] = op == CRW_BOP_READ || op == CRW_BOP_AMO;
@@ -701,47 +775,10 @@ module crw_bxb (
   assign bank_wsel  = bank_wsel_d;
   assign bank_inj   = bank_inj_d;
 
-  // ---------------------------------------------------------------- fill phases
-  // The head leaves when its remaining halves are all granted, whatever its
-  // kind. Its successor then takes the phases of candidate 0, and each later
-  // candidate those of the one behind it. A candidate keeps one bit, because
-  // a fill it was granted before this cycle is ready by the time it is the
-  // head. A candidate that is no longer presented drops its phase.
-  reg [CRW_NUM_HARTS-1:0] head_leaves;
-  reg [   NUM_HALVES-1:0] fill_done_d;
-  reg [   NUM_HALVES-1:0] fill_ripe_d;
-  reg [    PF_HALVES-1:0] pf_done_d;
-
-  always @* begin : p_fill_phase
-    integer                    h;
-    integer                    c;
-    integer                    j;
-    reg     [CRW_DW_WORDS-1:0] granted;
-    reg     [   PF_HALVES-1:0] pf_done;
-    reg     [   PF_HALVES-1:0] pf_ripe;
-    fill_done_d = (fill_done_q | half_fill_gnt) & ~half_done_gnt;
-    fill_ripe_d = fill_done_q & ~half_done_gnt;
-    pf_done     = (pf_done_q | pf_fill_gnt) & pf_valid;
-    pf_ripe     = pf_done_q & pf_valid;
-    pf_done_d   = pf_done;
-    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-      granted        = st_gnt_d[h*2+:2];
-      head_leaves[h] = (|granted) & ((granted & st_valid[h*2+:2]) == st_valid[h*2+:2]);
-      j              = h * CRW_PF_DEPTH * CRW_DW_WORDS;
-      if (head_leaves[h]) begin
-        fill_done_d[h*2+:2] = pf_done[j+:CRW_DW_WORDS];
-        fill_ripe_d[h*2+:2] = pf_ripe[j+:CRW_DW_WORDS];
-        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-          j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS;
-          if (c + 1 < CRW_PF_DEPTH) begin
-            pf_done_d[j+:CRW_DW_WORDS] = pf_done[j+CRW_DW_WORDS+:CRW_DW_WORDS];
-          end else begin
-            pf_done_d[j+:CRW_DW_WORDS] = {CRW_DW_WORDS{1'b0}};
-          end
-        end
-      end
-    end
-  end
+  // ---------------------------------------------------------------- DMA fill phase
+  wire [CRW_DW_WORDS-1:0] dma_fill_gnt = half_fill_gnt[NUM_HALVES-1:CRW_NUM_HARTS*2];
+  wire [CRW_DW_WORDS-1:0] dma_fill_d = (dma_fill_q | dma_fill_gnt) & ~dma_gnt_d;
+  wire [CRW_DW_WORDS-1:0] dma_ripe_d = dma_fill_q & ~dma_gnt_d;
 
   // ---------------------------------------------------------------- arbitration state
   always @(posedge clk or negedge rst_ni) begin : p_arbitration_state
@@ -755,9 +792,8 @@ module crw_bxb (
         gave_way_q[h] <= {CRW_NUM_BANKS{1'b0}};
         own_turn_q[h] <= {CRW_NUM_BANKS{1'b0}};
       end
-      fill_done_q <= {NUM_HALVES{1'b0}};
-      fill_ripe_q <= {NUM_HALVES{1'b0}};
-      pf_done_q   <= {PF_HALVES{1'b0}};
+      dma_fill_q <= {CRW_DW_WORDS{1'b0}};
+      dma_ripe_q <= {CRW_DW_WORDS{1'b0}};
     end else begin
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
         rr_ptr_q[b] <= rr_ptr_d[b];
@@ -766,9 +802,8 @@ module crw_bxb (
         gave_way_q[h] <= (gave_way_q[h] | (ld_won[h] & st_hit[h])) & ~st_won[h];
         own_turn_q[h] <= ld_hit[h] & ~ld_won[h] & (own_turn_q[h] | st_won[h]);
       end
-      fill_done_q <= fill_done_d;
-      fill_ripe_q <= fill_ripe_d;
-      pf_done_q   <= pf_done_d;
+      dma_fill_q <= dma_fill_d;
+      dma_ripe_q <= dma_ripe_d;
     end
   end
 

@@ -48,14 +48,26 @@ module crw_hart (
     st_kind_is,
     st_func_is,
     st_full,
+    st_fill_is,
+    st_ripe_is,
+    st_freg_is,
     st_gnt_is,
+    st_fgnt_is,
     st_held_is,
     sc_ok_is,
     st_rdata_wb,
     st_rue_wb,
+    nx_valid_is,
+    nx_dwaddr_is,
+    nx_wdata_is,
+    nx_wmask_is,
+    nx_fill_is,
+    nx_freg_is,
+    nx_gnt_is,
     pf_valid_is,
     pf_dwaddr_is,
-    pf_wmask_is
+    pf_freg_is,
+    pf_gnt_is
 );
 
   `include "crw_geometry.vh"
@@ -120,16 +132,30 @@ module crw_hart (
   output wire [CRW_KIND_W-1:0]      st_kind_is;
   output wire [CRW_AMO_FN_W-1:0]    st_func_is;
   output wire                       st_full;
+  output wire [CRW_DW_WORDS-1:0]    st_fill_is;
+  output wire [CRW_DW_WORDS-1:0]    st_ripe_is;
+  output wire [CRW_DW_WORDS-1:0]    st_freg_is;
   input  wire [CRW_DW_WORDS-1:0]    st_gnt_is;
+  input  wire [CRW_DW_WORDS-1:0]    st_fgnt_is;
   input  wire                       st_held_is;
   input  wire                       sc_ok_is;
   input  wire [CRW_XLEN-1:0]        st_rdata_wb;
   input  wire                       st_rue_wb;
 
+  // ---------------------------------------------------------------- second entry
+  output wire [CRW_DW_WORDS-1:0]    nx_valid_is;
+  output wire [CRW_DWADDR_W-1:0]    nx_dwaddr_is;
+  output wire [2*CRW_XLEN-1:0]      nx_wdata_is;
+  output wire [CRW_DW_BYTES-1:0]    nx_wmask_is;
+  output wire [CRW_DW_WORDS-1:0]    nx_fill_is;
+  output wire [CRW_DW_WORDS-1:0]    nx_freg_is;
+  input  wire [CRW_DW_WORDS-1:0]    nx_gnt_is;
+
   // ---------------------------------------------------------------- fill-ahead candidates
   output wire [CRW_PF_DEPTH*CRW_DW_WORDS-1:0] pf_valid_is;
   output wire [CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr_is;
-  output wire [CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask_is;
+  output wire [CRW_PF_DEPTH*CRW_DW_WORDS-1:0] pf_freg_is;
+  input  wire [CRW_PF_DEPTH*CRW_DW_WORDS-1:0] pf_gnt_is;
   // verilog_format: on
 
   localparam integer IW = CRW_LDQ_IDX_W;
@@ -198,6 +224,7 @@ module crw_hart (
   wire                        kill_valid_bk;
   wire [   CRW_STB_IDX_W-1:0] kill_idx_bk;
   wire                        kill_two_bk;
+  wire                        pass_valid_bk;
   wire                        fwd_valid_bk;
   wire [   2*CRW_WADDR_W-1:0] fwd_waddr_bk;
   wire [2*CRW_WORD_BYTES-1:0] fwd_bmask_bk;
@@ -426,6 +453,10 @@ module crw_hart (
   // Store buffer
   // ==========================================================================
 
+  // The store buffer learns that an op passed its BK-stage checks, both
+  // words and the TCM window, before it lets the op fill ahead.
+  assign pass_valid_bk = chk_valid_bk & chk_write_bk & ~flt_fault_bk;
+
   crw_stb u_stb (
       .clk            (clk),
       .rst_ni         (rst_ni),
@@ -452,6 +483,9 @@ module crw_hart (
       .kill_valid_bk  (kill_valid_bk),
       .kill_idx_bk    (kill_idx_bk),
       .kill_two_bk    (kill_two_bk),
+      .pass_valid_bk  (pass_valid_bk),
+      .pass_idx_bk    (kill_idx_bk),
+      .pass_two_bk    (kill_two_bk),
       .cmt_valid      (cmt_valid),
       .cmt_tag        (cmt_tag),
       .sq_valid       (sq_valid),
@@ -476,11 +510,23 @@ module crw_hart (
       .st_kind_is     (st_kind_is),
       .st_func_is     (st_func_is),
       .st_full        (st_full),
+      .st_fill_is     (st_fill_is),
+      .st_ripe_is     (st_ripe_is),
+      .st_freg_is     (st_freg_is),
       .st_gnt_is      (st_gnt_is),
+      .st_fgnt_is     (st_fgnt_is),
       .st_held_is     (st_held_is),
+      .nx_valid_is    (nx_valid_is),
+      .nx_dwaddr_is   (nx_dwaddr_is),
+      .nx_wdata_is    (nx_wdata_is),
+      .nx_wmask_is    (nx_wmask_is),
+      .nx_fill_is     (nx_fill_is),
+      .nx_freg_is     (nx_freg_is),
+      .nx_gnt_is      (nx_gnt_is),
       .pf_valid_is    (pf_valid_is),
       .pf_dwaddr_is   (pf_dwaddr_is),
-      .pf_wmask_is    (pf_wmask_is)
+      .pf_freg_is     (pf_freg_is),
+      .pf_gnt_is      (pf_gnt_is)
   );
 
   // ==========================================================================

@@ -28,6 +28,9 @@ module crw_stb (
     kill_valid_bk,
     kill_idx_bk,
     kill_two_bk,
+    pass_valid_bk,
+    pass_idx_bk,
+    pass_two_bk,
     cmt_valid,
     cmt_tag,
     sq_valid,
@@ -52,11 +55,23 @@ module crw_stb (
     st_kind_is,
     st_func_is,
     st_full,
+    st_fill_is,
+    st_ripe_is,
+    st_freg_is,
     st_gnt_is,
+    st_fgnt_is,
     st_held_is,
+    nx_valid_is,
+    nx_dwaddr_is,
+    nx_wdata_is,
+    nx_wmask_is,
+    nx_fill_is,
+    nx_freg_is,
+    nx_gnt_is,
     pf_valid_is,
     pf_dwaddr_is,
-    pf_wmask_is
+    pf_freg_is,
+    pf_gnt_is
 );
 
   `include "crw_geometry.vh"
@@ -80,7 +95,9 @@ module crw_stb (
   localparam integer TWO = 2;
   localparam integer PF_HALVES = CRW_PF_DEPTH * CRW_DW_WORDS;
   localparam integer PF_DWADDR_W = CRW_PF_DEPTH * CRW_DWADDR_W;
-  localparam integer PF_MASK_W = CRW_PF_DEPTH * CRW_DW_BYTES;
+  localparam integer HALVES = DEPTH * CRW_DW_WORDS;
+  localparam integer WINDOW = (CRW_PF_DEPTH < DEPTH) ? CRW_PF_DEPTH + 1 : DEPTH;
+  localparam integer PAIR_W = CRW_BANK_W - 1;
 
   localparam [PTR_W-1:0] FULL_COUNT = DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] NEAR_FULL = DEPTH_LESS[PTR_W-1:0];
@@ -121,6 +138,9 @@ module crw_stb (
   input  wire                      kill_valid_bk;
   input  wire [IDX_W-1:0]          kill_idx_bk;
   input  wire                      kill_two_bk;
+  input  wire                      pass_valid_bk;
+  input  wire [IDX_W-1:0]          pass_idx_bk;
+  input  wire                      pass_two_bk;
 
   // ---------------------------------------------------------------- commit and squash
   input  wire                      cmt_valid;
@@ -153,13 +173,27 @@ module crw_stb (
   output wire [CRW_KIND_W-1:0]     st_kind_is;
   output wire [CRW_AMO_FN_W-1:0]   st_func_is;
   output wire                      st_full;
+  output wire [CRW_DW_WORDS-1:0]   st_fill_is;
+  output wire [CRW_DW_WORDS-1:0]   st_ripe_is;
+  output wire [CRW_DW_WORDS-1:0]   st_freg_is;
   input  wire [CRW_DW_WORDS-1:0]   st_gnt_is;
+  input  wire [CRW_DW_WORDS-1:0]   st_fgnt_is;
   input  wire                      st_held_is;
+
+  // ---------------------------------------------------------------- second entry
+  output wire [CRW_DW_WORDS-1:0]   nx_valid_is;
+  output wire [CRW_DWADDR_W-1:0]   nx_dwaddr_is;
+  output wire [DW_BITS-1:0]        nx_wdata_is;
+  output wire [CRW_DW_BYTES-1:0]   nx_wmask_is;
+  output wire [CRW_DW_WORDS-1:0]   nx_fill_is;
+  output wire [CRW_DW_WORDS-1:0]   nx_freg_is;
+  input  wire [CRW_DW_WORDS-1:0]   nx_gnt_is;
 
   // ---------------------------------------------------------------- fill-ahead candidates
   output wire [PF_HALVES-1:0]      pf_valid_is;
   output wire [PF_DWADDR_W-1:0]    pf_dwaddr_is;
-  output wire [PF_MASK_W-1:0]      pf_wmask_is;
+  output wire [PF_HALVES-1:0]      pf_freg_is;
+  input  wire [PF_HALVES-1:0]      pf_gnt_is;
   // verilog_format: on
 
   // ---------------------------------------------------------------- ordering bits
@@ -186,6 +220,13 @@ module crw_stb (
   reg  [               DEPTH-1:0] dead_q;
   reg  [               DEPTH-1:0] empty_q;
   reg  [  DEPTH*CRW_DW_WORDS-1:0] done_q;
+  reg  [               DEPTH-1:0] chk_q;
+
+  // ---------------------------------------------------------------- fill phases per slot half
+  reg  [              HALVES-1:0] fdone_q;
+  reg  [              HALVES-1:0] fripe_q;
+  reg  [              HALVES-1:0] fown_q;
+  reg  [              HALVES-1:0] freg_q;
 
   // ---------------------------------------------------------------- entry fields
   reg  [  DEPTH*CRW_DWADDR_W-1:0] dwaddr_q;
@@ -209,6 +250,11 @@ module crw_stb (
   reg  [               DEPTH-1:0] dead_d;
   reg  [               DEPTH-1:0] empty_d;
   reg  [  DEPTH*CRW_DW_WORDS-1:0] done_d;
+  reg  [               DEPTH-1:0] chk_d;
+  reg  [              HALVES-1:0] fdone_d;
+  reg  [              HALVES-1:0] fripe_d;
+  reg  [              HALVES-1:0] fown_d;
+  reg  [              HALVES-1:0] freg_d;
   reg  [  DEPTH*CRW_DWADDR_W-1:0] dwaddr_d;
   reg  [      DEPTH*DW_BYTES-1:0] mask_d;
   reg  [     DEPTH*CRW_TAG_W-1:0] tag_d;
@@ -303,14 +349,196 @@ module crw_stb (
   // guard's own hart arms again over it.
   assign st_atom_is = head_atom;
 
+  // ============================================================================
+  // Fill window
+  // ============================================================================
+
+  // The window is the head and the candidates behind it. A partial half or an
+  // AMO owns one of the lane's two fill registers at its bank while it is one
+  // of the two oldest halves in the window there that need or hold a fill.
+  wire [IDX_W-1:0] second_idx = head_idx + 1'b1;
+
+  reg  [DEPTH-1:0] ent_store;
+  reg  [HALVES-1:0] fill_kind;
+  reg  [HALVES-1:0] need;
+  reg  [HALVES-1:0] shadow;
+  reg  [HALVES-1:0] own_now;
+  reg  [HALVES-1:0] freg_now;
+
+  always @(*) begin : fill_window
+    integer             i;
+    integer             e;
+    integer             p;
+    integer             q;
+    reg     [IDX_W-1:0] slot;
+    reg     [IDX_W-1:0] other;
+    reg     [      1:0] older;
+    reg                 run;
+    reg                 elig;
+    reg                 mate;
+    reg                 mate_old;
+    reg     [IDX_W-1:0] mate_slot;
+    reg     [DW_BYTES-1:0] mask;
+
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      ent_store[i] = kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
+      mask = mask_q[i*DW_BYTES+:DW_BYTES];
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        fill_kind[i*CRW_DW_WORDS+e] = (|mask[e*HALF_BYTES+:HALF_BYTES]) &
+            ((kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_AMO)
+             | (ent_store[i] & ~&mask[e*HALF_BYTES+:HALF_BYTES]));
+      end
+    end
+
+    // eligible slots in program order
+    need   = {HALVES{1'b0}};
+    shadow = {HALVES{1'b0}};
+    run  = 1'b1;
+    for (p = 0; p < WINDOW; p = p + 1) begin
+      slot = head_idx + p[IDX_W-1:0];
+      if (p == 0) begin
+        elig = valid_q[slot] & ~dead_q[slot] & ~empty_q[slot]
+               & ((committed_q[slot] & (kind_q[slot*CRW_KIND_W+:CRW_KIND_W] != CRW_KIND_LR))
+                  | (chk_q[slot] & ent_store[slot]));
+      end else begin
+        run  = run & valid_q[slot]
+               & (empty_q[slot] | (~dead_q[slot] & (chk_q[slot] | committed_q[slot]) & ent_store[slot]));
+        elig = run & ~empty_q[slot];
+      end
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        i = slot * CRW_DW_WORDS + e;
+        need[i] = need[i] | (elig & ~done_q[i] & (fill_kind[i] | fdone_q[i]));
+      end
+    end
+
+    // A younger half of a word that an older half in the window still needs
+    // waits, because it usually merges into the older one at commit, which
+    // then writes both with a single fill.
+    for (p = 1; p < WINDOW; p = p + 1) begin
+      slot = head_idx + p[IDX_W-1:0];
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        for (q = 0; q < p; q = q + 1) begin
+          other = head_idx + q[IDX_W-1:0];
+          if (need[other*CRW_DW_WORDS+e] &&
+              dwaddr_q[other*CRW_DWADDR_W+:CRW_DWADDR_W] == dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W]) begin
+            shadow[slot*CRW_DW_WORDS+e] = 1'b1;
+          end
+        end
+      end
+    end
+    need = need & ~shadow;
+
+    // two oldest holders per bank
+    own_now  = {HALVES{1'b0}};
+    freg_now = freg_q;
+    for (p = 0; p < WINDOW; p = p + 1) begin
+      slot = head_idx + p[IDX_W-1:0];
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        older = 2'd0;
+        for (q = 0; q < p; q = q + 1) begin
+          other = head_idx + q[IDX_W-1:0];
+          if (need[other*CRW_DW_WORDS+e] && older != 2'd2 &&
+              dwaddr_q[other*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]) begin
+            older = older + 2'd1;
+          end
+        end
+        own_now[slot*CRW_DW_WORDS+e] = need[slot*CRW_DW_WORDS+e] & (older != 2'd2);
+      end
+    end
+
+    // A continuing holder keeps its register. A new one takes the register
+    // the other holder at that bank does not keep, the older new one first.
+    for (p = 0; p < WINDOW; p = p + 1) begin
+      slot = head_idx + p[IDX_W-1:0];
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        i         = slot * CRW_DW_WORDS + e;
+        mate      = 1'b0;
+        mate_old  = 1'b0;
+        mate_slot = slot;
+        for (q = 0; q < WINDOW; q = q + 1) begin
+          other = head_idx + q[IDX_W-1:0];
+          if (q != p && own_now[other*CRW_DW_WORDS+e] &&
+              dwaddr_q[other*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]) begin
+            mate      = 1'b1;
+            mate_old  = q < p;
+            mate_slot = other;
+          end
+        end
+        if (!(own_now[i] && fown_q[i])) begin
+          if (mate && fown_q[mate_slot*CRW_DW_WORDS+e]) begin
+            freg_now[i] = ~freg_q[mate_slot*CRW_DW_WORDS+e];
+          end else begin
+            freg_now[i] = mate & mate_old;
+          end
+        end
+      end
+    end
+  end
+
+  assign st_fill_is = fdone_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign st_ripe_is = fripe_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign st_freg_is = freg_now[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate c is the slot head + 1 + c.
+  reg [  PF_HALVES-1:0] pf_valid;
+  reg [PF_DWADDR_W-1:0] pf_dwaddr;
+  reg [  PF_HALVES-1:0] pf_freg;
+
+  always @(*) begin : fill_ahead
+    integer             c;
+    integer             e;
+    reg     [IDX_W-1:0] slot;
+    for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+      slot = head_idx + c[IDX_W-1:0] + 1'b1;
+      pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & own_now[slot*CRW_DW_WORDS+e]
+                                     & fill_kind[slot*CRW_DW_WORDS+e] & ~fdone_q[slot*CRW_DW_WORDS+e];
+        pf_freg[c*CRW_DW_WORDS+e]  = freg_now[slot*CRW_DW_WORDS+e];
+      end
+    end
+  end
+
+  assign pf_valid_is  = pf_valid;
+  assign pf_dwaddr_is = pf_dwaddr;
+  assign pf_freg_is   = pf_freg;
+
+  // ---------------------------------------------------------------- second entry
+  // The second is offered only while the head has one half left and that
+  // half can take its writing grant, so a grant of the head at its bank ends
+  // the head and the pair is written in program order.
+  wire [CRW_DW_WORDS-1:0] head_fill = fill_kind[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  wire [CRW_DW_WORDS-1:0] head_ready = (st_fill_is & st_ripe_is) | (~st_fill_is & ~head_fill);
+  wire [CRW_DW_WORDS-1:0] head_left = ~head_done;
+  wire                    head_one = head_left[0] ^ head_left[1];
+  wire                    pair_ok = head_store & head_one & |(head_left & head_ready) & (DEPTH > 1)
+                                    & valid_q[second_idx] & committed_q[second_idx]
+                                    & ~dead_q[second_idx] & ~empty_q[second_idx] & dv_q[second_idx]
+                                    & ent_store[second_idx];
+
+  wire [CRW_DW_WORDS-1:0] nx_done = done_q[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  wire [CRW_DW_WORDS-1:0] nx_fdone = fdone_q[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  wire [CRW_DW_WORDS-1:0] nx_ready = (nx_fdone & fripe_q[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS])
+                                     | (~nx_fdone & ~fill_kind[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS]);
+
+  assign nx_valid_is  = {CRW_DW_WORDS{pair_ok}} & ~nx_done & nx_ready;
+  assign nx_dwaddr_is = dwaddr_q[second_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
+  assign nx_wdata_is  = data_q[second_idx*DW_BITS+:DW_BITS];
+  assign nx_wmask_is  = mask_q[second_idx*DW_BYTES+:DW_BYTES];
+  assign nx_fill_is   = nx_fdone;
+  assign nx_freg_is   = freg_now[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+
   // ---------------------------------------------------------------- head release
   wire [CRW_DW_WORDS-1:0] lane_grant = st_gnt_is & st_valid_is;
+  wire [CRW_DW_WORDS-1:0] nx_grant = nx_gnt_is & nx_valid_is;
   wire                    drain_done = head_store & (&(head_done | lane_grant));
   wire                    atom_done = head_atom & (|lane_grant);
   wire                    head_leaves = head_empty | drain_done | atom_done;
+  wire                    second_leaves = (|nx_grant) & (&(nx_done | nx_grant));
 
-  // Merged slots that directly follow the head leave with it, so a coalesced
-  // run costs no extra cycles at the head.
+  // Merged slots that directly follow the head or a leaving second leave
+  // with it, so a coalesced run costs no extra cycles at the head.
   reg  [       DEPTH-1:0] leave_slots;
   reg  [       PTR_W-1:0] head_step;
 
@@ -324,47 +552,17 @@ module crw_stb (
     run                   = 1'b1;
     for (k = 1; k < DEPTH; k = k + 1) begin
       slot = head_idx + k[IDX_W-1:0];
-      run  = run & valid_q[slot] & committed_q[slot] & empty_q[slot];
+      if (k == 1 && second_leaves) begin
+        run = 1'b1;
+      end else begin
+        run = run & valid_q[slot] & committed_q[slot] & empty_q[slot];
+      end
       if (run) begin
         leave_slots[slot] = 1'b1;
         head_step         = head_step + 1'b1;
       end
     end
   end
-
-  // ---------------------------------------------------------------- fill-ahead candidates
-  // Candidate i is the slot head + 1 + i. The run from head + 1 must hold
-  // committed plain stores with bytes only. A merged slot ends it, because the
-  // head passes a merged slot in the same step and the crossbar moves its
-  // fill phases by one slot per head step.
-  reg [      DEPTH-1:0] ent_plain;
-  reg [  PF_HALVES-1:0] pf_valid;
-  reg [PF_DWADDR_W-1:0] pf_dwaddr;
-  reg [  PF_MASK_W-1:0] pf_wmask;
-
-  always @(*) begin : fill_ahead
-    integer             i;
-    integer             c;
-    reg     [IDX_W-1:0] slot;
-    reg                 run;
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      ent_plain[i] = valid_q[i] & committed_q[i] & ~dead_q[i] & ~empty_q[i]
-                     & (kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE);
-    end
-    run = 1'b1;
-    for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-      slot = head_idx + c[IDX_W-1:0] + 1'b1;
-      run = run & ent_plain[slot] & (c + 1 < DEPTH);
-      pf_valid[c*CRW_DW_WORDS+:CRW_DW_WORDS] =
-          {CRW_DW_WORDS{run}} & ~empty_halves(mask_q[slot*DW_BYTES+:DW_BYTES]);
-      pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
-      pf_wmask[c*CRW_DW_BYTES+:CRW_DW_BYTES] = mask_q[slot*DW_BYTES+:DW_BYTES];
-    end
-  end
-
-  assign pf_valid_is  = pf_valid;
-  assign pf_dwaddr_is = pf_dwaddr;
-  assign pf_wmask_is  = pf_wmask;
 
   // ============================================================================
   // Store data, commit and merge
@@ -391,6 +589,7 @@ module crw_stb (
   // is ignored. The entry stays dead and uncommitted so the squash that
   // follows the fault response can remove it.
   wire [IDX_W-1:0] kill_next_idx = kill_idx_bk + 1'b1;
+  wire [IDX_W-1:0] pass_next_idx = pass_idx_bk + 1'b1;
   wire [DEPTH-1:0] kill_now      = kill_valid_bk
                                    ? (({{DEPTH - 1{1'b0}}, 1'b1} << kill_idx_bk)
                                       | ({{DEPTH - 1{1'b0}}, kill_two_bk} << kill_next_idx))
@@ -410,7 +609,8 @@ module crw_stb (
   wire [DW_BYTES-1:0] last_mask = mask_q[last_idx_q*DW_BYTES+:DW_BYTES];
   wire [CRW_DW_WORDS-1:0] last_done = done_q[last_idx_q*CRW_DW_WORDS+:CRW_DW_WORDS];
   wire [CRW_DW_WORDS-1:0] last_granted = last_done & ~empty_halves(last_mask);
-  wire last_busy = (last_idx_q == head_idx) & (|lane_grant);
+  wire last_busy = ((last_idx_q == head_idx) & (|lane_grant))
+                   | ((last_idx_q == second_idx) & (|nx_grant));
   wire                merge        = cmt_first & last_valid_q
       & (kind_q[cmt_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
       & (kind_q[last_idx_q*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
@@ -464,6 +664,69 @@ module crw_stb (
   end
 
   // ============================================================================
+  // Fill phases
+  // ============================================================================
+
+  // A FILL granted in t is loaded at the end of t + 1, so its half may take
+  // its writing grant from t + 2 (ripe). A half that loses its register or
+  // is written drops its phase. Allocation clears the phases of a new slot.
+  reg [HALVES-1:0] fill_gnt;
+  reg [HALVES-1:0] write_gnt;
+  reg [HALVES-1:0] gone;
+  reg [HALVES-1:0] fill_next_done;
+  reg [HALVES-1:0] fill_next_ripe;
+  reg [HALVES-1:0] fill_next_own;
+  reg [HALVES-1:0] fill_next_reg;
+
+  always @(*) begin : fill_phase
+    integer             c;
+    integer             e;
+    integer             i;
+    reg     [IDX_W-1:0] slot;
+    fill_gnt  = {HALVES{1'b0}};
+    write_gnt = {HALVES{1'b0}};
+    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+      fill_gnt[head_idx*CRW_DW_WORDS+e]    = st_fgnt_is[e] & st_valid_is[e];
+      write_gnt[head_idx*CRW_DW_WORDS+e]   = lane_grant[e];
+      write_gnt[second_idx*CRW_DW_WORDS+e] = write_gnt[second_idx*CRW_DW_WORDS+e] | nx_grant[e];
+    end
+    for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+      slot = head_idx + c[IDX_W-1:0] + 1'b1;
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        fill_gnt[slot*CRW_DW_WORDS+e] = fill_gnt[slot*CRW_DW_WORDS+e]
+                                        | (pf_gnt_is[c*CRW_DW_WORDS+e] & pf_valid[c*CRW_DW_WORDS+e]);
+      end
+    end
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        gone[i*CRW_DW_WORDS+e] = squashed[i] | (head_leaves & leave_slots[i]);
+      end
+    end
+
+    fill_next_own  = own_now & ~write_gnt & ~gone;
+    fill_next_done = (fdone_q | fill_gnt) & fill_next_own;
+    fill_next_ripe = fdone_q & fill_next_done;
+    fill_next_reg  = freg_now;
+
+    // A store merging at commit hands its fill to the target, which writes
+    // the same word. A fill the target already holds is kept and the other
+    // register is freed.
+    if (merge) begin
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        if (fill_next_done[cmt_idx*CRW_DW_WORDS+e] && !fill_next_done[last_idx_q*CRW_DW_WORDS+e]) begin
+          fill_next_done[last_idx_q*CRW_DW_WORDS+e] = 1'b1;
+          fill_next_ripe[last_idx_q*CRW_DW_WORDS+e] = fill_next_ripe[cmt_idx*CRW_DW_WORDS+e];
+          fill_next_own[last_idx_q*CRW_DW_WORDS+e]  = 1'b1;
+          fill_next_reg[last_idx_q*CRW_DW_WORDS+e]  = fill_next_reg[cmt_idx*CRW_DW_WORDS+e];
+        end
+        fill_next_done[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
+        fill_next_ripe[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
+        fill_next_own[cmt_idx*CRW_DW_WORDS+e]  = 1'b0;
+      end
+    end
+  end
+
+  // ============================================================================
   // Next state
   // ============================================================================
 
@@ -482,6 +745,7 @@ module crw_stb (
     dead_d       = dead_q;
     empty_d      = empty_q;
     done_d       = done_q;
+    chk_d        = chk_q;
     dwaddr_d     = dwaddr_q;
     mask_d       = mask_q;
     tag_d        = tag_q;
@@ -503,6 +767,14 @@ module crw_stb (
         dead_d[kill_next_idx] = dead_q[kill_next_idx] | (valid_q[kill_next_idx]
                                 & ~committed_q[kill_next_idx]);
         event_d[kill_next_idx] = 1'b1;
+      end
+    end
+
+    // check passed
+    if (pass_valid_bk) begin
+      chk_d[pass_idx_bk] = 1'b1;
+      if (pass_two_bk) begin
+        chk_d[pass_next_idx] = 1'b1;
       end
     end
 
@@ -534,8 +806,13 @@ module crw_stb (
     // drain and atomic release
     done_d[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = done_d[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS]
         | lane_grant;
+    done_d[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = done_d[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS]
+        | nx_grant;
     if (|lane_grant) begin
       event_d[head_idx] = 1'b1;
+    end
+    if (|nx_grant) begin
+      event_d[second_idx] = 1'b1;
     end
     if (head_leaves) begin
       valid_d     = valid_d & ~leave_slots;
@@ -548,12 +825,19 @@ module crw_stb (
     valid_d = valid_d & ~squashed;
     event_d = event_d | squashed;
 
+    // fill phases
+    fdone_d = fill_next_done;
+    fripe_d = fill_next_ripe;
+    fown_d  = fill_next_own;
+    freg_d  = fill_next_reg;
+
     // allocation
     if (alloc_valid_is) begin
       valid_d[tail_idx]                              = ~alloc_squashed;
       committed_d[tail_idx]                          = 1'b0;
       dv_d[tail_idx]                                 = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
       dead_d[tail_idx]                               = 1'b0;
+      chk_d[tail_idx]                                = 1'b0;
       empty_d[tail_idx]                              = 1'b0;
       done_d[tail_idx*CRW_DW_WORDS+:CRW_DW_WORDS]    = empty_halves(alloc_mask0_is);
       dwaddr_d[tail_idx*CRW_DWADDR_W+:CRW_DWADDR_W]  = alloc_dwaddr_is;
@@ -568,6 +852,7 @@ module crw_stb (
         committed_d[alloc_next_idx] = 1'b0;
         dv_d[alloc_next_idx] = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
         dead_d[alloc_next_idx] = 1'b0;
+        chk_d[alloc_next_idx] = 1'b0;
         empty_d[alloc_next_idx] = 1'b0;
         done_d[alloc_next_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = empty_halves(alloc_mask1_is);
         dwaddr_d[alloc_next_idx*CRW_DWADDR_W+:CRW_DWADDR_W] = alloc_dwaddr_is + 1'b1;
@@ -597,6 +882,11 @@ module crw_stb (
       dead_q       <= {DEPTH{1'b0}};
       empty_q      <= {DEPTH{1'b0}};
       done_q       <= {DEPTH * CRW_DW_WORDS{1'b0}};
+      chk_q        <= {DEPTH{1'b0}};
+      fdone_q      <= {HALVES{1'b0}};
+      fripe_q      <= {HALVES{1'b0}};
+      fown_q       <= {HALVES{1'b0}};
+      freg_q       <= {HALVES{1'b0}};
       dwaddr_q     <= {DEPTH * CRW_DWADDR_W{1'b0}};
       mask_q       <= {DEPTH * DW_BYTES{1'b0}};
       tag_q        <= {DEPTH * CRW_TAG_W{1'b0}};
@@ -616,6 +906,11 @@ module crw_stb (
       dead_q       <= dead_d;
       empty_q      <= empty_d;
       done_q       <= done_d;
+      chk_q        <= chk_d;
+      fdone_q      <= fdone_d;
+      fripe_q      <= fripe_d;
+      fown_q       <= fown_d;
+      freg_q       <= freg_d;
       dwaddr_q     <= dwaddr_d;
       mask_q       <= mask_d;
       tag_q        <= tag_d;

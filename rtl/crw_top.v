@@ -275,6 +275,19 @@ module crw_top (
   wire [                            CRW_NUM_HARTS-1:0] st_full;
   wire [                          CRW_NUM_HARTS*2-1:0] st_gnt;
   wire [                            CRW_NUM_HARTS-1:0] st_held;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_fill;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_ripe;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_freg;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_fgnt;
+
+  // ---------------------------------------------------------------- second entries
+  wire [                          CRW_NUM_HARTS*2-1:0] nx_valid;
+  wire [               CRW_NUM_HARTS*CRW_DWADDR_W-1:0] nx_dwaddr;
+  wire [                 CRW_NUM_HARTS*2*CRW_XLEN-1:0] nx_wdata;
+  wire [               CRW_NUM_HARTS*CRW_DW_BYTES-1:0] nx_wmask;
+  wire [                          CRW_NUM_HARTS*2-1:0] nx_fill;
+  wire [                          CRW_NUM_HARTS*2-1:0] nx_freg;
+  wire [                          CRW_NUM_HARTS*2-1:0] nx_gnt;
   wire [                   CRW_NUM_HARTS*CRW_XLEN-1:0] st_rdata;
   wire [                          CRW_NUM_HARTS*2-1:0] ld_rue;
   wire [                            CRW_NUM_HARTS-1:0] st_rue;
@@ -282,7 +295,8 @@ module crw_top (
   // ---------------------------------------------------------------- fill-ahead candidates
   wire [             CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_valid;
   wire [  CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DWADDR_W-1:0] pf_dwaddr;
-  wire [  CRW_NUM_HARTS*CRW_PF_DEPTH*CRW_DW_BYTES-1:0] pf_wmask;
+  wire [             CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_freg;
+  wire [             CRW_NUM_HARTS*CRW_PF_DEPTH*2-1:0] pf_gnt;
 
   // The harts pipeline their own grants, so the return valids of the load and
   // store lanes feed only the bound checkers.
@@ -432,14 +446,26 @@ module crw_top (
       .st_kind_is   (st_kind[0*CRW_KIND_W+:CRW_KIND_W]),
       .st_func_is   (st_func[0*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
       .st_full      (st_full[0]),
+      .st_fill_is   (st_fill[0*2+:2]),
+      .st_ripe_is   (st_ripe[0*2+:2]),
+      .st_freg_is   (st_freg[0*2+:2]),
       .st_gnt_is    (st_gnt[0*2+:2]),
+      .st_fgnt_is   (st_fgnt[0*2+:2]),
       .st_held_is   (st_held[0]),
       .sc_ok_is     (sc_ok[0]),
       .st_rdata_wb  (st_rdata[0*CRW_XLEN+:CRW_XLEN]),
       .st_rue_wb    (st_rue[0]),
+      .nx_valid_is  (nx_valid[0*2+:2]),
+      .nx_dwaddr_is (nx_dwaddr[0*CRW_DWADDR_W+:CRW_DWADDR_W]),
+      .nx_wdata_is  (nx_wdata[0*2*CRW_XLEN+:2*CRW_XLEN]),
+      .nx_wmask_is  (nx_wmask[0*CRW_DW_BYTES+:CRW_DW_BYTES]),
+      .nx_fill_is   (nx_fill[0*2+:2]),
+      .nx_freg_is   (nx_freg[0*2+:2]),
+      .nx_gnt_is    (nx_gnt[0*2+:2]),
       .pf_valid_is  (pf_valid[0*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2]),
       .pf_dwaddr_is (pf_dwaddr[0*CRW_PF_DEPTH*CRW_DWADDR_W+:CRW_PF_DEPTH*CRW_DWADDR_W]),
-      .pf_wmask_is  (pf_wmask[0*CRW_PF_DEPTH*CRW_DW_BYTES+:CRW_PF_DEPTH*CRW_DW_BYTES])
+      .pf_freg_is   (pf_freg[0*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2]),
+      .pf_gnt_is    (pf_gnt[0*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2])
   );
 
   crw_hart u_hart1 (
@@ -488,14 +514,26 @@ module crw_top (
       .st_kind_is   (st_kind[1*CRW_KIND_W+:CRW_KIND_W]),
       .st_func_is   (st_func[1*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
       .st_full      (st_full[1]),
+      .st_fill_is   (st_fill[1*2+:2]),
+      .st_ripe_is   (st_ripe[1*2+:2]),
+      .st_freg_is   (st_freg[1*2+:2]),
       .st_gnt_is    (st_gnt[1*2+:2]),
+      .st_fgnt_is   (st_fgnt[1*2+:2]),
       .st_held_is   (st_held[1]),
       .sc_ok_is     (sc_ok[1]),
       .st_rdata_wb  (st_rdata[1*CRW_XLEN+:CRW_XLEN]),
       .st_rue_wb    (st_rue[1]),
+      .nx_valid_is  (nx_valid[1*2+:2]),
+      .nx_dwaddr_is (nx_dwaddr[1*CRW_DWADDR_W+:CRW_DWADDR_W]),
+      .nx_wdata_is  (nx_wdata[1*2*CRW_XLEN+:2*CRW_XLEN]),
+      .nx_wmask_is  (nx_wmask[1*CRW_DW_BYTES+:CRW_DW_BYTES]),
+      .nx_fill_is   (nx_fill[1*2+:2]),
+      .nx_freg_is   (nx_freg[1*2+:2]),
+      .nx_gnt_is    (nx_gnt[1*2+:2]),
       .pf_valid_is  (pf_valid[1*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2]),
       .pf_dwaddr_is (pf_dwaddr[1*CRW_PF_DEPTH*CRW_DWADDR_W+:CRW_PF_DEPTH*CRW_DWADDR_W]),
-      .pf_wmask_is  (pf_wmask[1*CRW_PF_DEPTH*CRW_DW_BYTES+:CRW_PF_DEPTH*CRW_DW_BYTES])
+      .pf_freg_is   (pf_freg[1*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2]),
+      .pf_gnt_is    (pf_gnt[1*CRW_PF_DEPTH*2+:CRW_PF_DEPTH*2])
   );
 
   // ---------------------------------------------------------------- crossbar
@@ -515,10 +553,22 @@ module crw_top (
       .st_kind     (st_kind),
       .st_func     (st_func),
       .st_full     (st_full),
+      .st_fill     (st_fill),
+      .st_ripe     (st_ripe),
+      .st_freg     (st_freg),
+      .nx_valid    (nx_valid),
+      .nx_dwaddr   (nx_dwaddr),
+      .nx_wdata    (nx_wdata),
+      .nx_wmask    (nx_wmask),
+      .nx_fill     (nx_fill),
+      .nx_freg     (nx_freg),
       .pf_valid    (pf_valid),
       .pf_dwaddr   (pf_dwaddr),
-      .pf_wmask    (pf_wmask),
+      .pf_freg     (pf_freg),
       .st_gnt      (st_gnt),
+      .st_fgnt     (st_fgnt),
+      .nx_gnt      (nx_gnt),
+      .pf_gnt      (pf_gnt),
       .st_held     (st_held),
       .st_rvalid   (st_rvalid),
       .st_rdata    (st_rdata),

@@ -36,7 +36,7 @@ localparam integer        CRW_LDQ_IDX_W    = 3;
 localparam integer        CRW_STB_DEPTH    = 8;
 localparam integer        CRW_STB_IDX_W    = 3;
 localparam integer        CRW_STB_PTR_W    = 4;
-localparam integer        CRW_PF_DEPTH     = 2;
+localparam integer        CRW_PF_DEPTH     = 4;
 
 // ---------------------------------------------------------------- PMP
 localparam integer        CRW_PMP_ENTRIES  = 16;
