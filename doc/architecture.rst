@@ -319,87 +319,125 @@ all ones.
 
 A bank is one ``crw_ram_4096x39`` with one 39-bit codeword per row, which
 holds the data in bits 31:0 and the seven check bits of the Hsiao code of
-section 10.1 of the interface specification in bits 38:32. Every grant takes one macro cycle, and
-the macro edge at the end of the grant cycle t reads or writes.
+section 10.1 of the interface specification in bits 38:32. Every grant takes
+one macro cycle, and the macro edge at the end of the grant cycle t reads or
+writes.
 
 A READ or FILL granted in t reads at the end of t. In t+1 the decoder
 (``crw_ecc_dec``) sits between the macro output and the bank output register
-for a READ, or the fill register of the lane for a FILL. It corrects one bit
-and flags a CE or a UE. The output register takes the corrected word and the
-UE flag at the end of t+1, so load-to-use stays at 2 cycles. The error event
-of the read (CE, UE, syndrome, row and agent) is registered with the output
-register and reaches crw_ecc in t+2, for every READ, FILL and scrub read.
+for a READ, or the fill register named by ``freg`` for a FILL. It corrects
+one bit and flags a CE or a UE. The output register takes the corrected word
+and the UE flag at the end of t+1, so load-to-use stays at 2 cycles. The
+error event of the read (CE, UE, syndrome, row and agent) is registered with
+the output register and reaches crw_ecc in t+2, for every READ, FILL and
+scrub read.
 
-A writing grant selects and encodes its data in t:
+A bank can be written by five write sources: the head and the second store
+entry of each hart and the DMA beat. Every source offers its word at every
+bank in every cycle, whether it is granted there or not, and every offer is
+driven from registers. The signals that the crossbar drives besides the
+request of section 4 are listed below.
 
-* a WRITE takes the lane data;
-* a MERGE takes the bytes of its mask from the lane data and the others from
-  the fill register of its lane;
-* an AMO takes the result of the ALU in crw_amo, which works from the fill
-  register of its lane (``amo_old``) and the lane data.
+.. table:: Grant and write offers at a bank
 
-The encoder (``crw_ecc_enc``) computes the check bits. A MERGE whose fill
-register holds a UE and whose mask is not all ones inverts all seven check
-bits, so the word is written poisoned, and an AMO whose fill register holds
-a UE writes nothing. A MERGE whose mask became whole through a merge into
-its entry after the FILL stays a MERGE, because its grant must free the fill
-register, but it replaces every byte and is written clean. The poison rule
-therefore looks at the mask and not only at the operation. When
-``bank_inj`` is set the injection mask of the hart of the lane is XORed into
-the codeword. The macro writes at the end of t. The old value of an AMO and
-its UE flag pass through a register, so they are in the output register in
-t+2 like the word of a READ.
+   ============ ======================= ===============================================
+   Signal       Width                   Meaning
+   ============ ======================= ===============================================
+   freg         CRW_FREG_W              Fill register that a FILL loads and a MERGE or
+                                        AMO uses and frees (hart h register r is
+                                        2h + r, DMA is 4)
+   wsel         CRW_NUM_WSRC            One-hot source of a granted WRITE, MERGE or AMO,
+                                        zero otherwise
+   wo_data      CRW_NUM_WSRC x 32       Word offered by each source, AMO operand of a
+                                        head source
+   wo_mask      CRW_NUM_WSRC x 4        Byte mask of each offer
+   wo_freg      CRW_NUM_WSRC x 3        Fill register that each offer merges over
+   wo_func      CRW_NUM_HARTS x 4       AMO function of each head source
+   hold         1                       A second entry is offered at the bank
+   fill_ue      CRW_NUM_FREGS           UE flag of each fill register
+   ============ ======================= ===============================================
 
-The cycles of a bank access are listed below. None of the paths has been
-through synthesis yet in this form (design review, S-5).
+From these registers the bank forms, for every source, the bytes of the
+offer under its mask merged over the fill register of the offer, and the
+codeword of that word. For each head source it also computes the AMO result
+over the same register with its own ALU (``crw_amo_alu``) and encodes it.
+A hart source merges over one of the two registers of its hart and the DMA
+source over register 4, so only bit 0 of a hart's ``wo_freg`` is used. A
+WRITE offers a whole mask, so its merged word is the offer itself, and one
+encoder per source serves both operations.
+
+All seven codewords are ready before the arbitration has finished. The grant
+(``wsel`` and ``op``) drives only a one-hot multiplexer among them and the
+enables of the macro. Poison and injection then form one mask, which is
+XORed into the selected codeword:
+
+* a MERGE whose fill register holds a UE and whose mask is not all ones
+  inverts all seven check bits, so the word is written poisoned;
+* when ``inj`` is set the injection mask of the hart of the lane is applied,
+  which the crossbar does only for the head source of that hart and never
+  over a poisoned word.
+
+An AMO whose fill register holds a UE writes nothing. A MERGE whose mask
+became whole through a merge into its entry after the FILL stays a MERGE,
+because its grant must free the fill register, but it replaces every byte
+and is written clean. The poison rule therefore looks at the mask and not
+only at the operation. The old value of an AMO and its UE flag pass through
+a register, so they are in the output register in t+2 like the word of a
+READ.
+
+The cycles of a bank access are listed below.
 
 .. table:: Bank access cycles
 
    ====== ===================================================================
    Cycle  Work
    ====== ===================================================================
-   t      Arbitration, lane select, merge or AMO ALU, encoder, injection XOR,
-          macro setup (writing grant); arbitration and macro setup (READ,
-          FILL)
+   t-1    Offers and fill registers settle in their registers
+   t      Merge, AMO ALUs and encoders of every source from registers, in
+          parallel with the arbitration. Codeword select, poison and
+          injection XOR, macro setup (writing grant). Arbitration and macro
+          setup (READ, FILL)
    t+1    Macro clock-to-output, decoder, output or fill register
    t+2    Return select to WB or the AXI slave, error event to crw_ecc
    ====== ===================================================================
 
-The writing path starts at registers (the fill register, the lane data and
-the request registers of the arbitration) and holds the ALU and the encoder
-in the same cycle as the arbitration. It no longer holds the macro
-clock-to-output, which took 8.95 ns of the 13.89 ns of the release AMO path
-in the layout (synthesis and layout results, section 10). In t+1 the decoder
-comes after the clock-to-output, where release 1.0 had 5.43 ns of slack from
-the macro output to the output register in the path report of synthesis.
-In the layout of release 1.1 the write-grant path has +9.13 ns, the decoder
-path into the UE flag of a fill register +1.32 ns and the encoder path from
-the hart inputs +0.61 ns at the slow corner (synthesis and layout results,
-section 9).
+The writing path starts at the fill registers and the offer registers and
+runs through the merge or the ALU and the encoder to the codeword select.
+The path from the arbitration holds only the select, the XOR and the macro
+setup. A second entry's grant depends on the grant of its head at another
+bank, so ``req``, ``op`` and ``wsel`` of a second entry arrive late, and the
+select is placed after the encoders for that reason. These paths have not
+been through synthesis or layout in this form. In the layout of release 1.1
+the encoder path from the hart inputs, which this change removes, had
++0.61 ns at the slow corner (synthesis and layout results, section 9).
 
 5.2 Fill registers
 ------------------
 
-Each bank has one fill register per writing lane (store lane of hart 0,
-store lane of hart 1 and the DMA lane), with a valid bit, the row, the data
-and a UE flag. A FILL granted in t loads it at the end of t+1 with the
-corrected word and the UE flag of the read, except that a macro write to the
-same row in t+1 wins over the read data, because the macro read in t does
-not yet see it. While the register is valid every macro write to its row
-updates it, whoever makes it (an agent write, a write-back or an
-initialization write). The data becomes the word written (after the merge and
-before any injection), and the UE flag becomes set for a poisoned write or
-an injection that flips two bits, and clear otherwise. The writing grant of
-the lane frees the register, and reset clears it.
+Each bank has five fill registers: two for the store lane of each hart
+(indices 0 and 1 for hart 0, 2 and 3 for hart 1) and one for the DMA lane
+(index 4). Each holds a valid bit, the row, the data and a UE flag. A FILL
+granted in t loads register ``freg`` at the end of t+1 with the corrected
+word and the UE flag of the read, except that a macro write to the same row
+in t+1 wins over the read data, because the macro read in t does not yet
+see it. While a register is valid every macro write to its row updates it,
+whoever makes it (an agent write of any source, a write-back or an
+initialization write). The data becomes the word written (after the merge
+and before any injection), and the UE flag becomes set for a poisoned write
+or an injection that flips two bits, and clear otherwise. The MERGE or AMO
+grant that names the register frees it, and reset clears it. ``fill_ue``
+shows the UE flag of every valid register.
 
-The register therefore always holds the value that the word has in the
-macro, corrected, and the writing grant merges over the word as it is at
-that grant. An AMO is atomic at its writing grant, and a write of another
-agent between the two grants is never lost. The bank checker and the
-fill-register proof state this as an invariant: a valid register has the UE
-flag of the decoded macro word at its row and, when that flag is clear, its
-corrected data. A bit error that appears in the macro between the FILL and
-the writing grant is not seen by the register, and the write replaces it.
+Every register therefore holds the value that its word has in the macro,
+corrected, and a write grant merges over the word as it is at that grant. An
+AMO is atomic at its writing grant, and a write of another agent or of the
+other register's entry between the two grants is never lost. The bank
+checker and the bank proof state this as an invariant for all five
+registers: a valid register has the UE flag of the decoded macro word at its
+row and, when that flag is clear, its corrected data. They also check that
+the register of a MERGE or AMO is valid and holds the row of the grant. A
+bit error that appears in the macro between the FILL and the writing grant
+is not seen by the register, and the write replaces it.
 
 5.3 Write-back register
 -----------------------
@@ -407,8 +445,9 @@ the writing grant is not seen by the register, and the write replaces it.
 Each bank has one write-back register (valid, row, data). It is loaded at
 the end of t+1 when the read of t (READ, FILL or scrub read) found a CE, the
 register is empty and no macro write to that row happens in t+1. It writes
-``encode(data)``, with no injection, in a cycle with no agent grant and no
-initialization, before any scrub read.
+``encode(data)``, with no injection, in a cycle with no agent grant, no
+initialization and no ``hold``, before any scrub read. Its codeword is
+encoded from the register.
 
 A macro write to its row while it is valid, by an agent or by an
 initialization, empties it. Unlike a fill register it does not take the new
@@ -419,14 +458,14 @@ the loading cycle, which is why the register is then not loaded at all.
 Because the write-back uses only idle cycles it never delays an access and
 no write can be lost behind it.
 
-5.4 Scrub reads and initialization
-----------------------------------
+5.4 Scrub reads, initialization and hold
+----------------------------------------
 
 A bank makes a scrub read of ``scrub_row`` in a cycle with no agent grant,
-no write-back and no initialization when crw_ecc requests one
-(``scrub_req``), and it raises ``scrub_ack`` in that cycle. The scrub read is
-decoded like a READ and reports its error event with agent 3. It takes the
-same macro cycle as the read of an agent would have, so scrubbing never
+no write-back, no initialization and no ``hold`` when crw_ecc requests one
+(``scrub_req``), and it raises ``scrub_ack`` in that cycle. The scrub read
+is decoded like a READ and reports its error event with agent 3. It takes
+the same macro cycle as the read of an agent would have, so scrubbing never
 delays an access.
 
 While ``init_valid`` is set the bank writes the zero codeword at
@@ -434,8 +473,15 @@ While ``init_valid`` is set the bank writes the zero codeword at
 registers of that row follow the write (data 0, UE clear), and a write-back
 register at that row is emptied.
 
+The crossbar raises ``hold`` at a bank where a second store entry is offered.
+Whether that entry is granted is known only late in the cycle, so the bank
+then makes neither a write-back nor a scrub read, whether the entry is
+granted or not. A held write-back or scrub read is made in the next idle
+cycle.
+
 The uses of a bank cycle, in order of priority, are an initialization write,
-an agent grant, a write-back and a scrub read.
+an agent grant, a write-back and a scrub read. At most one of them takes the
+macro in a cycle, which the bank checker and the bank proof check.
 
 5.5 ECC unit
 ------------
@@ -616,27 +662,61 @@ is satisfied. crw_agu turns FENCE.TSO into the sets of FENCE RW,RW.
 9.1 ALU and reservations
 ------------------------
 
-crw_amo has one ALU per bank for swap, add, and, or, xor, min, max, minu and
-maxu. The ALU computes in the cycle of the AMO grant from the fill register
-of the lane (``amo_old``) and the operand, and the bank encodes and writes
-the result in the same cycle. An AMO whose fill register holds a UE writes
-nothing but is still reported as a write (``wr_gnt``), so it clears the
-reservation of the other hart and ends a guard of its own hart like any
-write. crw_amo holds one reservation per hart on a 64-bit granule
-(``dwaddr``). An LR sets the reservation of its hart when it is granted. An SC succeeds,
+Each bank has one ALU (``crw_amo_alu``) for each head source, for swap, add,
+and, or, xor, min, max, minu and maxu (section 5.1). It computes in every
+cycle from the fill register of the head's offer and the offered operand,
+and the bank encodes the result in parallel with the arbitration and writes
+it for an AMO grant. An AMO whose fill register holds a UE writes nothing
+but is still reported as a write (``wr_gnt``), so it clears the reservation
+of the other hart and ends a guard of its own hart like any write.
+
+crw_amo holds one reservation per hart on a 64-bit granule (``dwaddr``). An
+LR sets the reservation of its hart when it is granted. An SC succeeds,
 writes and answers 0 when the reservation of its hart is valid for the
 granule at the start of its grant cycle, and otherwise answers 1 without a
-write. Either outcome clears the reservation. A write of the other hart or of
-DMA to the granule clears the reservation. An LR that reads a UE
+write. Either outcome clears the reservation. A write of the other hart or
+of DMA to the granule clears the reservation. An LR that reads a UE
 (``lr_ue``) ends the reservation and the guard of its hart in its response
 cycle, so no SC can succeed on it.
+
+A hart can write two stores in one cycle, its head and its second entry. The
+writes reported to crw_amo are listed below.
+
+.. table:: Write reports to crw_amo
+
+   ============ ===================== ==================================================
+   Signal       Width                 Meaning
+   ============ ===================== ==================================================
+   wr_valid     CRW_NUM_AGENTS        Head write of each agent presented
+   wr_dwaddr    CRW_NUM_AGENTS x 14   Its 64-bit word address
+   wr_gnt       CRW_NUM_AGENTS        Effective grant of a word of the head write
+   wr_last      CRW_NUM_AGENTS        That grant is of the last word the write offers
+   wr2_gnt      CRW_NUM_HARTS         Effective grant of a word of the second entry
+   wr2_dwaddr   CRW_NUM_HARTS x 14    Its 64-bit word address
+   ============ ===================== ==================================================
+
+The two writes of a pair are plain stores in program order, head first, and
+both are performed at the same clock edge. Each of them clears the
+reservation of the other hart on its granule, and each counts as a write of
+its hart that ends the hart's own guard. They may go to different 64-bit
+words or to the same one. A hart's own LR or SC is never granted with a
+pair, because an atomic at the head drains alone. An LR or SC of the other
+hart granted in the same cycle is ordered as section 5.4 of the interface
+specification states for any write: both writes of the pair come before the
+LR, which keeps its new reservation, and after the SC, whose outcome is
+decided by the reservation at the start of the cycle. Both writes go to
+banks other than that of the LR's word, because the second entry is written
+only at a bank with no other request and the head is granted at its own
+bank, so at most one of them writes the other word of the LR's granule. The
+crossbar never grants a second entry into a granule guarded by the other
+hart, and the wait record of section 9.2 follows the head write only.
 
 A write granted in the same cycle as an LR to the granule is ordered before
 the LR and leaves the new reservation valid. Such a write always goes to the
 other word of the granule, because the LR occupies the bank of its own word,
 so the order is free for RVWMO. The opposite order would let the LR arm a
-guard over a reservation already lost, and under a DMA stream that writes the
-other word in every LR grant cycle the guarded SC would fail every time
+guard over a reservation already lost, and under a DMA stream that writes
+the other word in every LR grant cycle the guarded SC would fail every time
 (section 16.1).
 
 9.2 Guard
