@@ -419,9 +419,10 @@ The top-level tests are listed below with the seed they run at.
                                  load and a store presented in the first cycle after reset
                                  accepted in the third (9)
    pair_reset              819   The same at another seed
-   pair_timing             820   Write cycles of two or three stores at idle banks against a
-                                 planner of the pair and fill-ahead rules, seen through FENCE W
-                                 (5.6)
+   pair_timing             820   Write and fill cycles of two or three stores at idle banks,
+                                 with merges, and of the seconds of both harts at one bank,
+                                 against a planner of the pair and fill-ahead rules, seen in
+                                 the RAM, in ecccnt over planted CEs and through FENCE W (5.6)
    pair_timing             821   The same at another seed
    ======================= ===== ===============================================================
 

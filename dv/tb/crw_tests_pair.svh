@@ -1068,22 +1068,58 @@ endclass
 // * A is offered from cA + 1, a whole word is written then, a partial word
 //   takes its fill in cA + 1 and its write in cA + 3;
 // * a partial word of a later store takes its fill ahead in the first cycle
-//   in which A is offered and does not request that bank;
-// * the next store is written with the last word of A, at another bank, when
-//   it was committed before that cycle and each partial word of it had its
-//   fill two or more cycles before;
-// * every other write goes in the cycle after the previous one, or after
-//   its commit or two cycles after its fill when later.
+//   in which the oldest write is offered and does not request that bank;
+// * the store after the oldest write is written word by word with the last
+//   word of that write, at another bank, when it was committed before that
+//   cycle and a partial word had its fill two or more cycles before;
+// * every other word goes when its write is the oldest, from the cycle
+//   after its commit and two cycles after its fill;
+// * a store in the 64-bit word of the write before it, committed before any
+//   word of that write is granted, merges into it.
 //
+// The cycle of each write is read from the RAM at every edge, and a CE
+// planted in partial words shows each fill in ecccnt three cycles later.
 // The rounds cover a partial oldest with a whole or partial second, a second
 // over two words, a second at the oldest's bank, two whole stores, a third
 // store behind a pair and the seconds of both harts at one bank.
 class crw_planned_store;
-  crw_op  op;
-  int     banks[$];
-  bit     partial[$];
-  longint fill[$];
-  longint write;
+  crw_op    op;
+  int       banks[$];
+  bit [3:0] masks[$];
+  bit       partial[$];
+  bit       planted[$];
+  longint   fill[$];
+  longint   word_write[$];
+  longint   write;
+endclass
+
+class crw_plan_word;
+  int       bank;
+  bit [3:0] mask;
+  longint   fill = -1;
+  longint   written = -1;
+endclass
+
+// One write of the plan: a store and the later stores merged into it
+class crw_plan_write;
+  int           first;
+  int           members[$];
+  longint       commit;
+  crw_plan_word words[$];
+
+  function bit complete();
+    foreach (words[k]) if (words[k].written < 0) return 0;
+    return 1;
+  endfunction
+
+  function longint last();
+    longint m = -1;
+    foreach (words[k]) begin
+      if (words[k].written < 0) return CRW_NEVER;
+      if (words[k].written > m) m = words[k].written;
+    end
+    return m;
+  endfunction
 endclass
 
 class crw_test_pair_timing extends crw_test_pair;
@@ -1092,10 +1128,58 @@ class crw_test_pair_timing extends crw_test_pair;
   string variant_name[VARIANTS] = '{"partial oldest, whole second", "partial oldest, partial second",
                                     "second at the oldest's bank", "second over two words",
                                     "two whole stores", "third store behind a pair"};
-  int    paired;
+  int     paired;
+  bit     watching;
+  longint written_at[bit [31:0]];
 
   function new(crw_env env);
     super.new(env);
+  endfunction
+
+  // Word of a store as written, from the RAM at every edge: a write granted
+  // in cycle t is in the RAM at the edge that ends t.
+  function bit [31:0] word_of(crw_planned_store p, int k);
+    return {p.op.addr[31:5], 3'(p.banks[k]), 2'b00};
+  endfunction
+
+  task automatic watch(crw_planned_store s[$]);
+    bit [31:0] words[$];
+    bit [31:0] values[$];
+    foreach (s[i]) foreach (s[i].banks[k]) begin
+      words.push_back(word_of(s[i], k));
+      values.push_back(written_value(word_of(s[i], k), s[i].op));
+    end
+    while (watching) begin
+      @(h[0].vif.cb);
+      #0.5;
+      foreach (words[i])
+        if (!written_at.exists(words[i]) && crw_ecc_code::correct(cw_read(words[i])) == values[i])
+          written_at[words[i]] = crw_log::now;
+    end
+  endtask
+
+  // Every word written in its planned cycle, and the FENCE W in the cycle
+  // after the last write grant
+  function void judge(string what, int hart, crw_planned_store s[$], crw_op fe);
+    longint last = -1;
+    foreach (s[i]) foreach (s[i].banks[k]) begin
+      bit [31:0] w = word_of(s[i], k);
+      longint    seen = written_at.exists(w) ? written_at[w] : -1;
+      if (seen > last) last = seen;
+      check_op({what, $sformatf(": write of S%0d of hart %0d at bank %0d", i, hart, s[i].banks[k])}, s[i].op,
+               seen == s[i].word_write[k], $sformatf("cycle %0d (commit %0d)", s[i].word_write[k], s[i].op.t_commit),
+               (seen < 0) ? "not written" : $sformatf("cycle %0d", seen));
+    end
+    begin
+      string text = "";
+      foreach (s[i]) foreach (s[i].banks[k])
+        text = {text, $sformatf(" S%0d bank %0d commit %0d fill %0d planned %0d written %0d;", i, s[i].banks[k],
+                                s[i].op.t_commit, s[i].fill[k], s[i].word_write[k],
+                                written_at.exists(word_of(s[i], k)) ? written_at[word_of(s[i], k)] : -1)};
+      crw_log::note($sformatf("%s: hart %0d%s FENCE %0d", what, hart, text, fe.t_issue));
+    end
+    check_op({what, $sformatf(": FENCE W of hart %0d not in the cycle after its last write", hart)}, fe,
+             last >= 0 && fe.t_issue == last + 1, $sformatf("cycle %0d", last + 1), $sformatf("cycle %0d", fe.t_issue));
   endfunction
 
   function crw_planned_store planned(bit [4:0] op, bit [31:0] addr);
@@ -1111,55 +1195,121 @@ class crw_test_pair_timing extends crw_test_pair;
       if (!seen) p.banks.push_back(b);
     end
     foreach (p.banks[k]) begin
-      int n = 0;
+      bit [3:0] m = 0;
       for (int i = 0; i < crw_size(op); i++) begin
         bit [31:0] a = addr + i;
-        if (a[4:2] == p.banks[k]) n++;
+        if (a[4:2] == p.banks[k]) m[a[1:0]] = 1'b1;
       end
-      p.partial.push_back(n < 4);
+      p.masks.push_back(m);
+      p.partial.push_back(m != 4'hf);
+      p.planted.push_back(0);
       p.fill.push_back(-1);
+      p.word_write.push_back(-1);
     end
     return p;
   endfunction
 
-  // Write cycles of the stores from their commits, by the rules above
+  // Write cycles of the stores from their commits, cycle by cycle by the
+  // rules above, for one hart at idle banks. A store in the 64-bit word of
+  // the write before it, committed before any word of that write is
+  // granted, merges into it, and a merged word keeps the fill it has.
   function void plan(crw_planned_store s[$]);
-    longint c_a  = s[0].op.t_commit;
-    longint prev;
-    int     used[$];
-    foreach (s[i]) s[i].write = -1;
+    crw_plan_write writes[$];
+    longint        c_a  = s[0].op.t_commit;
+    int            done = 0;
 
-    // oldest
-    s[0].write = c_a + 1;
-    foreach (s[0].banks[k]) if (s[0].partial[k]) begin
-      s[0].fill[k] = c_a + 1;
-      s[0].write   = c_a + 3;
-    end
-    foreach (s[0].banks[k]) used.push_back(s[0].banks[k]);
-
-    // fills ahead while the oldest is offered, at banks it does not use
-    for (int i = 1; i < s.size(); i++) begin
+    foreach (s[i]) begin
+      crw_plan_write w = new();
+      w.first = i;
+      w.commit = s[i].op.t_commit;
       foreach (s[i].banks[k]) begin
-        bit busy = 0;
-        if (!s[i].partial[k]) continue;
-        foreach (used[u]) if (used[u] == s[i].banks[k]) busy = 1;
-        s[i].fill[k] = busy ? s[0].write + 1 : c_a + 1;
+        crw_plan_word x = new();
+        x.bank = s[i].banks[k];
+        x.mask = s[i].masks[k];
+        w.words.push_back(x);
+        s[i].fill[k] = -1;
+      end
+      writes.push_back(w);
+    end
+
+    for (longint t = c_a + 1; t < c_a + 100 && done < writes.size(); t++) begin
+      crw_plan_write old  = writes[done];
+      bit            req[int];
+      bit            offered = t > old.commit && (done == 0 || t > writes[done - 1].last());
+      bit            ends = offered;
+
+      // oldest: fill, then write two cycles later, whole words at once
+      if (offered) begin
+        foreach (old.words[k]) begin
+          crw_plan_word x = old.words[k];
+          if (x.written >= 0) continue;
+          req[x.bank] = 1;
+          if (x.mask != 4'hf && x.fill < 0) x.fill = t;
+          else if (x.mask == 4'hf || t >= x.fill + 2) x.written = t;
+          if (x.written < 0) ends = 0;
+        end
+      end
+
+      // the second with the oldest's last words
+      if (ends && done + 1 < writes.size() && writes[done + 1].commit < t)
+        foreach (writes[done + 1].words[k]) begin
+          crw_plan_word x = writes[done + 1].words[k];
+          if (x.written < 0 && !req.exists(x.bank) && (x.mask == 4'hf || (x.fill >= 0 && x.fill <= t - 2))) begin
+            x.written = t;
+            req[x.bank] = 1;
+          end
+        end
+
+      // fills ahead of the later stores, older first, one per bank
+      if (offered)
+        for (int j = done + 1; j < writes.size() && j <= done + 4; j++)
+          foreach (writes[j].words[k]) begin
+            crw_plan_word x = writes[j].words[k];
+            if (x.mask == 4'hf || x.fill >= 0 || req.exists(x.bank) || s[writes[j].first].op.t_issue + 2 > t) continue;
+            x.fill = t;
+            req[x.bank] = 1;
+          end
+
+      // merges at the commits of this cycle
+      for (int j = done + 1; j < writes.size(); j++) begin
+        crw_plan_write into = writes[j - 1];
+        crw_plan_write w    = writes[j];
+        bit            any  = 0;
+        if (w.commit != t || s[w.first].op.addr[31:3] != s[into.first].op.addr[31:3]) continue;
+        foreach (into.words[k]) if (into.words[k].written >= 0) any = 1;
+        if (any) continue;
+        foreach (w.words[k]) begin
+          int same = -1;
+          foreach (into.words[m]) if (into.words[m].bank == w.words[k].bank) same = m;
+          if (same < 0) into.words.push_back(w.words[k]);
+          else begin
+            into.words[same].mask |= w.words[k].mask;
+            if (into.words[same].fill < 0) into.words[same].fill = w.words[k].fill;
+          end
+        end
+        into.members.push_back(w.first);
+        into.commit = t;
+        writes.delete(j);
+        j--;
+      end
+
+      while (done < writes.size() && writes[done].complete()) done++;
+    end
+
+    // cycles of every word of every store
+    foreach (writes[j]) begin
+      int members[$] = {writes[j].first, writes[j].members};
+      foreach (members[m]) begin
+        int i = members[m];
+        foreach (s[i].banks[k])
+          foreach (writes[j].words[x])
+            if (writes[j].words[x].bank == s[i].banks[k]) begin
+              s[i].word_write[k] = writes[j].words[x].written;
+              s[i].fill[k]       = writes[j].words[x].fill;
+            end
       end
     end
-
-    // the second, with the oldest or after it
-    prev = s[0].write;
-    for (int i = 1; i < s.size(); i++) begin
-      longint w = (s[i].op.t_commit + 1 > prev + 1) ? s[i].op.t_commit + 1 : prev + 1;
-      bit     pair = i == 1 && s[i].op.t_commit < s[0].write;
-      foreach (s[i].banks[k]) begin
-        foreach (used[u]) if (used[u] == s[i].banks[k]) pair = 0;
-        if (s[i].partial[k] && s[i].fill[k] > s[0].write - 2) pair = 0;
-        if (s[i].partial[k] && s[i].fill[k] + 2 > w) w = s[i].fill[k] + 2;
-      end
-      s[i].write = pair ? s[0].write : w;
-      prev = s[i].write;
-    end
+    foreach (s[i]) s[i].write = s[i].word_write.max()[0];
   endfunction
 
   task automatic round(int n, int v);
@@ -1173,6 +1323,8 @@ class crw_test_pair_timing extends crw_test_pair;
     crw_op            fe    = fence(4'b0001, 4'b0001);
     longint           expected;
     string            text  = "";
+    crw_csr_trace     cnt_tr = new();
+    int               fails;
 
     for (int k = 0; k < BANKS; k++) pool.push_back(k);
     pool.shuffle();
@@ -1201,19 +1353,55 @@ class crw_test_pair_timing extends crw_test_pair;
     settle_words(words);
     quiet_cycles(4);
 
+    // A CE in partial words shows each fill in ecccnt three cycles later. The
+    // rounds plant in every partial word, in the oldest store's only or in
+    // the later stores' only, so an early fill can be told apart.
+    foreach (s[i]) foreach (s[i].banks[k]) begin
+      bit [38:0] cw;
+      int        mode = (n / VARIANTS) % 3;
+      if (!s[i].partial[k] || (mode == 1 && i > 0) || (mode == 2 && i == 0)) continue;
+      plant(word_of(s[i], k), $urandom_range(0, 38), -1, cw);
+      s[i].planted[k] = 1;
+    end
+    clear_errors(0);
+    fork poll(1, CRW_CSR_ECCCNT, cnt_tr); join_none
+    step_to(crw_log::now + 2);
+
+    written_at.delete();
+    watching = 1;
+    fork watch(s); join_none
     foreach (s[i]) h[0].push(s[i].op);
     h[0].push(fe);
     h[0].wait_done(fe);
     quiet_all();
+    watching = 0;
+    step_to(crw_log::now + 4);
+    stop_poll(cnt_tr);
 
     plan(s);
-    expected = s[s.size() - 1].write + 1;
+    expected = -1;
+    foreach (s[i]) if (s[i].write + 1 > expected) expected = s[i].write + 1;
+    fails = 0;
+    for (longint q = cnt_tr.first; q < cnt_tr.last; q++) begin
+      int want = 0;
+      if (!cnt_tr.has(q)) continue;
+      foreach (s[i]) foreach (s[i].banks[k]) if (s[i].planted[k] && s[i].fill[k] <= q - 3) want++;
+      crw_log::checks++;
+      if (cnt_tr.value[q][15:0] != want && fails++ == 0)
+        crw_log::fail({what, $sformatf(": fills counted by ecccnt against the planned fill cycles, CEs in %s",
+                                       ((n / VARIANTS) % 3 == 0) ? "every partial word" :
+                                       (((n / VARIANTS) % 3 == 1) ? "the oldest store" : "the later stores"))},
+                      0, s[0].op.tag, "csrr",
+                      s[0].op.addr, $sformatf("%0d CEs by the request of cycle %0d", want, q),
+                      $sformatf("%0d", cnt_tr.value[q][15:0]));
+    end
     if (s.size() > 1 && s[1].write == s[0].write) paired++;
     foreach (s[i]) begin
       text = {text, $sformatf(" S%0d %s 0x%04h commit %0d write %0d;", i, s[i].op.name(), s[i].op.addr[15:0],
                               s[i].op.t_commit, s[i].write)};
       apply(s[i].op);
     end
+    judge(what, 0, s, fe);
     check_op({what, ": FENCE W accepted in the cycle after the last write of the plan"}, fe, fe.t_issue == expected,
              $sformatf("cycle %0d (%s)", expected, text), $sformatf("cycle %0d", fe.t_issue));
     check_final(what, words);
@@ -1233,7 +1421,7 @@ class crw_test_pair_timing extends crw_test_pair;
     bit [31:0]        words[$];
     longint           expected[2];
     for (int k = 0; k < BANKS; k++) pool.push_back(k);
-    pool.shuffle();
+    do pool.shuffle(); while (pool[2] / 2 == pool[0] / 2 || pool[2] / 2 == pool[1] / 2);
     for (int k = 0; k < 2; k++) begin
       fe[k] = fence(4'b0001, 4'b0001);
       s[k].push_back(planned(CRW_OP_SB, pair_word(n, pool[k]) + $urandom_range(0, 3)));
@@ -1245,24 +1433,35 @@ class crw_test_pair_timing extends crw_test_pair;
     settle_words(words);
     quiet_cycles(4);
 
+    written_at.delete();
+    watching = 1;
+    fork watch({s[0], s[1]}); join_none
     for (int k = 0; k < 2; k++) begin
       foreach (s[k][i]) h[k].push(s[k][i].op);
       h[k].push(fe[k]);
     end
     for (int k = 0; k < 2; k++) h[k].wait_done(fe[k]);
     quiet_all();
+    watching = 0;
+    step_to(crw_log::now + 1);
 
     for (int k = 0; k < 2; k++) plan(s[k]);
-    if (s[0][1].write == s[0][0].write && s[1][1].write == s[1][0].write && s[0][0].write == s[1][0].write)
-      s[0][1].write = s[0][0].write + 1;
+    if (s[0][1].write == s[0][0].write && s[1][1].write == s[1][0].write && s[0][0].write == s[1][0].write) begin
+      s[0][1].write         = s[0][0].write + 1;
+      s[0][1].word_write[0] = s[0][1].write;
+    end
     else count_case("seconds of both harts not planned for one cycle");
     for (int k = 0; k < 2; k++) begin
+      judge(what, k, s[k], fe[k]);
       expected[k] = s[k][1].write + 1;
       check_op({what, $sformatf(": FENCE W of hart %0d", k)}, fe[k], fe[k].t_issue == expected[k],
                $sformatf("cycle %0d (commits %0d and %0d)", expected[k], s[k][0].op.t_commit, s[k][1].op.t_commit),
                $sformatf("cycle %0d", fe[k].t_issue));
       foreach (s[k][i]) apply(s[k][i].op);
     end
+    crw_log::note($sformatf("%s: bank %0d, hart 0 commits %0d %0d FENCE %0d, hart 1 commits %0d %0d FENCE %0d", what,
+                            pool[2], s[0][0].op.t_commit, s[0][1].op.t_commit, fe[0].t_issue, s[1][0].op.t_commit,
+                            s[1][1].op.t_commit, fe[1].t_issue));
     check_final(what, words);
   endtask
 
