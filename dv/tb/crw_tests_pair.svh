@@ -8,10 +8,12 @@ class crw_test_pair extends crw_test_closure;
   localparam bit [31:0] NOISE_AREA = 32'h0000_E000;
   localparam int        SC_AT      = 24;
 
-  bit    stop_noise;
-  bit    stop_reader;
-  int    readers;
-  crw_op reads[$];
+  bit     stop_noise;
+  bit     stop_reader;
+  int     readers;
+  crw_op  reads[$];
+  bit     watching;
+  longint written_at[bit [31:0]];
 
   function new(crw_env env);
     super.new(env);
@@ -71,6 +73,20 @@ class crw_test_pair extends crw_test_closure;
                         $sformatf("codeword 0x%010h", cw));
       end
       check_word_everywhere({what, ": word read back"}, w, known[w]);
+    end
+  endtask
+
+  // Cycle in which each word first holds its new value, from the RAM at
+  // every edge: a write granted in cycle t is in the RAM at the edge that
+  // ends t.
+  task automatic watch_words(bit [31:0] words[$], bit [31:0] values[$]);
+    written_at.delete();
+    while (watching) begin
+      @(h[0].vif.cb);
+      #0.5;
+      foreach (words[i])
+        if (!written_at.exists(words[i]) && crw_ecc_code::correct(cw_read(words[i])) == values[i])
+          written_at[words[i]] = crw_log::now;
     end
   endtask
 
@@ -354,7 +370,8 @@ endclass
 // lose its turn, while the next store goes to bank 5, where only hart 1's
 // reads of that word come. The halves may be written in either order, but
 // the next store must not be seen before either of them, and all three
-// words must be written. Hart 1's misaligned loads over both halves show
+// words must be written. The write cycles are read from the RAM at every
+// edge, and hart 1's misaligned loads over both halves show at the ports
 // when the halves were written in different cycles.
 class crw_test_pair_lost_half extends crw_test_pair;
   function new(crw_env env);
@@ -381,9 +398,11 @@ class crw_test_pair_lost_half extends crw_test_pair;
     new_next  = written_value(next, second);
     pattern   = (n % 2) ? '{upper, lower + 2, upper, next} : '{lower + 2, upper, next, upper, lower};
     reads.delete();
+    watching = 1;
     fork
       reader(1, pattern);
       dma_noise(1);
+      watch_words('{lower, upper, next}, '{new_lower, new_upper, new_next});
     join_none
     env.cycles(3 + n % 4);
     h[0].push(first);
@@ -391,8 +410,23 @@ class crw_test_pair_lost_half extends crw_test_pair;
     h[0].push(fe);
     h[0].wait_done(fe);
     env.cycles(4);
+    watching = 0;
     stop_readers();
     quiet_noise();
+
+    // write cycles in the RAM
+    if (written_at.exists(lower) && written_at.exists(upper) && written_at.exists(next)) begin
+      longint half = (written_at[lower] > written_at[upper]) ? written_at[lower] : written_at[upper];
+      check_op({what, ": next store written before a half of the oldest"}, second, written_at[next] >= half,
+               $sformatf("cycle %0d or later", half), $sformatf("cycle %0d", written_at[next]));
+      if (written_at[upper] > written_at[lower]) count_case("upper half written after the lower half in the RAM");
+      if (written_at[upper] < written_at[lower]) count_case("lower half written after the upper half in the RAM");
+      if (written_at[next] == half) count_case("next store written with the last half");
+    end else begin
+      crw_log::checks++;
+      crw_log::fail({what, ": a word never held its new value"}, 0, first.tag, first.name(), lower,
+                    "lower, upper and next words written", $sformatf("%0d of 3", written_at.num()));
+    end
 
     // the two halves may be written in either order, the next store only after both
     if (judge_order({what, ": next store seen before the upper half of the oldest"}, next, new_next, upper, new_upper))
@@ -421,7 +455,7 @@ class crw_test_pair_lost_half extends crw_test_pair;
   virtual task body();
     setup_harts();
     for (int n = 0; n < 16; n++) round(n);
-    expect_cases('{"next store read new"});
+    expect_cases('{"next store read new", "upper half written after the lower half in the RAM"});
     foreach (cases[k]) crw_log::note($sformatf("case %s: %0d", k, cases[k]));
   endtask
 endclass
@@ -1129,15 +1163,11 @@ class crw_test_pair_timing extends crw_test_pair;
                                     "second at the oldest's bank", "second over two words",
                                     "two whole stores", "third store behind a pair"};
   int     paired;
-  bit     watching;
-  longint written_at[bit [31:0]];
 
   function new(crw_env env);
     super.new(env);
   endfunction
 
-  // Word of a store as written, from the RAM at every edge: a write granted
-  // in cycle t is in the RAM at the edge that ends t.
   function bit [31:0] word_of(crw_planned_store p, int k);
     return {p.op.addr[31:5], 3'(p.banks[k]), 2'b00};
   endfunction
@@ -1149,13 +1179,7 @@ class crw_test_pair_timing extends crw_test_pair;
       words.push_back(word_of(s[i], k));
       values.push_back(written_value(word_of(s[i], k), s[i].op));
     end
-    while (watching) begin
-      @(h[0].vif.cb);
-      #0.5;
-      foreach (words[i])
-        if (!written_at.exists(words[i]) && crw_ecc_code::correct(cw_read(words[i])) == values[i])
-          written_at[words[i]] = crw_log::now;
-    end
+    watch_words(words, values);
   endtask
 
   // Every word written in its planned cycle, and the FENCE W in the cycle
