@@ -387,7 +387,8 @@ The top-level tests are listed below with the seed they run at.
    pair_int8               811   The same at another seed
    pair_lost_half          802   An oldest store over both words of a 64-bit word whose upper
                                  half competes with hart 1 and DMA, and a second at another
-                                 bank: the second never seen before either half (5.1, 5.6)
+                                 bank: the second never seen or written in the RAM before
+                                 either half (5.1, 5.6)
    pair_lost_half          812   The same at another seed
    pair_banks              803   Seconds of both harts at one idle bank, whole and partial, an
                                  oldest and a second at one bank, and a partial second whose
@@ -403,7 +404,8 @@ The top-level tests are listed below with the seed they run at.
                                  (10.11)
    pair_inject             815   The same at another seed
    pair_split              806   A store over a 64-bit boundary and the next store: lower write
-                                 first, the next store after both (5.1, 5.6)
+                                 first, the next store after both, seen by hart 1 and in the
+                                 RAM (5.1, 5.6)
    pair_split              816   The same at another seed
    pair_squash_fill        807   A partial store behind a held oldest, squashed after it may
                                  have filled its word, which holds a planted CE: word kept,
@@ -1359,10 +1361,11 @@ section 3.14 the following has no top-level test that aims at it:
 * The fill registers given up by a younger store to an older one and the
   fill handed over by a store merged at its commit. The ports show a fill
   only through the error it finds, and ``pair_merge`` plants no error.
-* The upper half of an oldest store written after its lower half, before
-  the second. ``pair_lost_half`` counts the rounds in which a misaligned
-  load of hart 1 shows it, and no round showed it on the design before the
-  pair write.
+* The upper half of an oldest store written after its lower half, with the
+  second in the upper half's cycle, at the ports. ``pair_lost_half`` reads
+  the write cycles from the RAM and requires the case there, but the
+  misaligned loads of hart 1, which would show it at the ports, saw it in
+  no round.
 
 6. Known failures
 =================

@@ -745,7 +745,7 @@ endclass
 // banks 1 and 2) and then a store at bank 5. The lower write comes first,
 // and the next store follows both halves. DMA writes at bank 1 in every
 // second round, so the lower half may wait. Hart 1 reads the three words in
-// turn.
+// turn, and the write cycles are read from the RAM at every edge.
 class crw_test_pair_split extends crw_test_pair;
   function new(crw_env env);
     super.new(env);
@@ -769,7 +769,11 @@ class crw_test_pair_split extends crw_test_pair;
     new_upper = written_value(upper, split);
     new_next  = written_value(next, second);
     reads.delete();
-    fork reader(1, (n % 2) ? '{next, upper, lower} : '{upper, lower, next, lower}); join_none
+    watching = 1;
+    fork
+      reader(1, (n % 2) ? '{next, upper, lower} : '{upper, lower, next, lower});
+      watch_words('{lower, upper, next}, '{new_lower, new_upper, new_next});
+    join_none
     if (n % 2) fork dma_noise(1); join_none
     env.cycles(2 + n % 3);
     h[0].push(split);
@@ -777,8 +781,23 @@ class crw_test_pair_split extends crw_test_pair;
     h[0].push(fe);
     h[0].wait_done(fe);
     env.cycles(4);
+    watching = 0;
     stop_readers();
     quiet_noise();
+
+    // write cycles in the RAM
+    if (written_at.num() == 3) begin
+      check_op({what, ": upper write of the split store before its lower write"}, split,
+               written_at[upper] >= written_at[lower], $sformatf("cycle %0d or later", written_at[lower]),
+               $sformatf("cycle %0d", written_at[upper]));
+      check_op({what, ": next store written before the upper write"}, second, written_at[next] >= written_at[upper],
+               $sformatf("cycle %0d or later", written_at[upper]), $sformatf("cycle %0d", written_at[next]));
+      if (written_at[next] == written_at[upper]) count_case("next store written with the upper write");
+    end else begin
+      crw_log::checks++;
+      crw_log::fail({what, ": a word never held its new value"}, 0, split.tag, split.name(), lower,
+                    "lower, upper and next words written", $sformatf("%0d of 3", written_at.num()));
+    end
 
     if (judge_order({what, ": upper write seen before the lower one"}, upper, new_upper, lower, new_lower))
       count_case("upper half read new");
@@ -796,6 +815,9 @@ class crw_test_pair_split extends crw_test_pair;
     setup_harts();
     for (int n = 0; n < 12; n++) round(n);
     expect_cases('{"upper half read new", "next store read new"});
+    if (cases.exists("next store written with the upper write"))
+      crw_log::note($sformatf("next store written with the upper write in %0d rounds",
+                              cases["next store written with the upper write"]));
   endtask
 endclass
 
