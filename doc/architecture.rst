@@ -406,10 +406,10 @@ runs through the merge or the ALU and the encoder to the codeword select.
 The path from the arbitration holds only the select, the XOR and the macro
 setup. A second entry's grant depends on the grant of its head at another
 bank, so ``req``, ``op`` and ``wsel`` of a second entry arrive late, and the
-select is placed after the encoders for that reason. These paths have not
-been through synthesis or layout in this form. In the layout of release 1.1
-the encoder path from the hart inputs, which this change removes, had
-+0.61 ns at the slow corner (synthesis and layout results, section 9).
+select is placed after the encoders for that reason. No layout of this
+form has been made. In the layout of release 1.1 the encoder path from the
+hart inputs, which this change removes, had +0.61 ns at the slow corner
+(synthesis and layout results, section 9).
 
 5.2 Fill registers
 ------------------
