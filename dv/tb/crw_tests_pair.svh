@@ -465,7 +465,8 @@ endclass
 // the same cycles; the oldest and the second at one bank, with hart 1
 // reading the second's word and then the oldest's; a partial second whose
 // bank hart 1 and DMA keep busy until after the oldest is written, so its
-// fill cannot be ready; partial seconds of both harts at one bank.
+// fill cannot be ready; partial seconds of both harts at one bank. The write
+// cycles are read from the RAM at every edge.
 class crw_test_pair_banks extends crw_test_pair;
   localparam int VARIANTS = 4;
 
@@ -506,6 +507,12 @@ class crw_test_pair_banks extends crw_test_pair;
     settle_words(words);
 
     reads.delete();
+    begin
+      bit [31:0] values[$];
+      for (int k = 0; k < 2; k++) foreach (s[k][i]) values.push_back(written_value({s[k][i].addr[31:2], 2'b00}, s[k][i]));
+      watching = 1;
+      fork watch_words(words, values); join_none
+    end
     if (v == 1) fork reader(1, '{words[1], words[0], words[2], words[1]}); join_none
     if (v == 2) fork
       load_noise(1, hot);
@@ -523,6 +530,36 @@ class crw_test_pair_banks extends crw_test_pair;
     end
     if (v == 2) quiet_noise();
     quiet_all();
+    watching = 0;
+    step_to(crw_log::now + 1);
+
+    // write cycles in the RAM: one write per bank and cycle, each hart's in program order
+    begin
+      longint at[$];
+      foreach (words[i]) at.push_back(written_at.exists(words[i]) ? written_at[words[i]] : -1);
+      crw_log::checks++;
+      if (at.min()[0] < 0)
+        crw_log::fail({what, ": a word never held its new value"}, 0, 0, "-", words[at.find_first_index(x) with (x < 0)[0]],
+                      "every word written", "not written");
+      else begin
+        int i = 0;
+        for (int k = 0; k < 2; k++) for (int j = 0; j < s[k].size(); j++) begin
+          if (j > 0) check_op({what, $sformatf(": store %0d of hart %0d written before the one ahead of it", j, k)},
+                              s[k][j], at[i] >= at[i - 1], $sformatf("cycle %0d or later", at[i - 1]),
+                              $sformatf("cycle %0d", at[i]));
+          i++;
+        end
+        for (int x = 0; x < words.size(); x++)
+          for (int y = x + 1; y < words.size(); y++)
+            if (words[x][4:2] == words[y][4:2]) begin
+              crw_log::checks++;
+              if (at[x] == at[y])
+                crw_log::fail({what, ": two writes at one bank in one cycle"}, -1, 0, "ram", words[y],
+                              $sformatf("0x%08h and 0x%08h in different cycles", words[x], words[y]),
+                              $sformatf("both in cycle %0d", at[x]));
+            end
+      end
+    end
 
     if (v == 1) begin
       bit [31:0] new_first  = written_value(words[0], s[0][0]);
