@@ -704,13 +704,15 @@ endclass
 
 // ---------------------------------------------------------------- injection and a pair
 // A hart arms an injection and writes two stores to idle banks back to
-// back, so they may be written in one cycle. The flip must land on the
-// older store's word only. The other hart then reads that word, and the
-// record and counters must show that read alone.
+// back. With a partial oldest they are written in one cycle, which the RAM
+// shows at every edge. The flip must land on the older store's word only.
+// The other hart then reads that word, and the record and counters must
+// show that read alone.
 class crw_test_pair_inject extends crw_test_pair;
   localparam int VARIANTS = 4;
 
-  string variant_name[VARIANTS] = '{"two whole words", "partial oldest", "partial second", "two bits"};
+  string variant_name[VARIANTS] = '{"partial oldest, whole second", "partial oldest, partial second",
+                                    "two whole words", "two bits, partial oldest"};
 
   function new(crw_env env);
     super.new(env);
@@ -740,17 +742,23 @@ class crw_test_pair_inject extends crw_test_pair;
     arm = INJ_ARM | 32'(a) | (32'(b) << 8) | (dbl ? INJ_DOUBLE : 0);
     syn = crw_ecc_code::mask_syndrome(m);
     settle_words('{wa, wb});
-    first  = fresh_store((v == 1) ? CRW_OP_SB : CRW_OP_SW, wa + ((v == 1) ? $urandom_range(0, 3) : 0));
-    second = fresh_store((v == 2) ? CRW_OP_SH : CRW_OP_SW, wb + ((v == 2) ? 2 * $urandom_range(0, 1) : 0));
+    first  = (v == 2) ? fresh_store(CRW_OP_SW, wa) : fresh_store(CRW_OP_SB, wa + $urandom_range(0, 3));
+    second = (v == 1) ? fresh_store(CRW_OP_SH, wb + 2 * $urandom_range(0, 1)) : fresh_store(CRW_OP_SW, wb);
 
     clear_errors(hart);
     csr_wr(hart, CRW_CSR_ECCINJ, arm);
     step_to(crw_log::now + 2);
+    watching = 1;
+    fork watch_words('{wa, wb}, '{written_value(wa, first), written_value(wb, second)}); join_none
     h[hart].push(first);
     h[hart].push(second);
     h[hart].push(fe);
     h[hart].wait_done(fe);
     quiet_cycles(4);
+    watching = 0;
+    step_to(crw_log::now + 1);
+    if (written_at.exists(wa) && written_at.exists(wb) && written_at[wa] == written_at[wb])
+      count_case("pair written in one cycle with the injection armed");
 
     apply(first);
     apply(second);
@@ -774,6 +782,7 @@ class crw_test_pair_inject extends crw_test_pair;
   virtual task body();
     setup_harts();
     for (int n = 0; n < 4 * VARIANTS; n++) round(n, n % VARIANTS);
+    expect_cases('{"pair written in one cycle with the injection armed"});
   endtask
 endclass
 
