@@ -592,8 +592,9 @@ endclass
 //   goes to another bank, so the second is held until hart 1's SC, which
 //   succeeds;
 // * broken reservation: hart 1 ends its guard with an AMO to another
-//   granule and keeps its reservation, hart 0 writes a pair whose second
-//   goes to the granule, and hart 1's SC after hart 0's FENCE W must fail;
+//   granule and keeps its reservation, hart 0 writes a partial store and a
+//   second to the granule, which the RAM must show written in one cycle in
+//   some rounds, and hart 1's SC after hart 0's FENCE W must fail;
 // * SC at a random cycle around the pair, judged by the reference model,
 //   with the words checked against the SC result.
 class crw_test_pair_guard extends crw_test_pair;
@@ -631,7 +632,7 @@ class crw_test_pair_guard extends crw_test_pair;
         second = fresh_store((n % 2) ? CRW_OP_SH : CRW_OP_SW, g0);
       end
       default: begin
-        first  = fresh_store(CRW_OP_SW, other);
+        first  = fresh_store(CRW_OP_SB, other + n % 4);
         second = fresh_store(CRW_OP_SW, g0);
       end
     endcase
@@ -644,6 +645,11 @@ class crw_test_pair_guard extends crw_test_pair;
     end
 
     reads.delete();
+    watching = 1;
+    fork
+      watch_words('{{first.addr[31:2], 2'b00}, {second.addr[31:2], 2'b00}},
+                  '{written_value({first.addr[31:2], 2'b00}, first), written_value({second.addr[31:2], 2'b00}, second)});
+    join_none
     if (v < 2) fork reader(1, '{(v == 0) ? other : g0}); join_none
     if (v == 3) begin
       sc = atomic_op(CRW_OP_SC, g1, model.fresh_value(g1, 4));
@@ -680,7 +686,27 @@ class crw_test_pair_guard extends crw_test_pair;
       check_value({what, ": SC after the second wrote the granule"}, 1, sc, 1, sc.rdata);
     end
     quiet_all();
+    watching = 0;
+    step_to(crw_log::now + 1);
 
+    // write cycles in the RAM
+    begin
+      bit [31:0] w1 = {first.addr[31:2], 2'b00};
+      bit [31:0] w2 = {second.addr[31:2], 2'b00};
+      crw_log::checks++;
+      if (!written_at.exists(w1) || !written_at.exists(w2))
+        crw_log::fail({what, ": a store never reached the RAM"}, 0, first.tag, first.name(), w1, "both words written",
+                      $sformatf("%0d of 2", written_at.num()));
+      else begin
+        check_op({what, ": second store written before the oldest"}, second, written_at[w2] >= written_at[w1],
+                 $sformatf("cycle %0d or later", written_at[w1]), $sformatf("cycle %0d", written_at[w2]));
+        if (v < 2)
+          check_op({what, ": held write in the RAM before the guard ended"}, (v == 0) ? first : second,
+                   written_at[(v == 0) ? w1 : w2] > held_to, $sformatf("after cycle %0d", held_to),
+                   $sformatf("cycle %0d", written_at[(v == 0) ? w1 : w2]));
+        if (v >= 2 && written_at[w1] == written_at[w2]) count_case("pair into the reserved granule written in one cycle");
+      end
+    end
     if (v < 2) check_op({what, ": FENCE W accepted while the write was held"}, fe, fe.t_issue > held_to,
                         $sformatf("after cycle %0d", held_to), $sformatf("cycle %0d", fe.t_issue));
     if (sc.rdata == 0) known[g1] = sc.sdata;
@@ -698,7 +724,8 @@ class crw_test_pair_guard extends crw_test_pair;
   virtual task body();
     setup_harts();
     for (int n = 0; n < 6 * VARIANTS; n++) round(n, n % VARIANTS);
-    expect_cases('{"next store read while the oldest was held", "SC succeeded around the pair", "SC failed around the pair"});
+    expect_cases('{"next store read while the oldest was held", "SC succeeded around the pair", "SC failed around the pair",
+                   "pair into the reserved granule written in one cycle"});
   endtask
 endclass
 
