@@ -392,16 +392,18 @@ The top-level tests are listed below with the seed they run at.
    pair_lost_half          812   The same at another seed
    pair_banks              803   Seconds of both harts at one idle bank, whole and partial, an
                                  oldest and a second at one bank, and a partial second whose
-                                 bank stays busy until the oldest is written (5.6)
+                                 bank stays busy until the oldest is written: values, program
+                                 order and one write per bank and cycle in the RAM (5.6)
    pair_banks              813   The same at another seed
    pair_guard              804   An oldest store held by the other hart's guard with the second
                                  ready, a second held by the guard, a pair breaking a
                                  reservation after the guard ended, and an SC at random cycles
-                                 around the pair (5.4, 5.6)
+                                 around the pair: reads, SC results and write cycles in the RAM
+                                 (5.4, 5.6)
    pair_guard              814   The same at another seed
-   pair_inject             805   An injection armed before a pair of stores lands on the older
-                                 store's word only, record and counters from the later read
-                                 (10.11)
+   pair_inject             805   An injection armed before two stores, written in one cycle in
+                                 the RAM when the oldest is partial, lands on the older store's
+                                 word only, record and counters from the later read (10.11)
    pair_inject             815   The same at another seed
    pair_split              806   A store over a 64-bit boundary and the next store: lower write
                                  first, the next store after both, seen by hart 1 and in the
