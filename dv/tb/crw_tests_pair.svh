@@ -974,7 +974,6 @@ class crw_test_pair_squash_fill extends crw_test_pair;
         crw_log::fail({what, ": word of the squashed store"}, -1, 0, "ram", x,
                       $sformatf("0x%010h as planted or written back", planted), $sformatf("0x%010h", cw));
     end
-    oldest.sdata = oldest.sdata;
     apply(oldest);
     foreach (later[i]) apply(later[i]);
     check_final(what, '{g, lr_w, y, z});
