@@ -901,7 +901,8 @@ endclass
 // fill finds. The squashed store is not issued again. Later stores of the
 // hart go to other words, one of them in the same bank. The squashed word
 // must keep its data, and the CE count, read before any other read of that
-// word, shows whether the fill was made.
+// word, shows whether the fill was made, which section 5.6 requires at an
+// idle bank in some round.
 class crw_test_pair_squash_fill extends crw_test_pair;
   int fills_seen;
 
@@ -985,6 +986,8 @@ class crw_test_pair_squash_fill extends crw_test_pair;
     setup_harts();
     for (int n = 0; n < 8; n++) round(n);
     crw_log::note($sformatf("fill of the squashed store counted in %0d of 8 rounds", fills_seen));
+    expect_true(fills_seen > 0, "no fill of a squashed store counted, although its bank was idle behind a held oldest", 0,
+                0, "one or more rounds", "none");
   endtask
 endclass
 
