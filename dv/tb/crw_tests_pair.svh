@@ -162,10 +162,9 @@ class crw_test_pair extends crw_test_closure;
     return 1;
   endfunction
 
-  // Last write grant of the stores by the rules of section 5.6, from their
-  // commits, when nothing holds them: each write adds up to 6 cycles for
-  // whole words or 13 with a partial word after the later of its commit and
-  // the write before it.
+  // Latest write grant of the stores from their commits when nothing holds
+  // them: each write adds up to 6 cycles for whole words or 13 with a
+  // partial word after the later of its commit and the write before it.
   function longint write_bound(crw_op s[$]);
     longint w = -1;
     foreach (s[i]) begin
@@ -901,8 +900,8 @@ endclass
 // fill finds. The squashed store is not issued again. Later stores of the
 // hart go to other words, one of them in the same bank. The squashed word
 // must keep its data, and the CE count, read before any other read of that
-// word, shows whether the fill was made, which section 5.6 requires at an
-// idle bank in some round.
+// word, shows whether the fill was made. At an idle bank behind a held
+// oldest store the fill must be made in some round.
 class crw_test_pair_squash_fill extends crw_test_pair;
   int fills_seen;
 
@@ -1193,7 +1192,7 @@ endclass
 // ---------------------------------------------------------------- pair write cycle
 // Hart 0 writes two or three stores to idle banks, committed in consecutive
 // cycles, and a FENCE W, which is accepted in the cycle after the last write
-// grant. The cycles come from the rules of section 5.6 at free banks, with
+// grant. The cycles come from the write and fill rules at free banks, with
 // A the oldest store committed in cA:
 //
 // * A is offered from cA + 1, a whole word is written then, a partial word
