@@ -3,7 +3,7 @@
 // ============================================================================
 
 module crw_bxb_chk #(
-    parameter int PF = 2
+    parameter int PF = 4
 ) (
     input logic         clk,
     input logic         rst_ni,
@@ -17,9 +17,20 @@ module crw_bxb_chk #(
     input logic [15:0]  st_wmask,
     input logic [3:0]   st_kind,
     input logic [1:0]   st_full,
+    input logic [3:0]   st_fill,
+    input logic [3:0]   st_ripe,
+    input logic [3:0]   st_freg,
+    input logic [3:0]   st_fgnt,
+    input logic [3:0]   nx_valid,
+    input logic [27:0]  nx_dwaddr,
+    input logic [15:0]  nx_wmask,
+    input logic [3:0]   nx_fill,
+    input logic [3:0]   nx_freg,
+    input logic [3:0]   nx_gnt,
     input logic [4*PF-1:0]          pf_valid,
     input logic [28*PF-1:0]         pf_dwaddr,
-    input logic [16*PF-1:0]         pf_wmask,
+    input logic [4*PF-1:0]          pf_freg,
+    input logic [4*PF-1:0]          pf_gnt,
     input logic [3:0]   st_gnt,
     input logic [1:0]   st_held,
     input logic [1:0]   st_rvalid,
@@ -40,6 +51,8 @@ module crw_bxb_chk #(
     input logic [1:0]   lr_ue,
     input logic [2:0]   wr_valid,
     input logic [2:0]   wr_gnt,
+    input logic [1:0]   wr2_gnt,
+    input logic [27:0]  wr2_dwaddr,
     input logic         init_busy,
     input logic [1:0]   inj_armed,
     input logic [1:0]   inj_used,
@@ -51,11 +64,12 @@ module crw_bxb_chk #(
     input logic [7:0]   bank_inj,
     input logic [7:0]   bank_rue,
     input logic [23:0]  bank_freg,
+    input logic [39:0]  bank_wsel,
+    input logic [7:0]   bank_hold,
     input logic [39:0]  bank_fill_ue,
     input logic [1:0]   rr_ptr_q [0:7],
-    input logic [5:0]   fill_done_q,
-    input logic [5:0]   fill_ripe_q,
-    input logic [4*PF-1:0]          pf_done_q
+    input logic [1:0]   dma_fill_q,
+    input logic [1:0]   dma_ripe_q
 );
 
   `include "crw_chk_reset.svh"
@@ -81,12 +95,15 @@ module crw_bxb_chk #(
   /* verilator lint_on SYNCASYNCNET */
 
   // ---------------------------------------------------------------- writing halves
-  // Half i = lane*2 + parity, lanes 0 and 1 the harts and 2 the DMA port. A
-  // half is pending from its FILL grant to its writing grant, and requests
-  // again from the second cycle after the FILL.
+  // Half i = lane*2 + parity, lanes 0 and 1 the harts and 2 the DMA port. The
+  // store buffers report the fill phase of each head half. The DMA half is
+  // pending from its FILL grant to its writing grant, and requests again from
+  // the second cycle after the FILL.
   logic [1:0]  held;
   logic        dma_held;
   logic [2:0]  bop            [0:7];
+  logic [4:0]  wsel           [0:7];
+  logic [2:0]  freg           [0:7];
   logic [5:0]  half_valid;
   logic [5:0]  half_partial;
   logic [2:0]  half_bank      [0:5];
@@ -94,41 +111,31 @@ module crw_bxb_chk #(
   logic [5:0]  half_write;
   logic [5:0]  half_offer;
   logic [5:0]  half_failed_sc;
-  logic [5:0]  pending_q;
-  logic [1:0]  pending_age_q  [0:5];
-  logic [2:0]  pending_bank_q [0:5];
-  logic [11:0] pending_row_q  [0:5];
-  logic [13:0] pending_dw_q   [0:3];
+  logic [1:0]  pending_q;
+  logic [1:0]  pending_age_q  [0:1];
+  logic [2:0]  pending_bank_q [0:1];
+  logic [11:0] pending_row_q  [0:1];
 
   // Candidate c of hart h is the store-buffer entry c + 1 places behind the
   // head, half j = (h*PF + c)*2 + parity. A FILL of a hart lane goes to the
   // head half at that bank when it is offered for its fill, else to the
-  // oldest candidate half there that still needs one.
+  // oldest candidate half that asks for one there.
   localparam int CH = 4 * PF;
 
-  logic [CH-1:0] cand_partial;
   logic [2:0]    cand_bank   [0:CH-1];
-  logic [13:0]   cand_dw     [0:CH-1];
   logic [CH-1:0] cand_fill;
   logic [1:0]    cand_fill_at[0:7];
   logic [7:0]    fill_lost;
-  logic [CH-1:0] cpend_q;
-  logic [1:0]    cage_q      [0:CH-1];
-  logic [2:0]    cbank_q     [0:CH-1];
-  logic [11:0]   crow_q      [0:CH-1];
-  logic [13:0]   cdw_q       [0:CH-1];
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
-      bop[b] = bank_op[b*3+:3];
+      bop[b]  = bank_op[b*3+:3];
+      wsel[b] = bank_wsel[b*5+:5];
+      freg[b] = bank_freg[b*3+:3];
     end
 
     for (int j = 0; j < CH; j++) begin
-      int c;
-      c = j / 2;
-      cand_dw[j]      = pf_dwaddr[c*14+:14];
-      cand_bank[j]    = {cand_dw[j][1:0], 1'(j % 2)};
-      cand_partial[j] = pf_wmask[c*8+(j%2)*4+:4] != 4'hf;
+      cand_bank[j] = {pf_dwaddr[(j/2)*14+:2], 1'(j % 2)};
     end
 
     for (int h = 0; h < 2; h++) begin
@@ -150,14 +157,15 @@ module crw_bxb_chk #(
                             (st_kind[l*2+:2] == KIND_STORE && st_wmask[l*8+e*4+:4] != 4'hf);
         half_write[i]     = st_gnt[i];
         half_failed_sc[i] = st_kind[l*2+:2] == KIND_SC && !sc_ok[l];
+        half_offer[i]     = half_valid[i] && (!st_fill[i] || st_ripe[i]);
       end else begin
         half_valid[i]     = dma_valid[e] && !dma_held;
         half_bank[i]      = {dma_dwaddr[1:0], 1'(e)};
         half_partial[i]   = dma_we && dma_wstrb[e*4+:4] != 4'hf;
         half_write[i]     = dma_gnt[e];
         half_failed_sc[i] = 1'b0;
+        half_offer[i]     = half_valid[i] && (!pending_q[e] || pending_age_q[e] >= 2'd2);
       end
-      half_offer[i] = half_valid[i] && (!pending_q[i] || pending_age_q[i] >= 2'd2);
     end
 
     // owner of each FILL
@@ -177,14 +185,14 @@ module crw_bxb_chk #(
           taken = half_bank[i] == 3'(b);
           half_fill[i] = taken;
         end else if (l < 2'd2) begin
-          if (half_valid[i] && half_bank[i] == 3'(b) && half_partial[i] && !pending_q[i]) begin
+          if (half_valid[i] && half_bank[i] == 3'(b) && half_partial[i] && !st_fill[i]) begin
             half_fill[i] = 1'b1;
             taken = 1'b1;
           end
           for (int c = 0; c < PF; c++) begin
             int j;
             j = (int'(l) * PF + c) * 2 + b % 2;
-            if (!taken && pf_valid[j] && cand_bank[j] == 3'(b) && cand_partial[j] && !cpend_q[j]) begin
+            if (!taken && pf_valid[j] && cand_bank[j] == 3'(b)) begin
               cand_fill[j] = 1'b1;
               cand_fill_at[b][l] = 1'b1;
               taken = 1'b1;
@@ -249,62 +257,43 @@ module crw_bxb_chk #(
   end
 
   // ---------------------------------------------------------------- candidate requests
-  // A candidate half may request a FILL when its hart presents its head, no
-  // load or head half of the hart requests that bank, and no older entry has
-  // an unwritten half there that needs or holds the lane's fill register.
-  logic [CH-1:0] cand_claim;
-  logic [CH-1:0] cand_eligible;
-  logic [1:0]    cand_offer [0:7];
-  logic [2:0]    agent_offer[0:7];
-  logic [1:0]    head_leaves;
-  logic [1:0]    holders    [0:7][0:1];
+  // A candidate asks for a FILL at its bank while its store buffer gives it
+  // one of the lane's registers there. Its request is the lowest of its hart.
+  logic [1:0] cand_offer [0:7];
+  logic [2:0] agent_offer[0:7];
 
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      head_leaves[h] = |st_gnt[h*2+:2] && (st_gnt[h*2+:2] & st_valid[h*2+:2]) == st_valid[h*2+:2];
-    end
-
-    for (int j = 0; j < CH; j++) begin
-      cand_claim[j] = pf_valid[j] && (cand_partial[j] || cpend_q[j]);
-    end
-
     for (int b = 0; b < 8; b++) begin
       cand_offer[b] = 2'b00;
     end
     for (int j = 0; j < CH; j++) begin
-      int h;
-      int c;
-      int i;
-      logic [2:0] b;
-      logic free;
-      h = j / (2 * PF);
-      c = (j / 2) % PF;
-      i = h * 2 + j % 2;
-      b = cand_bank[j];
-      free = !(st_valid[i] && half_bank[i] == b && half_partial[i])
-          && !(pending_q[i] && pending_bank_q[i] == b);
-      for (int k = 0; k < c; k++) begin
-        int o;
-        o = (h * PF + k) * 2 + j % 2;
-        free = free && !(cand_claim[o] && cand_bank[o] == b);
-      end
-      cand_eligible[j] = pf_valid[j] && cand_partial[j] && !cpend_q[j] && free
-                      && |st_valid[h*2+:2] && !init_busy
-                      && !load_offer[b][h] && !store_offer[b][h];
-      if (cand_eligible[j]) cand_offer[b][h] = 1'b1;
+      if (pf_valid[j] && !init_busy) cand_offer[cand_bank[j]][j/(2*PF)] = 1'b1;
     end
-
     for (int b = 0; b < 8; b++) begin
       agent_offer[b] = offer[b] | {1'b0, cand_offer[b]};
+    end
+  end
+
+  // ---------------------------------------------------------------- second entries
+  // nx_ready[b][h]: hart h offers a half of its second entry at bank b, that
+  // half is not guarded against, and no agent has another request there.
+  // nx_at[b][h]: that half is written in this cycle.
+  logic [1:0] nx_ready   [0:7];
+  logic [1:0] nx_at      [0:7];
+  logic [1:0] head_ends;
+  logic [1:0] nx_guarded;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      head_ends[h]  = st_kind[h*2+:2] == KIND_STORE && st_valid[h*2+:2] != 2'b00
+                      && (st_gnt[h*2+:2] & st_valid[h*2+:2]) == st_valid[h*2+:2];
+      nx_guarded[h] = guard_valid[1-h] && guard_dwaddr[(1-h)*14+:14] == nx_dwaddr[h*14+:14];
+    end
+    for (int b = 0; b < 8; b++) begin
       for (int h = 0; h < 2; h++) begin
-        int i;
-        i = h * 2 + b % 2;
-        holders[b][h] = 2'(pending_q[i] && pending_bank_q[i] == 3'(b));
-        for (int c = 0; c < PF; c++) begin
-          int j;
-          j = (h * PF + c) * 2 + b % 2;
-          holders[b][h] = holders[b][h] + 2'(cpend_q[j] && cbank_q[j] == 3'(b));
-        end
+        nx_ready[b][h] = nx_valid[h*2+b%2] && nx_dwaddr[h*14+:2] == 2'(b / 2) && !nx_guarded[h]
+                         && !init_busy && agent_offer[b] == 3'b000;
+        nx_at[b][h]    = nx_gnt[h*2+b%2] && nx_dwaddr[h*14+:2] == 2'(b / 2);
       end
     end
   end
@@ -393,53 +382,14 @@ module crw_bxb_chk #(
     return count == 2'd3 ? count : count + 2'd1;
   endfunction
 
-  // Candidate phases after this cycle before the shift. When the head
-  // leaves, its successor takes those of candidate 0 and every candidate
-  // those of the next one, the last starting empty.
-  logic [CH-1:0] cn_pend;
-  logic [1:0]    cn_age [0:CH-1];
-  logic [2:0]    cn_bank[0:CH-1];
-  logic [11:0]   cn_row [0:CH-1];
-  logic [13:0]   cn_dw  [0:CH-1];
-  logic [CH-1:0] shift_pend;
-
-  always_comb begin
-    for (int j = 0; j < CH; j++) begin
-      if (cand_fill[j]) begin
-        cn_pend[j] = 1'b1;
-        cn_age[j]  = 2'd1;
-        cn_bank[j] = cand_bank[j];
-        cn_row[j]  = bank_row[cand_bank[j]*12+:12];
-        cn_dw[j]   = cand_dw[j];
-      end else begin
-        cn_pend[j] = cpend_q[j] && pf_valid[j];
-        cn_age[j]  = cn_pend[j] ? count_up(cage_q[j]) : 2'd0;
-        cn_bank[j] = cbank_q[j];
-        cn_row[j]  = crow_q[j];
-        cn_dw[j]   = cdw_q[j];
-      end
-    end
-    for (int h = 0; h < 2; h++) begin
-      for (int k = 0; k < 2 * PF; k++) begin
-        int j;
-        j = h * 2 * PF + k;
-        shift_pend[j] = head_leaves[h] ? (k + 2 < 2 * PF ? cn_pend[j+2] : 1'b0) : cn_pend[j];
-      end
-    end
-  end
+  // Fill registers of every bank: the row of the last FILL into each and the
+  // cycles since, emptied by the MERGE or AMO that uses it.
+  logic       reg_valid_q [0:7][0:4];
+  logic [1:0] reg_age_q   [0:7][0:4];
+  logic [11:0] reg_row_q  [0:7][0:4];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int j = 0; j < CH; j++) begin
-        cpend_q[j] <= 1'b0;
-        cage_q[j]  <= 2'd0;
-        cbank_q[j] <= 3'd0;
-        crow_q[j]  <= 12'd0;
-        cdw_q[j]   <= 14'd0;
-      end
-      for (int i = 0; i < 4; i++) begin
-        pending_dw_q[i] <= 14'd0;
-      end
       for (int b = 0; b < 8; b++) begin
         for (int a = 0; a < 3; a++) begin
           grants_to_others[b][a] <= 2'd0;
@@ -447,15 +397,22 @@ module crw_bxb_chk #(
         for (int h = 0; h < 2; h++) begin
           own_drains[b][h] <= 2'd0;
         end
+        for (int r = 0; r < 5; r++) begin
+          reg_valid_q[b][r] <= 1'b0;
+          reg_age_q[b][r]   <= 2'd0;
+          reg_row_q[b][r]   <= 12'd0;
+        end
         rr_granted[b] <= 1'b0;
         rr_next[b]    <= 2'd0;
         rr_last[b]    <= 2'd0;
       end
+      for (int e = 0; e < 2; e++) begin
+        pending_q[e]      <= 1'b0;
+        pending_age_q[e]  <= 2'd0;
+        pending_bank_q[e] <= 3'd0;
+        pending_row_q[e]  <= 12'd0;
+      end
       for (int i = 0; i < 6; i++) begin
-        pending_q[i]      <= 1'b0;
-        pending_age_q[i]  <= 2'd0;
-        pending_bank_q[i] <= 3'd0;
-        pending_row_q[i]  <= 12'd0;
         half_others[i]    <= 2'd0;
         half_own_loads[i] <= 2'd0;
       end
@@ -478,51 +435,34 @@ module crw_bxb_chk #(
             own_drains[b][h] <= count_up(own_drains[b][h]);
           end
         end
-      end
-
-      for (int j = 0; j < CH; j++) begin
-        int h;
-        int k;
-        h = j / (2 * PF);
-        k = j % (2 * PF);
-        cpend_q[j] <= shift_pend[j];
-        if (head_leaves[h] && k + 2 < 2 * PF) begin
-          cage_q[j]  <= cn_age[j+2];
-          cbank_q[j] <= cn_bank[j+2];
-          crow_q[j]  <= cn_row[j+2];
-          cdw_q[j]   <= cn_dw[j+2];
-        end else if (!head_leaves[h]) begin
-          cage_q[j]  <= cn_age[j];
-          cbank_q[j] <= cn_bank[j];
-          crow_q[j]  <= cn_row[j];
-          cdw_q[j]   <= cn_dw[j];
+        for (int r = 0; r < 5; r++) begin
+          if (bank_req[b] && bop[b] == OP_FILL && freg[b] == 3'(r)) begin
+            reg_valid_q[b][r] <= 1'b1;
+            reg_age_q[b][r]   <= 2'd1;
+            reg_row_q[b][r]   <= bank_row[b*12+:12];
+          end else if (bank_req[b] && bop[b] inside {OP_MERGE, OP_AMO} && freg[b] == 3'(r)) begin
+            reg_valid_q[b][r] <= 1'b0;
+          end else if (reg_age_q[b][r] != 2'd3) begin
+            reg_age_q[b][r]   <= reg_age_q[b][r] + 2'd1;
+          end
         end
       end
-
+      for (int e = 0; e < 2; e++) begin
+        if (half_fill[4+e]) begin
+          pending_q[e]      <= 1'b1;
+          pending_age_q[e]  <= 2'd1;
+          pending_bank_q[e] <= half_bank[4+e];
+          pending_row_q[e]  <= bank_row[half_bank[4+e]*12+:12];
+        end else if (half_write[4+e]) begin
+          pending_q[e]      <= 1'b0;
+          pending_age_q[e]  <= 2'd0;
+        end else if (pending_q[e] && pending_age_q[e] != 2'd3) begin
+          pending_age_q[e]  <= pending_age_q[e] + 2'd1;
+        end
+      end
       for (int i = 0; i < 6; i++) begin
         logic [2:0] b;
-        int j;
         b = half_bank[i];
-        j = (i / 2) * 2 * PF + i % 2;
-        if (i < 4 && head_leaves[i/2]) begin
-          pending_q[i]      <= cn_pend[j];
-          pending_age_q[i]  <= cn_age[j];
-          pending_bank_q[i] <= cn_bank[j];
-          pending_row_q[i]  <= cn_row[j];
-          pending_dw_q[i]   <= cn_dw[j];
-        end else if (half_fill[i]) begin
-          pending_q[i]      <= 1'b1;
-          pending_age_q[i]  <= 2'd1;
-          pending_bank_q[i] <= b;
-          pending_row_q[i]  <= bank_row[b*12+:12];
-          if (i < 4) pending_dw_q[i] <= st_dwaddr[(i/2)*14+:14];
-        end else if (half_write[i]) begin
-          pending_q[i]      <= 1'b0;
-          pending_age_q[i]  <= 2'd0;
-        end else if (pending_q[i] && pending_age_q[i] != 2'd3) begin
-          pending_age_q[i]  <= pending_age_q[i] + 2'd1;
-        end
-
         if (!half_offer[i] || half_fill[i] || half_write[i] || grant[b][i/2]) begin
           half_others[i] <= 2'd0;
         end else if (grant[b] != 3'b000) begin
@@ -539,39 +479,49 @@ module crw_bxb_chk #(
 
   // ---------------------------------------------------------------- two phases of a half
   generate
+    for (genvar b = 0; b < 8; b++) begin : g_reg
+      // A MERGE or AMO writes over a register that holds its own row, loaded
+      // by a FILL two or more cycles before.
+      a_merge_own_row: assert property (
+          bank_req[b] && bop[b] inside {OP_MERGE, OP_AMO}
+          |-> freg[b] < 3'd5 && reg_valid_q[b][freg[b]] && reg_age_q[b][freg[b]] >= 2'd2
+           && reg_row_q[b][freg[b]] == bank_row[b*12+:12]);
+
+      // The register belongs to the lane that uses it.
+      a_freg_lane: assert property (
+          bank_req[b] && bop[b] inside {OP_FILL, OP_MERGE, OP_AMO}
+          |-> (bank_lane[b*2+:2] == 2'd2) ? freg[b] == 3'd4
+                                          : freg[b][2:1] == bank_lane[b*2+:2][1:0]);
+    end
+
     for (genvar i = 0; i < 6; i++) begin : g_phase
       localparam int L = i / 2;
 
-      // The writing grant of a partial half or AMO needs its FILL at the
-      // same word two or more cycles before, and a FILL is made only once.
+      // A partial half or an AMO is written over its fill.
       a_write_after_fill: assert property (
-          half_write[i] && half_partial[i] |-> pending_q[i] && pending_age_q[i] >= 2'd2);
-      a_fill_spacing:     assert property (
-          half_write[i] && pending_q[i] |-> pending_age_q[i] >= 2'd2
-                                            && pending_bank_q[i] == half_bank[i]
-                                            && pending_row_q[i] == bank_row[half_bank[i]*12+:12]);
+          half_write[i] && half_partial[i] && !half_failed_sc[i]
+          |-> bank_req[half_bank[i]] && bop[half_bank[i]] inside {OP_MERGE, OP_AMO});
       a_whole_one_grant:  assert property (
-          half_write[i] && !pending_q[i] && !half_failed_sc[i]
+          half_write[i] && !half_failed_sc[i] && !(i < 4 ? st_fill[i] : pending_q[i-4])
           |-> bank_req[half_bank[i]] && bank_lane[half_bank[i]*2+:2] == 2'(L)
            && bop[half_bank[i]] inside {OP_READ, OP_WRITE});
 
       // A FILL is never reported on the lane.
       a_fill_not_lane:    assert property (half_fill[i] |-> !half_write[i]);
 
-      // The lane keeps its half while a fill is pending.
       if (i < 4) begin : g_store
-        a_pending_stable: assert property (pending_q[i] |-> st_dwaddr[L*14+:14] == pending_dw_q[i]);
-
-        // The writing grant of a filled head half uses the fill of that same
-        // entry, made while it was the head or a candidate.
-        a_merge_own_fill: assert property (
-            st_gnt[i] && bop[half_bank[i]] inside {OP_MERGE, OP_AMO}
-            |-> pending_q[i] && pending_age_q[i] >= 2'd2
-             && pending_dw_q[i] == st_dwaddr[L*14+:14]
-             && pending_row_q[i] == bank_row[half_bank[i]*12+:12]);
+        // The head's fill register is the one the store buffer names.
+        a_head_freg: assert property (
+            (half_fill[i] || half_write[i]) && bank_req[half_bank[i]]
+            && bop[half_bank[i]] inside {OP_FILL, OP_MERGE, OP_AMO}
+            |-> freg[half_bank[i]] == {2'(L), st_freg[i]});
+        a_fill_reported: assert property (half_fill[i] == st_fgnt[i]);
       end else begin : g_dma
         a_pending_stable: assert property (
-            pending_q[i] |-> dma_dwaddr == $past(dma_dwaddr) && dma_we);
+            pending_q[i-4] |-> dma_dwaddr == $past(dma_dwaddr) && dma_we);
+        a_dma_phase: assert property (
+            dma_fill_q[i-4] == pending_q[i-4]
+            && dma_ripe_q[i-4] == (pending_q[i-4] && pending_age_q[i-4] >= 2'd2));
       end
 
       // Each phase is granted within two grants to other agents after its
@@ -581,59 +531,11 @@ module crw_bxb_chk #(
       a_give_way_once: assert property (half_own_loads[i] <= 2'd1);
 
       c_fill_write:    cover property (half_fill[i] ##2 half_write[i]);
-      c_fill_late:     cover property (half_fill[i] ##3 half_write[i] && pending_q[i]);
     end
   endgenerate
 
   // ---------------------------------------------------------------- fill-ahead
-  logic [1:0] shift_head [0:1];
-
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      shift_head[h] = {cn_pend[h*2*PF+1], cn_pend[h*2*PF]};
-    end
-  end
-
-  // The crossbar's phases follow the model, which moves them one entry on
-  // every departure of the head.
-  a_phase_model: assert property (
-      fill_done_q == pending_q && pf_done_q == cpend_q
-      && fill_ripe_q[0] == (pending_q[0] && pending_age_q[0] >= 2'd2)
-      && fill_ripe_q[1] == (pending_q[1] && pending_age_q[1] >= 2'd2)
-      && fill_ripe_q[2] == (pending_q[2] && pending_age_q[2] >= 2'd2)
-      && fill_ripe_q[3] == (pending_q[3] && pending_age_q[3] >= 2'd2));
-
-  // The departure and the expected phases are registered here, so that the
-  // check compares registers only and samples alike in both simulators.
-  logic [1:0]    leave_q;
-  logic [1:0]    shift_head_q [0:1];
-  logic [CH-1:0] shift_pend_q;
-
-  always_ff @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      leave_q         <= '0;
-      shift_head_q[0] <= '0;
-      shift_head_q[1] <= '0;
-      shift_pend_q    <= '0;
-    end else begin
-      leave_q         <= head_leaves;
-      shift_head_q[0] <= shift_head[0];
-      shift_head_q[1] <= shift_head[1];
-      shift_pend_q    <= shift_pend;
-    end
-  end
-
   generate
-    for (genvar h = 0; h < 2; h++) begin : g_shift
-      wire [1:0] shift_next = shift_head[h];
-      wire [1:0] shift_prev = shift_head_q[h];
-
-      a_phase_shift: assert property (
-          leave_q[h] |-> fill_done_q[h*2+:2] == shift_prev
-                      && pf_done_q[h*2*PF+:2*PF] == shift_pend_q[h*2*PF+:2*PF]);
-      c_shift_filled: cover property (head_leaves[h] && shift_next != 2'b00);
-    end
-
     for (genvar b = 0; b < 8; b++) begin : g_fill_bank
       // Every FILL belongs to the head half or a candidate half at its bank.
       a_fill_explained: assert property (!fill_lost[b]);
@@ -643,32 +545,86 @@ module crw_bxb_chk #(
         a_cand_fill_free: assert property (
             cand_fill_at[b][h] |-> !load_offer[b][h] && !store_offer[b][h]);
 
-        // One entry at a time holds the lane's fill register at a bank.
-        a_one_holder:     assert property (holders[b][h] <= 2'd1);
-
         c_cand_fill:      cover property (cand_fill_at[b][h]);
       end
     end
 
     for (genvar j = 0; j < CH; j++) begin : g_cand
-      // Only the oldest entry needing the register fills it, and only while
-      // the head is presented.
-      a_cand_fill_legal: assert property (cand_fill[j] |-> cand_eligible[j]);
+      // The grant goes to the oldest candidate asking at the bank, and to
+      // the register its store buffer named.
+      a_cand_fill_gnt:   assert property (pf_gnt[j] == cand_fill[j]);
+      a_cand_fill_freg:  assert property (
+          cand_fill[j] |-> freg[cand_bank[j]] == {2'(j / (2 * PF)), pf_freg[j]}
+                        && bank_row[cand_bank[j]*12+:12] == pf_dwaddr[(j/2)*14+2+:12]);
+    end
+  endgenerate
 
-      // A filled candidate stays on the list until it moves up.
-      a_cand_stable:     assert property (cpend_q[j] |-> pf_valid[j] && cand_dw[j] == cdw_q[j]);
+  // ---------------------------------------------------------------- second entries
+  generate
+    for (genvar b = 0; b < 8; b++) begin : g_second
+      // Every bank makes at most one macro access per cycle, and a second
+      // half is written only with the last half of its head and at a bank
+      // with no other request.
+      a_one_access:   assert property ($countones({grant[b], nx_at[b]}) <= 1);
+      a_hold:         assert property (bank_hold[b] == (nx_ready[b] != 2'b00));
+      a_wsel_onehot:  assert property ($onehot0(wsel[b]));
+
+      for (genvar h = 0; h < 2; h++) begin : g_hart
+        a_nx_offered:  assert property (nx_at[b][h] |-> nx_ready[b][h]);
+        a_nx_head:     assert property (nx_at[b][h] |-> head_ends[h]);
+        a_nx_pick:     assert property (
+            nx_at[b][h] && nx_ready[b][1-h] |-> (h == 1) == (rr_ptr_q[b] == 2'd1));
+        // No pair chance is lost: an offered and picked second is written
+        // whenever its head ends.
+        a_nx_taken:    assert property (
+            nx_ready[b][h] && (!nx_ready[b][1-h] || (h == 1) == (rr_ptr_q[b] == 2'd1))
+            && head_ends[h] |-> nx_at[b][h]);
+        a_nx_bank:     assert property (
+            nx_at[b][h]
+            |-> bank_req[b] && bank_lane[b*2+:2] == 2'(h) && bank_agent[b*2+:2] == 2'(h)
+             && bank_row[b*12+:12] == nx_dwaddr[h*14+2+:12]
+             && bop[b] == (nx_fill[h*2+b%2] ? OP_MERGE : OP_WRITE)
+             && freg[b] == {2'(h), nx_freg[h*2+b%2]}
+             && wsel[b] == 5'(1 << (2 * h + 1)) && !bank_inj[b]);
+        a_nx_partial:  assert property (
+            nx_at[b][h] && nx_wmask[h*8+(b%2)*4+:4] != 4'hf |-> nx_fill[h*2+b%2]);
+        a_head_wsel:   assert property (
+            bank_req[b] && bank_lane[b*2+:2] == 2'(h) && !nx_at[b][h]
+            && bop[b] inside {OP_WRITE, OP_MERGE, OP_AMO} |-> wsel[b] == 5'(1 << (2 * h)));
+
+        c_both_seconds:     cover property (nx_ready[b] == 2'b11);
+        c_both_one_written: cover property (nx_ready[b] == 2'b11 && nx_at[b] != 2'b00);
+        c_second_busy_bank: cover property (
+            nx_valid[h*2+b%2] && nx_dwaddr[h*14+:2] == 2'(b / 2) && head_ends[h]
+            && agent_offer[b] != 3'b000);
+      end
+    end
+
+    for (genvar h = 0; h < 2; h++) begin : g_second_hart
+      a_nx_gnt_valid: assert property ((nx_gnt[h*2+:2] & ~nx_valid[h*2+:2]) == 2'b00);
+      a_nx_guard:     assert property (|nx_gnt[h*2+:2] |-> !nx_guarded[h]);
+      a_wr2:          assert property (
+          wr2_gnt[h] == |nx_gnt[h*2+:2] && wr2_dwaddr[h*14+:14] == nx_dwaddr[h*14+:14]);
+      c_pair_written: cover property (|nx_gnt[h*2+:2]);
+      c_pair_split:   cover property (nx_gnt[h*2+:2] == 2'b11);
     end
   endgenerate
 
   // ---------------------------------------------------------------- bank rules
+  logic [2:0] access [0:7];
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) access[b] = grant[b] | {1'b0, nx_at[b]};
+  end
+
   generate
     for (genvar b = 0; b < 8; b++) begin : g_bank
       a_one_grant:  assert property ($countones(grant[b]) <= 1);
-      a_req_grant:  assert property (bank_req[b] |-> grant[b] != 3'b000);
+      a_req_grant:  assert property (bank_req[b] |-> grant[b] != 3'b000 || nx_at[b] != 2'b00);
       a_grant_req:  assert property (grant[b] != 3'b000 && !failed_sc[b] |-> bank_req[b]);
       a_agent:      assert property (
           bank_req[b] |-> bank_lane[b*2+:2] == bank_agent[b*2+:2]
-                       && grant[b][bank_agent[b*2+:2]]);
+                       && access[b][bank_agent[b*2+:2]]);
       a_load_read:  assert property (
           bank_req[b] && (load_grant[b] != 2'b00) |-> bop[b] == OP_READ);
       a_op_legal:   assert property (bank_req[b] |-> bop[b] <= OP_AMO);
@@ -774,16 +730,16 @@ module crw_bxb_chk #(
     for (int b = 0; b < 8; b++) stored_class[b] = class_of(stored[b]);
   end
 
-  // CE found by the last FILL of each lane at each bank
-  logic [2:0] fill_ce_q [0:7];
+  // CE found by the last FILL of each fill register at each bank
+  logic [4:0] fill_ce_q [0:7];
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int b = 0; b < 8; b++) fill_ce_q[b] <= 3'b000;
+      for (int b = 0; b < 8; b++) fill_ce_q[b] <= 5'b00000;
     end else begin
       for (int b = 0; b < 8; b++) begin
-        if (bank_req[b] && bop[b] == OP_FILL && bank_lane[b*2+:2] < 2'd3) begin
-          fill_ce_q[b][bank_lane[b*2+:2]] <= stored_class[b][0];
+        if (bank_req[b] && bop[b] == OP_FILL && freg[b] < 3'd5) begin
+          fill_ce_q[b][freg[b]] <= stored_class[b][0];
         end
       end
     end
@@ -807,7 +763,7 @@ module crw_bxb_chk #(
       l = 2'(i / 2);
       over_ce[i]     = stored_class[b][0];
       over_ue[i]     = stored_class[b][1];
-      fill_ce[i]     = fill_ce_q[b][l];
+      fill_ce[i]     = fill_ce_q[b][freg[b]];
       fill_ue[i]     = bank_fill_ue[b*5+bank_freg[b*3+:3]];
       whole_write[i] = half_write[i] && bank_req[b] && bop[b] == OP_WRITE;
       merge_write[i] = half_write[i] && bank_req[b] && bop[b] == OP_MERGE && half_partial[i];
@@ -926,12 +882,26 @@ bind crw_bxb crw_bxb_chk #(
     .bank_inj    (bank_inj),
     .bank_rue    (bank_rue),
     .bank_freg   (bank_freg),
+    .bank_wsel   (bank_wsel),
+    .bank_hold   (bank_hold),
     .bank_fill_ue(bank_fill_ue),
+    .st_fill     (st_fill),
+    .st_ripe     (st_ripe),
+    .st_freg     (st_freg),
+    .st_fgnt     (st_fgnt),
+    .nx_valid    (nx_valid),
+    .nx_dwaddr   (nx_dwaddr),
+    .nx_wmask    (nx_wmask),
+    .nx_fill     (nx_fill),
+    .nx_freg     (nx_freg),
+    .nx_gnt      (nx_gnt),
     .pf_valid    (pf_valid),
     .pf_dwaddr   (pf_dwaddr),
-    .pf_wmask    (pf_wmask),
+    .pf_freg     (pf_freg),
+    .pf_gnt      (pf_gnt),
+    .wr2_gnt     (wr2_gnt),
+    .wr2_dwaddr  (wr2_dwaddr),
     .rr_ptr_q    (rr_ptr_q),
-    .fill_done_q (fill_done_q),
-    .fill_ripe_q (fill_ripe_q),
-    .pf_done_q   (pf_done_q)
+    .dma_fill_q  (dma_fill_q),
+    .dma_ripe_q  (dma_ripe_q)
 );

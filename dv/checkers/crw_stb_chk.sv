@@ -21,6 +21,9 @@ module crw_stb_chk (
     kill_valid_bk,
     kill_idx_bk,
     kill_two_bk,
+    pass_valid_bk,
+    pass_idx_bk,
+    pass_two_bk,
     cmt_valid,
     cmt_tag,
     sq_valid,
@@ -39,11 +42,18 @@ module crw_stb_chk (
     st_kind_is,
     st_func_is,
     st_full,
+    st_fill_is,
+    st_ripe_is,
     st_gnt_is,
+    st_fgnt_is,
     st_held_is,
+    nx_valid_is,
+    nx_dwaddr_is,
+    nx_gnt_is,
     pf_valid_is,
     pf_dwaddr_is,
-    pf_wmask_is,
+    pf_freg_is,
+    pf_gnt_is,
     cmt_ptr_q,
     last_idx_q,
     valid_q,
@@ -56,6 +66,14 @@ module crw_stb_chk (
     mask_q,
     tag_q,
     kind_q,
+    chk_q,
+    fdone_q,
+    fripe_q,
+    fown_q,
+    freg_q,
+    own_now,
+    freg_now,
+    squashed,
     merge
 );
 
@@ -88,6 +106,9 @@ module crw_stb_chk (
   input logic                              kill_valid_bk;
   input logic [IDX_W-1:0]                  kill_idx_bk;
   input logic                              kill_two_bk;
+  input logic                              pass_valid_bk;
+  input logic [IDX_W-1:0]                  pass_idx_bk;
+  input logic                              pass_two_bk;
   input logic                              cmt_valid;
   input logic [CRW_TAG_W-1:0]              cmt_tag;
   input logic                              sq_valid;
@@ -106,11 +127,18 @@ module crw_stb_chk (
   input logic [CRW_KIND_W-1:0]             st_kind_is;
   input logic [CRW_AMO_FN_W-1:0]           st_func_is;
   input logic                              st_full;
+  input logic [1:0]                        st_fill_is;
+  input logic [1:0]                        st_ripe_is;
   input logic [1:0]                        st_gnt_is;
+  input logic [1:0]                        st_fgnt_is;
   input logic                              st_held_is;
+  input logic [1:0]                        nx_valid_is;
+  input logic [CRW_DWADDR_W-1:0]           nx_dwaddr_is;
+  input logic [1:0]                        nx_gnt_is;
   input logic [PF*2-1:0]                   pf_valid_is;
   input logic [PF*CRW_DWADDR_W-1:0]        pf_dwaddr_is;
-  input logic [PF*CRW_DW_BYTES-1:0]        pf_wmask_is;
+  input logic [PF*2-1:0]                   pf_freg_is;
+  input logic [PF*2-1:0]                   pf_gnt_is;
 
   // ---------------------------------------------------------------- internal state
   input logic [PTR_W-1:0]                  cmt_ptr_q;
@@ -125,6 +153,14 @@ module crw_stb_chk (
   input logic [DEPTH*CRW_DW_BYTES-1:0]     mask_q;
   input logic [DEPTH*CRW_TAG_W-1:0]        tag_q;
   input logic [DEPTH*CRW_KIND_W-1:0]       kind_q;
+  input logic [DEPTH-1:0]                  chk_q;
+  input logic [2*DEPTH-1:0]                fdone_q;
+  input logic [2*DEPTH-1:0]                fripe_q;
+  input logic [2*DEPTH-1:0]                fown_q;
+  input logic [2*DEPTH-1:0]                freg_q;
+  input logic [2*DEPTH-1:0]                own_now;
+  input logic [2*DEPTH-1:0]                freg_now;
+  input logic [DEPTH-1:0]                  squashed;
   input logic                              merge;
 
   `include "crw_chk_reset.svh"
@@ -191,6 +227,10 @@ module crw_stb_chk (
         if (upper_q[u] && lane_store && head_idx == upper_host_q[u]
             && st_dwaddr_is == upper_lower_dw_q[u]) begin
           upper_left_q[u] <= upper_left_q[u] & ~lane_grant;
+        end
+        if (upper_q[u] && IDX_W'(head_idx + 1'b1) == upper_host_q[u]
+            && nx_dwaddr_is == upper_lower_dw_q[u]) begin
+          upper_left_q[u] <= upper_left_q[u] & ~(nx_gnt_is & nx_valid_is);
         end
         if (upper_q[u] && upper_left_q[u] != 2'b00 && merge && upper_host_q[u] == cmt_idx) begin
           upper_host_q[u] <= last_idx_q;
@@ -419,74 +459,157 @@ module crw_stb_chk (
     else $error("committed store at the head not presented");
 
   // ---------------------------------------------------------------- fill-ahead candidates
-  // Candidate c is the slot head + 1 + c. It may be offered only when every
-  // slot from head + 1 up to it is a committed plain store with bytes, and
-  // then it must be offered in every half that has bytes.
+  // Candidate c is the slot head + 1 + c. It may ask for a FILL only for a
+  // partial half, once its whole op passed the BK-stage checks, while it is
+  // not dead, holds a fill register and has no fill yet, and only when every
+  // slot from head + 1 up to it is a merged slot or such a plain store.
   logic [IDX_W-1:0] pf_slot [PF];
   logic [PF-1:0]    pf_run;
   logic [PF-1:0]    pf_any;
+  logic [1:0]       pf_partial [PF];
 
   always_comb begin
     logic run;
     run = 1'b1;
     for (int c = 0; c < PF; c++) begin
       pf_slot[c] = head_idx + IDX_W'(c + 1);
-      run        = run && valid_q[pf_slot[c]] && committed_q[pf_slot[c]] && !dead_q[pf_slot[c]]
-                   && !empty_q[pf_slot[c]]
-                   && kind_q[pf_slot[c]*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
-      pf_run[c]  = run;
+      run        = run && valid_q[pf_slot[c]]
+                   && (empty_q[pf_slot[c]]
+                       || (!dead_q[pf_slot[c]] && (chk_q[pf_slot[c]] || committed_q[pf_slot[c]])
+                           && kind_q[pf_slot[c]*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE));
+      pf_run[c]  = run && !empty_q[pf_slot[c]];
       pf_any[c]  = |pf_valid_is[c*2+:2];
+      for (int e = 0; e < 2; e++) begin
+        logic [HALF-1:0] m;
+        m = mask_q[pf_slot[c]*CRW_DW_BYTES+e*HALF+:HALF];
+        pf_partial[c][e] = m != '0 && m != '1;
+      end
     end
   end
 
   for (genvar c = 0; c < PF; c++) begin : g_pf
-    a_pf_plain: assert property (
-        pf_any[c]
-        |-> pf_run[c]
-         && (pf_valid_is[c*2+:2] & ~halves(mask_q[pf_slot[c]*CRW_DW_BYTES+:CRW_DW_BYTES])) == '0)
-      else $error("candidate %0d offers a half that is not a committed plain store half with bytes", c);
+    for (genvar e = 0; e < 2; e++) begin : g_half
+      a_pf_legal: assert property (
+          pf_valid_is[c*2+e]
+          |-> pf_run[c] && pf_partial[c][e] && !done_q[pf_slot[c]*2+e]
+           && !fdone_q[pf_slot[c]*2+e] && own_now[pf_slot[c]*2+e])
+        else $error("candidate %0d half %0d asks for a fill it may not take", c, e);
 
-    a_pf_offered: assert property (
-        pf_run[c] |-> pf_valid_is[c*2+:2] == halves(mask_q[pf_slot[c]*CRW_DW_BYTES+:CRW_DW_BYTES]))
-      else $error("candidate %0d not offered in every half with bytes", c);
+      a_pf_register: assert property (
+          pf_valid_is[c*2+e] |-> pf_freg_is[c*2+e] == freg_now[pf_slot[c]*2+e])
+        else $error("candidate %0d half %0d names another register than its own", c, e);
+
+      a_pf_gnt: assert property (
+          pf_gnt_is[c*2+e] |-> pf_valid_is[c*2+e])
+        else $error("fill grant of candidate %0d half %0d without a request", c, e);
+    end
 
     a_pf_slot: assert property (
         pf_any[c]
         |-> pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W]
-            == dwaddr_q[pf_slot[c]*CRW_DWADDR_W+:CRW_DWADDR_W]
-         && pf_wmask_is[c*CRW_DW_BYTES+:CRW_DW_BYTES]
-            == mask_q[pf_slot[c]*CRW_DW_BYTES+:CRW_DW_BYTES]
-         && (c == 0 || pf_any[c-1]))
-      else $error("candidate %0d is not slot head + %0d or follows a gap", c, c + 1);
+            == dwaddr_q[pf_slot[c]*CRW_DWADDR_W+:CRW_DWADDR_W])
+      else $error("candidate %0d is not slot head + %0d", c, c + 1);
+  end
 
-    // The crossbar keeps a fill phase per candidate, so a candidate must keep
-    // its word and halves until the head moves.
-    a_pf_stays: assert property (
-        pf_any[c] |=> stb_head_ptr != $past(stb_head_ptr)
-                   || (pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W]
-                       == $past(pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W])
-                       && ($past(pf_valid_is[c*2+:2]) & ~pf_valid_is[c*2+:2]) == '0))
-      else $error("candidate %0d changed word or dropped a half while the head stayed", c);
+  // A failed op never fills, since the fill could load a write-back and count
+  // an error for an access that faults.
+  a_pass_not_killed: assert property (
+      !(pass_valid_bk && kill_valid_bk))
+    else $error("op reported as passed and failed in one cycle");
 
-    // When the head leaves, it leaves by one slot, and every candidate moves
-    // down by one: candidate 0 to the head, candidate c to candidate c - 1.
-    if (c == 0) begin : g_head
-      a_pf_next_head: assert property (
-          pf_any[0] |=> stb_head_ptr == $past(stb_head_ptr)
-                     || (stb_head_ptr == PTR_W'($past(stb_head_ptr) + 1)
-                         && st_dwaddr_is == $past(pf_dwaddr_is[0+:CRW_DWADDR_W])
-                         && ($past(pf_valid_is[0+:2]) & ~st_valid_is) == '0))
-        else $error("head left, but candidate 0 did not become the head");
-    end else begin : g_shift
-      a_pf_shift: assert property (
-          pf_any[c] |=> stb_head_ptr == $past(stb_head_ptr)
-                     || (pf_dwaddr_is[(c-1)*CRW_DWADDR_W+:CRW_DWADDR_W]
-                         == $past(pf_dwaddr_is[c*CRW_DWADDR_W+:CRW_DWADDR_W])
-                         && ($past(pf_valid_is[c*2+:2]) & ~pf_valid_is[(c-1)*2+:2]) == '0))
-        else $error("head left, but candidate %0d did not become candidate %0d", c, c - 1);
+  for (genvar i = 0; i < DEPTH; i++) begin : g_fill
+    a_fill_no_dead: assert property (
+        fdone_q[i*2+:2] != 2'b00 |-> valid_q[i] && !dead_q[i] && (chk_q[i] || committed_q[i]))
+      else $error("slot %0d holds a fill without a passed check", i);
+
+    a_fill_owned: assert property (
+        (fdone_q[i*2+:2] & ~fown_q[i*2+:2]) == 2'b00 && (fripe_q[i*2+:2] & ~fdone_q[i*2+:2]) == 2'b00)
+      else $error("slot %0d has a fill phase without its register", i);
+
+    for (genvar e = 0; e < 2; e++) begin : g_half
+      a_fill_ripe: assert property (
+          fdone_q[i*2+e] && !fripe_q[i*2+e] |=> !(fdone_q[i*2+e] && !fripe_q[i*2+e]))
+        else $error("fill of slot %0d half %0d not ripe two cycles after its grant", i, e);
     end
   end
 
+  // ---------------------------------------------------------------- fill registers per slot
+  // Two slot halves of one bank never hold the same register, neither in the
+  // state nor in the choice made for this cycle, and a bank has at most two
+  // holders.
+  function automatic logic [CRW_BANK_W-1:0] half_bank(input int i);
+    return {dwaddr_q[(i/2)*CRW_DWADDR_W+:CRW_BANK_W-1], 1'(i % 2)};
+  endfunction
+
+  logic [DEPTH*2-1:0] held_pair_clash;
+  logic [DEPTH*2-1:0] now_pair_clash;
+  int unsigned        holders [8];
+
+  always_comb begin
+    held_pair_clash = '0;
+    now_pair_clash  = '0;
+    for (int b = 0; b < 8; b++) holders[b] = 0;
+    for (int i = 0; i < DEPTH * 2; i++) begin
+      if (own_now[i]) holders[half_bank(i)]++;
+      for (int j = 0; j < DEPTH * 2; j++) begin
+        if (i != j && i % 2 == j % 2 && half_bank(i) == half_bank(j)) begin
+          if (fown_q[i] && fown_q[j] && valid_q[i/2] && valid_q[j/2] && freg_q[i] == freg_q[j])
+            held_pair_clash[i] = 1'b1;
+          if (own_now[i] && own_now[j] && freg_now[i] == freg_now[j])
+            now_pair_clash[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_freg_unique_held: assert property (held_pair_clash == '0)
+    else $error("two slots hold the same fill register at one bank");
+
+  a_freg_unique_now: assert property (now_pair_clash == '0)
+    else $error("two slots are given the same fill register at one bank");
+
+  for (genvar b = 0; b < 8; b++) begin : g_bank
+    a_two_holders: assert property (holders[b] <= 2)
+      else $error("more than two holders of the fill registers at bank %0d", b);
+  end
+
+  a_head_owns: assert property (
+      lane_busy && lane_store |-> (st_valid_is & (st_fill_is | st_ripe_is) & ~own_now[head_idx*2+:2]) == '0)
+    else $error("head half with a fill phase lost its register");
+
+  // ---------------------------------------------------------------- second entry
+  // The second is the slot after a plain store at the head, offered only
+  // while the head has one half left, and written only with that half.
+  logic [IDX_W-1:0] second_idx;
+  logic [1:0]       nx_grant;
+  logic [1:0]       head_left;
+
+  assign second_idx = head_idx + 1'b1;
+  assign nx_grant   = nx_gnt_is & nx_valid_is;
+  assign head_left  = st_valid_is & ~st_gnt_is;
+
+  a_nx_slot: assert property (
+      nx_valid_is != 2'b00
+      |-> lane_store && $onehot(st_valid_is) && valid_q[second_idx] && committed_q[second_idx]
+       && dv_q[second_idx] && !dead_q[second_idx] && !empty_q[second_idx]
+       && kind_q[second_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE
+       && (nx_valid_is & done_q[second_idx*2+:2]) == '0
+       && nx_dwaddr_is == dwaddr_q[second_idx*CRW_DWADDR_W+:CRW_DWADDR_W])
+    else $error("second entry offered while it may not drain");
+
+  a_nx_with_head: assert property (
+      nx_gnt_is != 2'b00 |-> (nx_gnt_is & ~nx_valid_is) == '0 && lane_grant != 2'b00 && head_left == 2'b00)
+    else $error("second entry granted without the last half of the head");
+
+  a_nx_frees: assert property (
+      nx_grant != 2'b00 && (nx_grant | done_q[second_idx*2+:2]) == 2'b11
+      |=> PTR_W'(stb_head_ptr - $past(stb_head_ptr)) >= 2)
+    else $error("head and written second entry not both freed");
+
+  a_nx_becomes_head: assert property (
+      nx_grant != 2'b00 && (nx_grant | done_q[second_idx*2+:2]) != 2'b11
+      |=> stb_head_ptr == PTR_W'($past(stb_head_ptr) + 1) && (st_valid_is & $past(nx_grant)) == '0)
+    else $error("second entry with a half left did not become the head with that half done");
   // ---------------------------------------------------------------- forwarding
   a_fwd_range: assert property (
       fwd_valid_bk
@@ -527,11 +650,47 @@ module crw_stb_chk (
   c_pf_all: cover property (
       &pf_any);
 
-  c_pf_head_leaves: cover property (
-      pf_any[0] ##1 stb_head_ptr != $past(stb_head_ptr));
-
   c_pf_after_atomic: cover property (
       pf_any[0] && kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W] != CRW_KIND_STORE);
+
+  c_pair_written: cover property (
+      nx_grant != 2'b00);
+
+  c_pair_both_freed: cover property (
+      nx_grant != 2'b00 && (nx_grant | done_q[second_idx*2+:2]) == 2'b11);
+
+  c_pair_second_left: cover property (
+      nx_grant != 2'b00 && (nx_grant | done_q[second_idx*2+:2]) != 2'b11);
+
+  // Candidate filled before commit, fill handed over by a merging store,
+  // youngest holder giving up its register, squashed candidate with a register
+  logic [DEPTH-1:0] fill_before_commit;
+  logic             handover;
+  logic             gave_up;
+  logic             squash_holder;
+
+  always_comb begin
+    fill_before_commit = '0;
+    for (int c = 0; c < PF; c++) begin
+      if (|(pf_gnt_is[c*2+:2] & pf_valid_is[c*2+:2]) && !committed_q[pf_slot[c]])
+        fill_before_commit[pf_slot[c]] = 1'b1;
+    end
+    handover = merge && ((fdone_q[cmt_idx*2+:2] & ~fdone_q[last_idx_q*2+:2]) != 2'b00);
+    gave_up  = 1'b0;
+    for (int i = 0; i < DEPTH * 2; i++) begin
+      if (fown_q[i] && !own_now[i] && valid_q[i/2] && !done_q[i] && !squashed[i/2])
+        gave_up = 1'b1;
+    end
+    squash_holder = 1'b0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (squashed[i] && fown_q[i*2+:2] != 2'b00) squash_holder = 1'b1;
+    end
+  end
+
+  c_fill_before_commit: cover property (fill_before_commit != '0);
+  c_fill_handover:      cover property (handover);
+  c_youngest_gives_up:  cover property (gave_up);
+  c_squash_holder:      cover property (squash_holder);
 
   c_amo_follows_amo: cover property (
       lane_busy && !lane_store && st_kind_is == CRW_KIND_AMO && (st_gnt_is & st_valid_is) != 2'b00

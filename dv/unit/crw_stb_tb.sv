@@ -51,6 +51,9 @@ module crw_stb_tb;
   logic        kill_valid_bk;
   logic [2:0]  kill_idx_bk;
   logic        kill_two_bk;
+  logic        pass_valid_bk;
+  logic [2:0]  pass_idx_bk;
+  logic        pass_two_bk;
   logic        cmt_valid;
   logic [5:0]  cmt_tag;
   logic        sq_valid;
@@ -75,11 +78,23 @@ module crw_stb_tb;
   logic [1:0]  st_kind_is;
   logic [3:0]  st_func_is;
   logic        st_full;
+  logic [1:0]  st_fill_is;
+  logic [1:0]  st_ripe_is;
+  logic [1:0]  st_freg_is;
   logic [1:0]  st_gnt_is;
+  logic [1:0]  st_fgnt_is;
   logic        st_held_is;
-  logic [3:0]  pf_valid_is;
-  logic [27:0] pf_dwaddr_is;
-  logic [15:0] pf_wmask_is;
+  logic [1:0]  nx_valid_is;
+  logic [13:0] nx_dwaddr_is;
+  logic [63:0] nx_wdata_is;
+  logic [7:0]  nx_wmask_is;
+  logic [1:0]  nx_fill_is;
+  logic [1:0]  nx_freg_is;
+  logic [1:0]  nx_gnt_is;
+  logic [7:0]  pf_valid_is;
+  logic [55:0] pf_dwaddr_is;
+  logic [7:0]  pf_freg_is;
+  logic [7:0]  pf_gnt_is;
 
   crw_stb dut (
       .clk            (clk),
@@ -107,6 +122,9 @@ module crw_stb_tb;
       .kill_valid_bk  (kill_valid_bk),
       .kill_idx_bk    (kill_idx_bk),
       .kill_two_bk    (kill_two_bk),
+      .pass_valid_bk  (pass_valid_bk),
+      .pass_idx_bk    (pass_idx_bk),
+      .pass_two_bk    (pass_two_bk),
       .cmt_valid      (cmt_valid),
       .cmt_tag        (cmt_tag),
       .sq_valid       (sq_valid),
@@ -131,11 +149,23 @@ module crw_stb_tb;
       .st_kind_is     (st_kind_is),
       .st_func_is     (st_func_is),
       .st_full        (st_full),
+      .st_fill_is     (st_fill_is),
+      .st_ripe_is     (st_ripe_is),
+      .st_freg_is     (st_freg_is),
       .st_gnt_is      (st_gnt_is),
+      .st_fgnt_is     (st_fgnt_is),
       .st_held_is     (st_held_is),
+      .nx_valid_is    (nx_valid_is),
+      .nx_dwaddr_is   (nx_dwaddr_is),
+      .nx_wdata_is    (nx_wdata_is),
+      .nx_wmask_is    (nx_wmask_is),
+      .nx_fill_is     (nx_fill_is),
+      .nx_freg_is     (nx_freg_is),
+      .nx_gnt_is      (nx_gnt_is),
       .pf_valid_is    (pf_valid_is),
       .pf_dwaddr_is   (pf_dwaddr_is),
-      .pf_wmask_is    (pf_wmask_is)
+      .pf_freg_is     (pf_freg_is),
+      .pf_gnt_is      (pf_gnt_is)
   );
 
   // ================================================================ entry model
@@ -155,6 +185,10 @@ module crw_stb_tb;
     bit        dead;
     bit [1:0]  done;
     bit        empty;
+    bit        chk;
+    bit [1:0]  fdone;
+    bit [1:0]  fripe;
+    bit [1:0]  freg;
   } entry_t;
 
   entry_t m_ent[8];
@@ -313,54 +347,138 @@ module crw_stb_tb;
   endtask
 
   // ---------------------------------------------------------------- fill-ahead model
-  // Candidate c is the entry head + 1 + c, offered in every half with bytes
-  // when it and every entry after the head before it are committed plain
-  // stores. A merged entry ends the run, since the head skips it.
-  int       pf_cases[string];
-  bit [1:0] pf_last_want;
-  int       pf_last_head;
-  bit [7:0] pf_last_mask;
-  bit       pf_last_valid;
+  // The window is the head and the four entries behind it. An entry behind
+  // the head is a candidate while every entry from head + 1 up to it is a
+  // merged entry or a live plain store whose check passed. A half needs a
+  // fill register while it is unwritten and partial, or an AMO, or holds a
+  // fill. A half of a word that an older half in the window needs waits. At
+  // each bank the two oldest halves that need a register hold one.
+  localparam int PF = 4;
 
-  function automatic bit plain_store(int p);
-    entry_t e = m_ent[p&7];
-    return ((p - m_head) & 15) < occupancy() && e.valid && e.committed && !e.dead && !e.empty &&
-           e.kind == K_STORE;
+  int       pf_cases[string];
+  bit [1:0] m_owner[8];
+
+  function automatic bit in_use(int p);
+    return ((p - m_head) & 15) < occupancy();
   endfunction
 
+  function automatic bit [1:0] fill_kind(entry_t e);
+    bit [1:0] k;
+    for (int h = 0; h < 2; h++) begin
+      bit [3:0] m = e.mask[h*4+:4];
+      k[h] = m != 0 && (e.kind == K_AMO || (e.kind == K_STORE && m != 4'hf));
+    end
+    return k;
+  endfunction
+
+  function automatic bit window_ok(int n);
+    entry_t e = m_ent[(m_head+n)&7];
+    if (!in_use(m_head + n) || !e.valid || e.empty || e.dead) return 0;
+    if (n == 0) return (e.committed && e.kind != K_LR) || (e.chk && e.kind == K_STORE);
+    for (int k = 1; k <= n; k++) begin
+      entry_t o = m_ent[(m_head+k)&7];
+      if (!in_use(m_head + k) || !o.valid) return 0;
+      if (!o.empty && (o.dead || !(o.chk || o.committed) || o.kind != K_STORE)) return 0;
+    end
+    return 1;
+  endfunction
+
+  // owners of the lane's fill registers, per slot and half
+  function automatic void plan_owners(output bit [1:0] owner[8], output bit [1:0] need_of[8]);
+    bit [1:0] raw[8];
+    for (int i = 0; i < 8; i++) begin
+      owner[i]   = 0;
+      need_of[i] = 0;
+      raw[i]     = 0;
+    end
+    for (int n = 0; n <= PF && n < 8; n++) begin
+      int     p = (m_head + n) & 7;
+      entry_t e = m_ent[p];
+      if (window_ok(n)) raw[p] = ~e.done & half_bits(e.mask) & (fill_kind(e) | e.fdone);
+    end
+    for (int n = 0; n <= PF && n < 8; n++) begin
+      int p = (m_head + n) & 7;
+      need_of[p] = raw[p];
+      for (int k = 0; k < n; k++) begin
+        int q = (m_head + k) & 7;
+        for (int h = 0; h < 2; h++)
+          if (n > 0 && raw[q][h] && m_ent[q].dwaddr == m_ent[p].dwaddr) need_of[p][h] = 0;
+      end
+    end
+    for (int n = 0; n <= PF && n < 8; n++) begin
+      int p = (m_head + n) & 7;
+      for (int h = 0; h < 2; h++) begin
+        int older = 0;
+        for (int k = 0; k < n; k++) begin
+          int q = (m_head + k) & 7;
+          if (need_of[q][h] && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0]) older++;
+        end
+        owner[p][h] = need_of[p][h] && older < 2;
+      end
+    end
+  endfunction
+
+  // register each owner is given in this cycle
+  bit [1:0] m_reg_now[8];
+
   task automatic check_candidates();
-    bit run = 1;
-    for (int c = 0; c < 2; c++) begin
-      int       p = (m_head + 1 + c) & 15;
-      entry_t   e = m_ent[p&7];
-      bit [1:0] want;
-      run  = run && plain_store(p);
-      want = run ? half_bits(e.mask) : 2'b00;
+    bit [1:0] need_of[8];
+    plan_owners(m_owner, need_of);
+    for (int c = 0; c < PF; c++) begin
+      int       p = (m_head + 1 + c) & 7;
+      entry_t   e = m_ent[p];
+      bit [1:0] want = m_owner[p] & fill_kind(e) & ~e.fdone;
+      if (!in_use(m_head + 1 + c)) want = 0;
       if (pf_valid_is[c*2+:2] !== want) begin
         fail($sformatf("pf_valid_is[%0d]=%b, expected %b (head %0d, entry %0d)", c,
-                       pf_valid_is[c*2+:2], want, m_head, p & 7));
-      end else if (want != 0 && (pf_dwaddr_is[c*14+:14] !== e.dwaddr ||
-                                 pf_wmask_is[c*8+:8] !== e.mask)) begin
-        fail($sformatf("candidate %0d dwaddr/mask=%h/%b, expected %h/%b", c,
-                       pf_dwaddr_is[c*14+:14], pf_wmask_is[c*8+:8], e.dwaddr, e.mask));
+                       pf_valid_is[c*2+:2], want, m_head, p));
+      end else if (want != 0 && pf_dwaddr_is[c*14+:14] !== e.dwaddr) begin
+        fail($sformatf("candidate %0d dwaddr=%h, expected %h", c, pf_dwaddr_is[c*14+:14], e.dwaddr));
       end
+      for (int h = 0; h < 2; h++) m_reg_now[p][h] = pf_freg_is[c*2+h];
       if (want != 0) begin
         pf_cases[$sformatf("candidate %0d", c)]++;
         if (want == 2'b11) pf_cases["both halves"]++;
+        if (!e.committed) pf_cases["uncommitted"]++;
         if (head_is_atomic()) pf_cases["behind an atomic"]++;
       end
-      if (c == 0) begin
-        if (pf_last_valid && m_head == pf_last_head && want != 0 && e.mask != pf_last_mask)
-          pf_cases["grown by a merge"]++;
-        if (pf_last_valid && m_head != pf_last_head) pf_cases["moved to the head"]++;
-        pf_last_valid = want != 0;
-        pf_last_head  = m_head;
-        pf_last_mask  = e.mask;
-      end else if (!run && m_ent[(m_head+1)&7].empty && plain_store(p)) begin
-        pf_cases["run ended by a merged entry"]++;
+      if (in_use(m_head + 1 + c) && e.valid && window_ok(1 + c) && (fill_kind(e) & ~need_of[p] & ~e.done) != 0)
+        pf_cases["waits for an older half of its word"]++;
+    end
+    for (int h = 0; h < 2; h++) m_reg_now[m_head&7][h] = st_freg_is[h];
+
+    // One register per owner at each bank, kept while the fill is held
+    for (int n = 0; n <= PF && n < 8; n++) begin
+      int p = (m_head + n) & 7;
+      for (int h = 0; h < 2; h++) begin
+        if (!m_owner[p][h]) continue;
+        if (m_ent[p].fdone[h] && m_reg_now[p][h] !== m_ent[p].freg[h] && n > 0)
+          fail($sformatf("entry %0d half %0d changed its fill register while holding a fill", p, h));
+        for (int k = 0; k < n; k++) begin
+          int q = (m_head + k) & 7;
+          if (k > 0 && m_owner[q][h] && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
+              m_reg_now[q][h] === m_reg_now[p][h])
+            fail($sformatf("entries %0d and %0d share fill register %0d at one bank", q, p, m_reg_now[p][h]));
+        end
       end
     end
   endtask
+
+  // ---------------------------------------------------------------- second entry model
+  function automatic bit [1:0] ready_halves(entry_t e);
+    return (e.fdone & e.fripe) | (~e.fdone & ~fill_kind(e));
+  endfunction
+
+  function automatic bit [1:0] expect_second();
+    entry_t   h = m_ent[m_head&7];
+    entry_t   s = m_ent[(m_head+1)&7];
+    bit [1:0] left;
+    if (!head_is_drain() || !h.data_valid || occupancy() < 2) return 0;
+    left = half_bits(h.mask) & ~h.done;
+    if (!$onehot(left) || (left & ready_halves(h)) == 0) return 0;
+    if (!s.valid || !s.committed || !s.data_valid || s.dead || s.empty || s.kind != K_STORE) return 0;
+    return half_bits(s.mask) & ~s.done & ready_halves(s);
+  endfunction
 
   // ---------------------------------------------------------------- output checks
   bit [7:0] event_due;
@@ -425,6 +543,38 @@ module crw_stb_tb;
       if (l.valid == 2'b11) lane_cases["both halves"]++;
     end
 
+    // fill phase of the head and the second entry
+    if (occ != 0 && (st_valid_is != 0) &&
+        ((st_fill_is & st_valid_is) !== (m_ent[m_head&7].fdone & st_valid_is) ||
+         (st_ripe_is & st_valid_is) !== (m_ent[m_head&7].fripe & st_valid_is)))
+      fail($sformatf("head fill phase %b/%b, expected %b/%b", st_fill_is, st_ripe_is,
+                     m_ent[m_head&7].fdone, m_ent[m_head&7].fripe));
+    begin
+      bit [1:0] want_nx = expect_second();
+      entry_t   sn = m_ent[(m_head+1)&7];
+      if (nx_valid_is !== want_nx) begin
+        fail($sformatf("nx_valid_is=%b, expected %b (head %0d)", nx_valid_is, want_nx, m_head));
+      end else if (want_nx != 0) begin
+        bit [7:0] m = 0;
+        if (want_nx[0]) m[3:0] = 4'hf;
+        if (want_nx[1]) m[7:4] = 4'hf;
+        if (nx_dwaddr_is !== sn.dwaddr || (nx_wmask_is & m) !== (sn.mask & m) ||
+            (nx_fill_is & want_nx) !== (sn.fdone & want_nx))
+          fail($sformatf("second dwaddr/mask/fill=%h/%b/%b, expected %h/%b/%b", nx_dwaddr_is,
+                         nx_wmask_is & m, nx_fill_is & want_nx, sn.dwaddr, sn.mask & m, sn.fdone & want_nx));
+        for (int b = 0; b < 8; b++)
+          if (sn.mask[b] && m[b] && nx_wdata_is[b*8+:8] !== sn.data[b*8+:8]) begin
+            fail($sformatf("second data %h, expected %h under mask %b", nx_wdata_is, sn.data, sn.mask & m));
+            break;
+          end
+        for (int h = 0; h < 2; h++)
+          if (want_nx[h] && sn.fdone[h] && nx_freg_is[h] !== sn.freg[h])
+            fail($sformatf("second half %0d merges over register %0d, its fill is in %0d", h,
+                           nx_freg_is[h], sn.freg[h]));
+        lane_cases["second offered"]++;
+      end
+    end
+
     check_candidates();
     if (fwd_valid_bk) check_forward();
   endtask
@@ -444,11 +594,40 @@ module crw_stb_tb;
   int sq_with_cmt;
   int frees;
 
+  // Fill phases after the grants of this cycle: a fill granted now is held
+  // from the next cycle and ripe from the one after; a half that is written
+  // or loses its register drops its phase.
+  task automatic update_fills(lane_t l, bit [1:0] nx);
+    bit [1:0] fg[8];
+    for (int i = 0; i < 8; i++) fg[i] = 0;
+    fg[m_head&7] = st_fgnt_is & l.valid;
+    for (int c = 0; c < PF; c++) fg[(m_head+1+c)&7] |= pf_gnt_is[c*2+:2] & pf_valid_is[c*2+:2];
+    for (int i = 0; i < 8; i++) begin
+      bit [1:0] written = 0;
+      bit [1:0] keep;
+      if (i == (m_head & 7)) written = st_gnt_is & l.valid;
+      if (i == ((m_head + 1) & 7)) written |= nx;
+      keep = m_owner[i] & ~written;
+      for (int h = 0; h < 2; h++) begin
+        if (m_ent[i].fdone[h] && !keep[h] && !written[h] && m_ent[i].valid) pf_cases["register given up"]++;
+        if (fg[i][h] && !m_ent[i].committed && i != (m_head & 7)) pf_cases["filled before commit"]++;
+        if (fg[i][h]) m_ent[i].freg[h] = m_reg_now[i][h];
+      end
+      m_ent[i].fripe = m_ent[i].fdone & keep;
+      m_ent[i].fdone = (m_ent[i].fdone | fg[i]) & keep;
+      m_ent[i].fripe &= m_ent[i].fdone;
+    end
+  endtask
+
   task automatic advance();
     lane_t  l = expect_lane(atom_slot_is);
     entry_t h = m_ent[m_head&7];
     bit [1:0] gnt = st_gnt_is & l.valid;
+    bit [1:0] nx = nx_gnt_is & nx_valid_is;
+    int       second = (m_head + 1) & 15;
     m_events = 0;
+    update_fills(l, nx);
+    h = m_ent[m_head&7];
 
     // grants at the head
     if (gnt != 0) begin
@@ -479,6 +658,33 @@ module crw_stb_tb;
       end
     end
 
+    // second entry written with the head's last half
+    if (nx != 0) begin
+      entry_t sn = m_ent[second&7];
+      if (m_head != second) fail("second entry granted while the head stays");
+      for (int e = 0; e < 2; e++)
+        if (nx[e])
+          for (int b = e * 4; b < e * 4 + 4; b++)
+            if (sn.mask[b]) lane_mem[sn.dwaddr*8+b] = sn.data[b*8+:8];
+      m_ent[second&7].done |= nx;
+      m_events[second&7] = 1;
+      m_cause[second&7]  = "pair grant";
+      lane_cases["pair"]++;
+      if ((half_bits(sn.mask) & ~m_ent[second&7].done) == 0) begin
+        m_ent[second&7].valid = 0;
+        m_head = (m_head + 1) & 15;
+        frees++;
+        while (m_head != m_tail && m_ent[m_head&7].committed && m_ent[m_head&7].empty) begin
+          m_ent[m_head&7].valid = 0;
+          m_events[m_head&7] = 1;
+          m_cause[m_head&7]  = "merged slot freed";
+          m_head = (m_head + 1) & 15;
+        end
+      end else begin
+        lane_cases["pair, second stays"]++;
+      end
+    end
+
     // allocation
     if (alloc_valid_is) begin
       int n = alloc_two_is ? 2 : 1;
@@ -501,6 +707,10 @@ module crw_stb_tb;
         e.dead       = 0;
         e.done       = 2'b00;
         e.empty      = 0;
+        e.chk        = 0;
+        e.fdone      = 0;
+        e.fripe      = 0;
+        e.freg       = 0;
         m_ent[m_tail&7] = e;
         m_tail = (m_tail + 1) & 15;
       end
@@ -520,6 +730,12 @@ module crw_stb_tb;
                         m_ent[p].dead ? "data of a dead entry" : "data";
         end
       end
+
+    // passed checks
+    if (pass_valid_bk) begin
+      m_ent[pass_idx_bk].chk = 1;
+      if (pass_two_bk) m_ent[3'(pass_idx_bk+1)].chk = 1;
+    end
 
     // failed checks
     if (kill_valid_bk) begin
@@ -551,8 +767,19 @@ module crw_stb_tb;
             for (int b = 0; b < 8; b++)
               if (m_ent[p&7].mask[b]) t.data[b*8+:8] = m_ent[p&7].data[b*8+:8];
             t.mask |= m_ent[p&7].mask;
+            // the merging store hands a fill over to the target
+            for (int h = 0; h < 2; h++) begin
+              if (m_ent[p&7].fdone[h] && !t.fdone[h]) begin
+                t.fdone[h] = 1;
+                t.fripe[h] = m_ent[p&7].fripe[h];
+                t.freg[h]  = m_ent[p&7].freg[h];
+                pf_cases["fill handed over"]++;
+              end
+            end
             m_ent[target&7]  = t;
             m_ent[p&7].empty = 1;
+            m_ent[p&7].fdone = 0;
+            m_ent[p&7].fripe = 0;
             merges++;
           end
         end
@@ -567,7 +794,10 @@ module crw_stb_tb;
       while (p != m_tail && !at_or_after(m_ent[p&7].tag, sq_from)) p = (p + 1) & 15;
       while (m_tail != p) begin
         m_tail = (m_tail - 1) & 15;
+        if (m_owner[m_tail&7] != 0) pf_cases["squashed holder"]++;
         m_ent[m_tail&7].valid = 0;
+        m_ent[m_tail&7].fdone = 0;
+        m_ent[m_tail&7].fripe = 0;
         m_events[m_tail&7] = 1;
         m_cause[m_tail&7]  = "squash";
       end
@@ -621,11 +851,15 @@ module crw_stb_tb;
     alloc_valid_is <= 1'b0;
     sd_valid       <= 1'b0;
     kill_valid_bk  <= 1'b0;
+    pass_valid_bk  <= 1'b0;
     cmt_valid      <= 1'b0;
     sq_valid       <= 1'b0;
     fwd_valid_bk   <= 1'b0;
     atom_slot_is   <= 1'b0;
     st_gnt_is      <= 2'b00;
+    st_fgnt_is     <= 2'b00;
+    nx_gnt_is      <= 2'b00;
+    pf_gnt_is      <= 8'h00;
     st_held_is     <= 1'b0;
   endtask
 
@@ -694,6 +928,10 @@ module crw_stb_tb;
       ops[$].dead      = 1;
       ops[$].dead_at   = cycle;
       n_kill++;
+    end else if (!sq && ops.size() != 0 && ops[$].alloc_at == cycle && !ops[$].dead) begin
+      pass_valid_bk    <= 1'b1;
+      pass_idx_bk      <= 3'(ops[$].slot);
+      pass_two_bk      <= ops[$].two;
     end
 
     // allocate a store, LR, SC or AMO
@@ -784,8 +1022,56 @@ module crw_stb_tb;
     st_held_is   <= held;
     atom_slot_is <= slot;
     l = expect_lane(slot);
-    for (int e = 0; e < 2; e++)
-      if (l.valid[e] && !held && $urandom_range(99) < gnt_pct) st_gnt_is[e] <= 1'b1;
+
+    // A half that needs a fill takes its FILL first and its writing grant
+    // from the second cycle after, and one grant goes to each bank.
+    begin
+      entry_t   hd = m_ent[m_head&7];
+      bit [1:0] fk = fill_kind(hd);
+      bit [7:0] busy = 0;
+      bit [1:0] wgnt = 0;
+      bit [1:0] fgnt = 0;
+      bit [1:0] owner[8];
+      bit [1:0] need_of[8];
+      bit [1:0] nx_want;
+      bit [7:0] pf_g = 0;
+      bit [1:0] nx_g = 0;
+      for (int e = 0; e < 2; e++) begin
+        if (!l.valid[e] || held || $urandom_range(99) >= gnt_pct) continue;
+        if (fk[e] && !hd.fdone[e]) fgnt[e] = 1;
+        else if (!hd.fdone[e] || hd.fripe[e]) wgnt[e] = 1;
+        if (fgnt[e] || wgnt[e]) busy[{hd.dwaddr[1:0], 1'(e)}] = 1;
+      end
+      st_fgnt_is <= fgnt;
+      st_gnt_is  <= wgnt;
+
+      // the second with the head's last half, at another bank
+      nx_want = expect_second();
+      if (nx_want != 0 && (half_bits(hd.mask) & ~hd.done & ~wgnt) == 0 && wgnt != 0)
+        for (int e = 0; e < 2; e++) begin
+          bit [2:0] b = {m_ent[(m_head+1)&7].dwaddr[1:0], 1'(e)};
+          if (nx_want[e] && !busy[b] && $urandom_range(99) < 70) begin
+            nx_g[e] = 1;
+            busy[b] = 1;
+          end
+        end
+      nx_gnt_is <= nx_g;
+
+      plan_owners(owner, need_of);
+      for (int c = 0; c < PF; c++) begin
+        int     p = (m_head + 1 + c) & 7;
+        entry_t e = m_ent[p];
+        for (int h = 0; h < 2; h++) begin
+          bit [2:0] b = {e.dwaddr[1:0], 1'(h)};
+          if (in_use(m_head + 1 + c) && owner[p][h] && fill_kind(e)[h] && !e.fdone[h] && !busy[b] &&
+              $urandom_range(99) < gnt_pct) begin
+            pf_g[c*2+h] = 1;
+            busy[b]     = 1;
+          end
+        end
+      end
+      pf_gnt_is <= pf_g;
+    end
   endtask
 
   // ================================================================ main loop
@@ -815,7 +1101,6 @@ module crw_stb_tb;
     m_head         = 0;
     m_tail         = 0;
     event_due      = 0;
-    pf_last_valid  = 0;
     ops.delete();
     lane_mem.delete();
     ref_mem.delete();
@@ -885,9 +1170,11 @@ module crw_stb_tb;
     foreach (pf_cases[s]) $display("crw_stb_tb: fill-ahead %s: %0d", s, pf_cases[s]);
     if (merges == 0 || sq_with_cmt == 0 || sq_same_tag == 0 || n_kill == 0 || !fwd_cases.exists("several entries") ||
         !fwd_cases.exists("wait") || !lane_cases.exists("atomic") || !lane_cases.exists("held atomic") ||
-        !pf_cases.exists("candidate 1") || !pf_cases.exists("moved to the head") ||
-        !pf_cases.exists("grown by a merge") || !pf_cases.exists("behind an atomic") ||
-        !pf_cases.exists("run ended by a merged entry"))
+        !pf_cases.exists("candidate 3") || !pf_cases.exists("uncommitted") ||
+        !pf_cases.exists("behind an atomic") || !pf_cases.exists("filled before commit") ||
+        !pf_cases.exists("fill handed over") || !pf_cases.exists("register given up") ||
+        !pf_cases.exists("squashed holder") || !pf_cases.exists("waits for an older half of its word") ||
+        !lane_cases.exists("pair") || !lane_cases.exists("pair, second stays"))
       fail("a required case was never exercised");
     if (errors == 0) begin
       $display("crw_stb_tb: PASS");
