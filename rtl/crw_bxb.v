@@ -278,7 +278,7 @@ module crw_bxb (
     reg                     fill;
     reg                     amo;
     reg                     ue;
-    reg     [CRW_NUM_FREGS-1:0] bank_ue;
+    reg     [(1<<CRW_FREG_W)-1:0] bank_ue;
     reg     [   PAIR_W-1:0] pair;
     reg     [CRW_BOP_W-1:0] op;
     for (i = 0; i < NUM_HALVES; i = i + 1) begin
@@ -298,7 +298,9 @@ module crw_bxb (
         whole         = &dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
       end
       fill = write & (amo | ~whole);
-      bank_ue = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+:CRW_NUM_FREGS];
+      // The unused register indices read as no error.
+      bank_ue = {(1 << CRW_FREG_W) {1'b0}};
+      bank_ue[CRW_NUM_FREGS-1:0] = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+:CRW_NUM_FREGS];
       ue   = bank_ue[half_freg[i*CRW_FREG_W+:CRW_FREG_W]];
 
       // A filled half is always written as a MERGE, so that its fill register
