@@ -182,12 +182,14 @@ written in two phases. The crossbar first requests a FILL, which reads the
 word into the fill register of that lane at the bank (section 5.2). From the
 second cycle after the FILL grant it requests the writing grant, a MERGE for
 a half and an AMO for an atomic. Loads, LRs and DMA read halves are READ
-grants. The crossbar keeps the phase of every half of the three writing
-lanes until its writing grant, also across cycles in which the half is held
-by a guard or not presented, and reset clears it. ``st_gnt`` and ``dma_gnt``
-are raised for a writing grant or a READ and never for a FILL, so the store
-buffer and the AXI slave still see one grant per half, and ``wr_gnt`` and
-``wr_last`` follow the writing grant.
+grants. The store buffer of each hart keeps the phase of every half of its
+entries (section 6.4), and the crossbar keeps the phase of the DMA halves.
+A phase lasts until the writing grant, also across cycles in which the half
+is held by a guard or not presented, and reset clears it. ``st_gnt`` and
+``dma_gnt`` are raised for a writing grant or a READ and never for a FILL.
+The FILL grant of a head half is reported on ``st_fgnt`` and that of a
+candidate on ``pf_gnt``, so the AXI slave still sees one grant per half,
+and ``wr_gnt`` and ``wr_last`` follow the writing grant of the head.
 
 At each bank every agent offers at most one request. When both lanes of a
 hart target the bank, the hart offers its load, except that the drain half,
@@ -233,55 +235,100 @@ aligned 32-bit word only.
 With only the head on the store lane, a hart would write a stream of partial
 stores at one store every three cycles at best (FILL, an empty cycle and
 MERGE). The writes must stay in program order, but the fills are reads and
-may run ahead. Each store buffer therefore presents the next
-``CRW_PF_DEPTH`` (2) entries after its head as fill-ahead candidates
-(``pf_valid``, ``pf_dwaddr``, ``pf_wmask``). A candidate is valid only when
-it and every entry between the head and it are committed plain stores that
-are neither dead nor merged slots. A merged slot ends the run, so candidate
-0 is always the entry that becomes the head when the head leaves. The
-fields come from registered state and follow merges into the candidate.
+may run ahead, and two stores of a hart can be written in one cycle when
+they become visible at the same clock edge. The store lane therefore carries
+three groups of signals, listed in the table below.
 
-The crossbar keeps a fill phase for every half of every candidate, as it
-does for the head. A candidate half with a partial mask requests a FILL at
-its bank, on the lane of its hart, when all of these hold:
+.. table:: Store-lane signals of a hart between crw_stb and crw_bxb
 
-* it has no fill yet and the fill register of the lane at that bank belongs
-  to its entry;
-* neither a load nor the head half of the hart requests that bank;
-* the head of the hart is presented on the store lane;
-* no initialization runs.
+   ============================ ========= ==================================================
+   Signal                       Direction Content
+   ============================ ========= ==================================================
+   ``st_valid`` and head fields to xbar   head halves, address, data, mask, kind, function
+   ``st_fill``, ``st_ripe``     to xbar   per head half: fill held, fill usable for a write
+   ``st_freg``                  to xbar   per head half: fill register of the hart (0 or 1)
+   ``st_gnt``, ``st_fgnt``      to stb    per head half: writing or READ grant, FILL grant
+   ``nx_valid``                 to xbar   per half of the second entry: offered for a write
+   ``nx_dwaddr``                to xbar   64-bit word address of the second entry
+   ``nx_wdata``, ``nx_wmask``   to xbar   data and byte mask of the second entry
+   ``nx_fill``, ``nx_freg``     to xbar   per second half: written as a MERGE, its register
+   ``nx_gnt``                   to stb    per second half: effective writing grant
+   ``pf_valid``                 to xbar   per candidate half: FILL request
+   ``pf_dwaddr``, ``pf_freg``   to xbar   per candidate: address, per half: register
+   ``pf_gnt``                   to stb    per candidate half: FILL grant
+   ============================ ========= ==================================================
 
-The FILL of a candidate is thus the lowest request of its hart at the bank
-and never takes a turn from the hart's own load or head. Under the round
-robin it is an ordinary grant of the hart. It is not gated by a guard,
-because it writes nothing and the fill register takes every later write to
-its word (section 5.2).
+Up to ``CRW_PF_DEPTH`` (4) entries after the head are fill-ahead
+candidates. Entry head + 1 + c is candidate c while every entry from head + 1
+up to it is a merged slot or a plain store that is not dead and whose whole
+operation has passed its BK-stage checks (PMP of both words and the TCM
+window). A candidate need not be committed. An operation that faults never
+fills, because a fill can load a write-back register and count an error,
+which a faulting access must not cause. A fill made ahead is a read like a
+speculative load, and a CE or UE that it finds is recorded like one.
 
-The fill register of a lane at a bank belongs to the earliest entry, in the
-order head, candidate 0, candidate 1, that has an unwritten half at that
-bank which needs or holds a fill (a partial mask, an AMO, or a half filled
-before a merge made it whole). A register is therefore
-never taken from an entry that still needs it, and the head always owns the
-registers it needs, so the rule cannot deadlock. Candidates wait while the
-head is not presented, because an atomic head that has not yet been offered
-has no known bank. A head held by a guard is still presented and keeps its
-registers.
+The fill registers of a hart lane at a bank (two, section 5.2) belong to the
+two oldest halves, among the head and the candidates, that are unwritten at
+that bank and need or hold a fill (a partial mask, an AMO, or a half filled
+before a merge made it whole). The head therefore always holds the registers
+it needs. When an older half comes to need a register, the youngest holder
+gives up its register and its phase, and fills again once it is among the
+two oldest. A candidate half of a word that an older half in the window
+still needs asks for no register, because it usually merges into the older
+entry at commit, which then writes both with one fill. A candidate half
+requests a FILL while it holds a register, has a partial mask and has no
+fill yet. The crossbar offers the oldest such candidate of a hart at a bank
+when no load or head half of the hart requests that bank, so the FILL of a
+candidate is the lowest request of its hart there. In the round robin it is
+an ordinary grant of the hart. It is not gated by a guard, because it writes
+nothing and the fill register takes every later write to its word.
 
-The phases move up on every departure of the head, whatever its kind, that
-is in the cycle in which all its remaining halves are granted: the last
-writing grant of a plain store, the read of an LR, the grant of an SC
-whether it succeeds or not, and the writing grant of an AMO. Candidate 0
-becomes the head, candidate 1 becomes candidate 0 and the last candidate
-starts empty. A head half whose fill is ready is requested as a MERGE at
-once, and one whose FILL was granted in the previous cycle waits one cycle
-as before. Reset clears every phase. The bounds of the crossbar are those of
-the head alone, because a candidate never delays a load or the head of its
-hart.
+The second entry is the entry after the head when both are committed plain
+stores that are neither dead nor merged slots, so an atomic at the head
+drains alone. The store buffer offers a second half while the head has one
+half left, that half can take its writing grant, and the second half itself
+needs no fill or holds a usable one. At a bank the crossbar offers the
+second half only when no other request is offered there: no request of the
+other agents and no load, head half or candidate fill of its own hart. When
+the head's last half and a second half need the same bank, only the head is
+offered there. When the second entries of both harts are offered at an
+otherwise idle bank, that bank's round-robin pointer picks one (hart 1 when
+the pointer names hart 1, else hart 0) and does not move. The effective
+grant of a second half is its bank's offer and pick, ANDed with the grant of
+the head's last half at its own bank::
+
+   nx_won[h][b] = nx_pick[h][b] & |st_gnt[h]
+
+Both stores become visible at the same clock edge, so no agent can see the
+second store before the head, and the write order of one hart to every word
+stays program order. Every consumer of a grant takes the effective grant:
+the macro enable and the write select of the bank, the done bits and so the
+forwarding view, the fill-register follow, the write-back register, the
+write reports to crw_amo (``wr2_gnt``, ``wr2_dwaddr``), the reservations and
+the guard. A second whose halves are not all written becomes the head with
+those halves done. The head and the second leave in the same cycle when the
+second is complete, so the store buffer frees up to two entries, with the
+merged slots behind them, per cycle.
+
+Everything a second needs for its offer comes from registers of the store
+buffer and from the request lines of its bank, so the only late term is the
+head's grant at another bank, and the AND above is the only cross-bank path.
+Because it is known late whether a bank with an offered second stays idle,
+such a bank makes no scrub read and no write-back in that cycle
+(``bank_hold``). The codewords of all offered writes are formed in the banks
+from registers while the arbitration runs (section 5.1).
+
+A second half never enters the round robin, never sets the own-turn or
+give-way flags and never delays a load, because it is written only at a bank
+with no other request. The bounds of the crossbar are therefore those of the
+head and the candidate fills, which are ordinary requests. Reset clears
+every phase and every register ownership.
 
 While an LR/SC guard is active (section 9), the crossbar holds back writes of
 the other agents to the guarded granule. The hold gates the request in both
 phases, so a held half neither fills nor writes, and a half that filled
-before the guard armed keeps its phase and writes after the guard. A held
+before the guard armed keeps its phase and writes after the guard. A second
+entry whose word is guarded is not offered. A held
 write offers no request, so it cannot take priority from loads of its own
 hart. The FILL is held as well, so that a held write takes no turn from the
 SC that the guard protects at the banks of the granule, and the hold stays a
@@ -298,8 +345,9 @@ While an initialization runs (``init_busy``), the crossbar gates every agent
 request, so nothing is granted and the round-robin pointers do not move.
 
 For each hart whose injection is armed (``inj_armed``), the crossbar marks
-the first writing grant of the store lane of that hart, a WRITE of a half, a
-successful SC, a MERGE or an AMO. It raises ``bank_inj`` at that bank and
+the first writing grant of the head of that hart, a WRITE of a half, a
+successful SC, a MERGE or an AMO. The second entry of a pair is never
+marked. It raises ``bank_inj`` at that bank and
 ``inj_used`` to crw_ecc, and when both halves are granted in one cycle it
 marks the even half only. An AMO whose fill register holds a UE and a MERGE
 whose fill register holds a UE and whose mask is not all ones are passed
@@ -550,6 +598,8 @@ Entries from commit to tail are speculative. An entry covers one aligned
    done         one bit per half, set when the half is granted
    empty        the store was merged into an earlier entry
    dead         the BK check of the operation failed
+   checked      the BK check of the whole operation passed
+   fill phase   per half: fill held, fill usable, register held, register
    ============ ===========================================================
 
 Store data carries the register value in bits [31:0]. It arrives by tag on
@@ -563,14 +613,19 @@ Commit marks the entry committed. At commit a plain store merges into the
 youngest committed entry when all of these hold:
 
 * both cover the same 64-bit word;
-* that entry has no half granted in an earlier cycle or in the commit cycle;
+* that entry has no half granted in an earlier cycle or in the commit cycle,
+  as the head or as the second entry;
 * no LR, SC or AMO lies between them in program order.
 
 A FENCE with W in its predecessor set needs no rule here, because it is
 accepted only with an empty store buffer, so the older store has drained
 before the younger one can commit. Other FENCEs do not order two stores.
 
-The merged slot is left empty and is freed when the head passes it. Commit
+The merged slot is left empty and is freed when the head passes it. A
+merging store that holds a fill in a half where the target holds none hands
+its fill, with its phase and register, to the target, which writes the same
+word. A fill that the target already holds is kept and the register of the
+merging store is freed. Commit
 and squash in the same cycle apply the commit first, and squash never
 removes a committed entry.
 
@@ -596,10 +651,21 @@ unperformed LR, SC or AMO, waits on that entry and replays when it changes.
 
 The head drains a committed plain store by presenting its halves on the store
 lane, and frees the entry when both halves are done. A half is done at its
-writing grant, and the crossbar keeps the phase of a partial half. The two
-entries after the head are presented as fill-ahead candidates while they
-qualify (section 4), so their fills can be made before they reach the head. A
-committed atomic at the head takes an IS slot and performs on the store lane.
+writing grant. The entry after the head is offered as the second entry, and
+up to four entries after the head are fill-ahead candidates (section 4), so
+their fills can be made before they reach the head. The hart reports the
+result of the BK-stage check of every store and atomic, a pass as well as a
+failure, and only an entry whose check passed can fill ahead.
+
+The fill phase and the register of every half are kept per slot and not per
+position after the head, because merged slots and pair departures move the
+positions by more than one. A FILL granted in t sets the phase, the fill is
+usable from t + 2, and the writing grant clears it. A half that loses its
+register drops its phase. A squashed candidate gives its register back in
+the squash cycle. A holder keeps its register index, and a new holder takes
+the register that the other holder at that bank does not keep.
+
+A committed atomic at the head takes an IS slot and performs on the store lane.
 An AMO keeps the slot from its FILL to its AMO grant, and the entry of an
 atomic is freed at its writing grant.
 
