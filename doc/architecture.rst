@@ -328,7 +328,7 @@ While an LR/SC guard is active (section 9), the crossbar holds back writes of
 the other agents to the guarded granule. The hold gates the request in both
 phases, so a held half neither fills nor writes, and a half that filled
 before the guard armed keeps its phase and writes after the guard. A second
-entry whose word is guarded is not offered. A held
+entry is not offered while its word or its head is held. A held
 write offers no request, so it cannot take priority from loads of its own
 hart. The FILL is held as well, so that a held write takes no turn from the
 SC that the guard protects at the banks of the granule, and the hold stays a

@@ -499,9 +499,11 @@ module crw_bxb (
   // A second half is offered only at a bank with no other request, so it
   // never meets the round robin and leaves the pointer and the own-turn and
   // give-way flags alone. Seconds of both harts at one bank are split by the
-  // pointer. The offer is built from registers and the request lines of the
-  // bank, and the grant of the head's last half at its own bank is ANDed in
-  // last. That AND is the only cross-bank path and must stay shallow.
+  // pointer. No second is offered while its head is held, which would keep
+  // the bank from scrubbing for the length of a guard. The offer is built
+  // from registers and the request lines of the bank, and the grant of the
+  // head's last half at its own bank is ANDed in last. That AND is the only
+  // cross-bank path and must stay shallow.
   reg [CRW_NUM_HARTS-1:0] nx_hold;
   reg [CRW_NUM_BANKS-1:0] nx_offer [0:CRW_NUM_HARTS-1];
   reg [CRW_NUM_BANKS-1:0] nx_pick  [0:CRW_NUM_HARTS-1];
@@ -519,7 +521,7 @@ module crw_bxb (
                     nx_dwaddr[h*CRW_DWADDR_W+:CRW_DWADDR_W]);
       head_last_gnt[h] = |st_gnt_d[h*2+:2];
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-        nx_offer[h][b] = nx_valid[h*2+b%2] & ~nx_hold[h] & ~init_busy &
+        nx_offer[h][b] = nx_valid[h*2+b%2] & ~nx_hold[h] & ~st_hold[h] & ~init_busy &
                          (nx_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) &
                          (agent_req[b] == {CRW_NUM_AGENTS{1'b0}});
       end

@@ -291,7 +291,7 @@ module crw_bxb_chk #(
     end
     for (int b = 0; b < 8; b++) begin
       for (int h = 0; h < 2; h++) begin
-        nx_ready[b][h] = nx_valid[h*2+b%2] && nx_dwaddr[h*14+:2] == 2'(b / 2) && !nx_guarded[h]
+        nx_ready[b][h] = nx_valid[h*2+b%2] && nx_dwaddr[h*14+:2] == 2'(b / 2) && !nx_guarded[h] && !held[h]
                          && !init_busy && agent_offer[b] == 3'b000;
         nx_at[b][h]    = nx_gnt[h*2+b%2] && nx_dwaddr[h*14+:2] == 2'(b / 2);
       end
