@@ -452,11 +452,11 @@ module crw_stb_tb;
       int p = (m_head + n) & 7;
       for (int h = 0; h < 2; h++) begin
         if (!m_owner[p][h]) continue;
-        if (m_ent[p].fdone[h] && m_reg_now[p][h] !== m_ent[p].freg[h] && n > 0)
+        if (m_ent[p].fdone[h] && m_reg_now[p][h] !== m_ent[p].freg[h])
           fail($sformatf("entry %0d half %0d changed its fill register while holding a fill", p, h));
         for (int k = 0; k < n; k++) begin
           int q = (m_head + k) & 7;
-          if (k > 0 && m_owner[q][h] && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
+          if (m_owner[q][h] && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
               m_reg_now[q][h] === m_reg_now[p][h])
             fail($sformatf("entries %0d and %0d share fill register %0d at one bank", q, p, m_reg_now[p][h]));
         end
