@@ -425,8 +425,10 @@ whoever makes it (an agent write of any source, a write-back or an
 initialization write). The data becomes the word written (after the merge
 and before any injection), and the UE flag becomes set for a poisoned write
 or an injection that flips two bits, and clear otherwise. The MERGE or AMO
-grant that names the register frees it, and reset clears it. ``fill_ue``
-shows the UE flag of every valid register.
+grant that names the register frees it, and reset clears it. The crossbar
+can also take a register back from a younger or a squashed entry without a
+write grant, and the FILL of the next owner then reloads the register while
+it is still valid. ``fill_ue`` shows the UE flag of every valid register.
 
 Every register therefore holds the value that its word has in the macro,
 corrected, and a write grant merges over the word as it is at that grant. An

@@ -283,12 +283,10 @@ module crw_bank_formal (
         assume (src_freg == freg);
       end
 
-      // a fill goes into a free register, and a write grant follows its own
-      // fill by two cycles or more, at its row
+      // a write grant follows its own fill by two cycles or more, at its row.
+      // A fill may take a register that is still held, because the crossbar
+      // takes registers back from younger and squashed entries.
       for (int f = 0; f < 5; f++) begin
-        if (is_fill && freg == 3'(f)) begin
-          assume (!pending_q[f]);
-        end
         if ((is_merge || is_amo) && freg == 3'(f)) begin
           assume (pending_q[f] && pending_age_q[f] == 2'd2 && pending_row_q[f] == row);
         end

@@ -390,7 +390,9 @@ module crw_bank (
 
   // ---------------------------------------------------------------- fill registers
   // A fill is loaded one cycle after its read. A macro write to the same row
-  // in that cycle is newer than the read data and is taken instead.
+  // in that cycle is newer than the read data and is taken instead. A FILL
+  // may reload a register that is still valid, because the crossbar takes a
+  // register back from a younger or squashed entry without a write grant.
   reg [NF-1:0] fill_load;
   reg [NF-1:0] fill_follow;
   reg [NF-1:0] fill_free;

@@ -136,9 +136,10 @@ module crw_amo_chk (
 
     // ------------------------------------------------------------ second write of a pair
     // It is a plain store granted with the head's last half, never into a
-    // granule that the other hart guards.
+    // granule that the other hart guards. The kind is read here directly,
+    // because a function body would see it after the edge.
     a_second_head : assert property (wr2_gnt[h] |-> wr_gnt[h] && wr_valid[h]
-                                                    && kind(h) == CRW_KIND_STORE);
+                                                    && st_kind[h*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE);
     a_second_free : assert property (
         wr2_gnt[h] |-> !(guard_valid[1-h] && guard_dwaddr[(1-h)*DW+:DW] == wr2_dwaddr[h*DW+:DW]));
     a_end_ue : assert property (lr_ue[h] && !lr_gnt[h] |=> !guard_valid[h]);

@@ -159,8 +159,6 @@ module crw_bank_chk (
   a_no_req_in_init: assert property (!(req && init_valid));
   a_op_known:       assert property (req |-> op <= OP_AMO);
   a_lane_known:     assert property (req && op inside {OP_FILL, OP_MERGE, OP_AMO} |-> lane < 3 && freg_ok);
-  a_fill_free:      assert property (req && op == OP_FILL |-> !reg_valid);
-  a_fill_gap:       assert property (req && op == OP_FILL |=> !(req && op == OP_FILL && freg == $past(freg)));
   a_write_filled:   assert property (req && op inside {OP_MERGE, OP_AMO} |-> reg_valid && reg_row == row);
 
   // ---------------------------------------------------------------- write select
@@ -372,6 +370,7 @@ module crw_bank_chk (
   c_second_merge:  cover property (req && op == OP_MERGE && (wsel[1] || wsel[3]));
   c_hold_wb:       cover property (hold && !req && !init_valid && wb_valid);
   c_hold_scrub:    cover property (hold && !req && !init_valid && !wb_valid && scrub_req);
+  c_fill_taken:    cover property (req && op == OP_FILL && reg_valid);
 
 endmodule
 

@@ -578,7 +578,9 @@ module crw_bank_tb;
     if (choice < p_write_op) begin
       s = access(OP_WRITE, k, pick_row());
       if (k < 4 && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
-    end else if (choice < p_write_op + 25 && lane_fill_at[k] < 0) begin
+    end else if (choice < p_write_op + 25 && (lane_fill_at[k] < 0 || $urandom_range(9) == 0)) begin
+      // a held register is now and then taken back and filled for another entry
+      if (lane_fill_at[k] >= 0) count("FILL into a held register");
       s = access(OP_FILL, k, pick_row());
     end else begin
       s = access(OP_READ, k, pick_row());
@@ -1012,6 +1014,7 @@ module crw_bank_tb;
     need("WRITE from source 3");
     need("hold over a write-back");
     need("hold over a scrub read");
+    need("FILL into a held register");
     for (int fn = 0; fn <= 8; fn++) need($sformatf("AMO function %0d", fn));
     if (errors == 0) begin
       $display("crw_bank_tb: PASS");
