@@ -760,21 +760,28 @@ cases of the table above are unchanged.
 6. CSR map and PMP registers
 ============================
 
-The CSR channel of each hart port reaches the PMP of that hart, with 16
-entries and a grain of 4 bytes, and the ECC registers shared by both harts
-(section 10.9). The CSR numbers are listed below, those of the PMP as in the
-RISC-V privileged specification. The register header ``sw/crw_lsu_regs.h``
-gives the same numbers and fields to software.
+The CSR channel of each hart port reaches the PMP of that hart, with 32
+entries, the Smepmp extension and a grain of 4 bytes, and the ECC registers
+shared by both harts (section 10.9). The CSR numbers are listed below, those
+of the PMP as in the RISC-V privileged specification, section 3.7 (Physical
+Memory Protection), and the RISC-V Smepmp specification, version 1.0. The
+register header ``sw/crw_lsu_regs.h`` gives the same numbers and fields to
+software.
 
 .. table:: CSR map
 
    =============== ============== =====================================================
    CSR             Number         Content
    =============== ============== =====================================================
-   pmpcfg0..3      0x3A0..0x3A3   Four configuration bytes each, entry 4n+k in byte k
-   pmpaddr0..15    0x3B0..0x3BF   Address bits [33:2] of the region bound
+   pmpcfg0..7      0x3A0..0x3A7   Four configuration bytes each, entry 4n+k in byte k
+   pmpaddr0..31    0x3B0..0x3CF   Address bits [33:2] of the region bound
+   mseccfg         0x747          Machine security configuration (MML, MMWP, RLB)
+   mseccfgh        0x757          Reads as 0, writes are ignored
    ECC registers   0x7C0..0x7C5   Error correction and scrubbing, section 10.9
    =============== ============== =====================================================
+
+6.1 Registers
+-------------
 
 The fields of a configuration byte are listed below.
 
@@ -783,29 +790,120 @@ The fields of a configuration byte are listed below.
    ===== ====== =============================================================
    Bits  Field  Meaning
    ===== ====== =============================================================
-   0     R      Read allowed
-   1     W      Write allowed
-   2     X      Stored, not used by the block
+   0     R      Read allowed, or part of a rule encoding when MML is set
+   1     W      Write allowed, or part of a rule encoding when MML is set
+   2     X      Stored, and part of a rule encoding when MML is set
    4:3   A      0 = OFF, 1 = TOR, 2 = NA4, 3 = NAPOT
    6:5   --     Read as 0
-   7     L      Locked
+   7     L      Locked, and the M-mode marker of a rule when MML is set
    ===== ====== =============================================================
 
-The rules are those of the RISC-V privileged specification. The lowest
-numbered matching entry decides. A locked entry ignores writes to its
-configuration and address, and a locked TOR entry also locks the address
-register below it. In U mode an access with no match is denied. In M mode the
-matching entry applies only when it is locked, so an access with no match or
-with an unlocked match is allowed. The combination R = 0, W = 1 is reserved
-and is stored as R = 0, W = 0. LR needs R, SC needs W, and an AMO needs R and
-W.
+The fields of mseccfg are listed below. Every other bit of mseccfg reads as
+0 and ignores writes.
+
+.. table:: mseccfg
+
+   ===== ====== ======= ======================================================
+   Bit   Field  Reset   Access
+   ===== ====== ======= ======================================================
+   0     MML    0       Set by a write of 1, cleared only by reset
+   1     MMWP   0       Set by a write of 1, cleared only by reset
+   2     RLB    0       Read and write, with the restriction of section 6.3
+   ===== ====== ======= ======================================================
 
 A CSR request is answered one cycle later, with the value the register held
 before the request, so a write returns the old value. A number outside the
-table answers with ``X_csr_rsp_error`` and changes nothing. Reset clears every
-PMP entry to OFF, unlocked, with address 0. A new value applies to every
-request accepted after the cycle of the CSR request. The hart writes PMP
-registers only while it has no LSU operation in flight.
+CSR map answers with ``X_csr_rsp_error`` and changes nothing. Reset clears
+mseccfg and returns every PMP entry to OFF, unlocked, with R, W and X clear
+and address 0. A new value of pmpcfg, pmpaddr or mseccfg applies to every
+request accepted after the cycle of the CSR request: a request accepted in
+the cycle of the write is checked with the old value, and a request accepted
+in the cycle after it with the new one. The hart writes PMP registers only
+while it has no LSU operation in flight.
+
+6.2 Matching and permission
+---------------------------
+
+Each entry covers a range of words set by its A field, as in the privileged
+specification: TOR covers pmpaddr(i-1) <= word < pmpaddr(i), with 0 below
+entry 0, NA4 one word, and NAPOT the naturally aligned range encoded by the
+trailing ones of pmpaddr. An OFF entry matches nothing. The lowest numbered
+entry that matches a word decides for that word. Both words of a split
+access (section 4.2) are checked separately, and the operation faults if
+either word is denied. Addresses outside the TCM window fault whatever the
+PMP says.
+
+A load and an LR need read permission, a store and an SC write permission,
+and an AMO both. X is never needed, because the block sees no instruction
+fetch.
+
+With MML clear, the rules of the privileged specification apply. The
+permissions of a data access are listed below.
+
+.. table:: Data access with MML clear
+
+   ========================= ====================== ======================
+   Matching entry            M mode                 U mode
+   ========================= ====================== ======================
+   None                      Allowed unless MMWP    Denied
+   Unlocked (L = 0)          Allowed                R and W of the entry
+   Locked (L = 1)            R and W of the entry   R and W of the entry
+   ========================= ====================== ======================
+
+With MML set, the L bit marks an M-mode rule and a clear L bit a U-mode rule,
+and the combinations with R = 0, W = 1 encode shared regions. The data
+permissions are those of the truth table of the Smepmp specification,
+section 2, listed below for every value of L R W X. A dash means denied.
+
+.. table:: Data access with MML set
+
+   ======== =============== =============== ==========================================
+   L R W X  M mode          U mode          Rule
+   ======== =============== =============== ==========================================
+   0 0 0 0  --              --              Inaccessible
+   0 0 0 1  --              --              U-mode execute only
+   0 0 1 0  Read, write     Read            Shared data, read-only in U mode
+   0 0 1 1  Read, write     Read, write     Shared data
+   0 1 0 0  --              Read            U-mode read only
+   0 1 0 1  --              Read            U-mode read and execute
+   0 1 1 0  --              Read, write     U-mode read and write
+   0 1 1 1  --              Read, write     U-mode read, write and execute
+   1 0 0 0  --              --              Locked inaccessible
+   1 0 0 1  --              --              M-mode execute only
+   1 0 1 0  --              --              Shared code, execute only
+   1 0 1 1  Read            --              Shared code, M-mode read and execute
+   1 1 0 0  Read            --              M-mode read only
+   1 1 0 1  Read            --              M-mode read and execute
+   1 1 1 0  Read, write     --              M-mode read and write
+   1 1 1 1  Read            Read            Shared data, read-only
+   ======== =============== =============== ==========================================
+
+With MML set and no matching entry, an M-mode access is allowed while MMWP
+is clear and denied while it is set, and a U-mode access is denied. MMWP
+acts the same way with MML clear, as the first table shows.
+
+6.3 Locks and refused writes
+----------------------------
+
+A locked entry (L = 1) ignores writes to its configuration byte and its
+pmpaddr, and a locked TOR entry also locks the pmpaddr of the entry below
+it. While RLB is set, neither lock applies, so locked entries can be
+rewritten and unlocked. A write to pmpcfg treats its four bytes separately,
+so a refused byte leaves its entry unchanged and the other bytes of the
+write apply.
+
+The combination R = 0, W = 1 is reserved while MML is clear, and a byte
+written with it is stored with W cleared. While MML is set it is stored as
+written. Bits 6:5 are never stored.
+
+While MML is set and RLB is clear, a pmpcfg byte that would make its entry
+a locked rule with execute permission or a locked shared code region (L R W X
+equal to 1001, 1010, 1011 or 1101) is refused, and the entry keeps its byte.
+
+A write of mseccfg sets MML and MMWP when it writes them as 1, and never
+clears them. It writes RLB, except that while RLB is clear and any of the
+32 entries is locked, OFF entries included, RLB stays clear. The other
+fields of the same write apply in every case.
 
 7. Latency and throughput
 =========================
