@@ -590,6 +590,14 @@ so an LR that performs after that grant can arm a guard that holds it. Every
 write is therefore held by one guard at most, and the table above bounds its
 grant.
 
+A hart can write two stores in one cycle (section 5.6). Each is a write of
+that hart under the rules above: each clears the reservation of the other
+hart on its granule, either ends the guard of its own hart, and both are
+ordered as one write is against an LR or SC of the other hart in the same
+cycle. The second of a pair is not written while a guard holds a write to
+its granule, and it counts as waiting only once it has become the oldest
+write of its hart.
+
 A constrained LR/SC loop as defined by the RISC-V unprivileged specification
 therefore succeeds within a bounded time even when other agents write the
 granule every cycle.
@@ -683,7 +691,9 @@ bank or no load of the hart requests it. A load therefore loses at most one
 turn to the writes of its own hart while it waits. LR, SC and AMO are first
 offered as section 4.7 states, and held writes as section 5.4 states.
 
-A hart writes its committed stores one at a time in program order. A write
+A hart writes its committed stores in program order, the oldest one on its
+own and, in the cycle in which the oldest one is completed, possibly the
+next one with it (pair write, below). A write
 (section 5.1) is first offered in the later of the cycle after its commit and
 the cycle after the grant of every word of the hart's previous write, LR, SC
 or AMO, and it is offered until every word it writes has been granted. The
@@ -721,27 +731,57 @@ comes first and adds up to 6 or 13 cycles of its own, and an older LR, SC or
 AMO adds the time to its grant (section 4.7). The bounds of this section do
 not apply while an initialization runs (section 10.8).
 
-A committed plain store that waits behind an older write of its hart can
-have its fill grants made before it is first offered (fill-ahead). The
-candidates are the two store-buffer slots that follow the slot of the
-hart's oldest unwritten store, LR, SC or AMO (section 4.2). A slot is a
-candidate only while it and every slot between it and the oldest one hold
-committed plain stores, none of them merged into an earlier store (section
-5.1). A store committed in cycle c is a candidate from cycle c + 1 on. The
-oldest operation itself may be of any kind. A candidate requests
-the fill grant of a 32-bit word in which it writes one to three bytes, at
-the bank of that word, in a cycle in which all of these hold:
+The committed plain store that follows the oldest write of a hart (the
+second) can be written in the same cycle as the last word of the oldest
+write, when the oldest write is a plain store too. A word of the second is
+written in that cycle when all of these hold:
+
+* the last word of the oldest write still to be granted is granted in the
+  cycle, at another bank;
+* no other agent requests the bank of the word, and no load, oldest write
+  or fill of the own hart requests it;
+* the word is whole, or its fill was granted two or more cycles earlier;
+* the word is not held by a guard (section 5.4);
+* no initialization runs.
+
+Both writes are in the TCM at the end of that cycle, so no agent can see
+the second before the oldest, and the writes of one hart reach every word
+in program order. Such a write takes no turn in the round robin and never
+delays a request of another agent or a load of its hart. When the seconds
+of both harts meet at a bank at which nothing else is requested, the
+round-robin order picks one and stays unchanged. A word of the second that
+is not written in that cycle is written later, when the second has become
+the oldest write, within the bounds of the table above. A store merged into
+an earlier one (section 5.1), an LR, an SC and an AMO are never written as a
+second, and no second is written with an LR, SC or AMO.
+
+Fill grants of partial words are made ahead of the write (fill-ahead). The
+candidates are up to four stores of the hart that follow its oldest
+unwritten store, LR, SC or AMO (section 4.2), in program order, committed or
+not. A store becomes a candidate in the cycle after its BK stage, once both
+of its words have passed the PMP and TCM-window checks, and stops being one
+when it is squashed or merged into an earlier store. A store that faults is
+never a candidate and never fills. A candidate requests the fill grant of a
+32-bit word in which it writes one to three bytes, at the bank of that
+word, in a cycle in which all of these hold:
 
 * the oldest operation of the hart is offered (a plain store held by a
   guard counts as offered, an LR, SC or AMO that waits for its slot or is
   held does not);
 * neither a load of the hart nor the oldest operation of the hart requests
-  that bank in the cycle;
-* the word has no fill yet, and neither the oldest operation nor an
-  earlier candidate has a word at that bank that needs or holds a fill (a
-  partial word, an AMO, or a word whose fill was granted before a merge
-  made it whole) and has not been written;
+  that bank, and no older candidate requests a fill there;
+* the word has no fill yet and holds one of the two fill registers of its
+  hart at that bank;
 * no initialization runs.
+
+Each hart has two fill registers at every bank. They belong to the two
+oldest operations of the hart, the oldest one included, with an unwritten
+word at that bank that needs or holds a fill (a partial word, an AMO, or a
+word whose fill was granted before a merge made it whole). When an older
+operation comes to need a register that a younger one holds, the youngest
+holder gives it up and fills again later. A store merged into an earlier
+store of the same 64-bit word at its commit hands its fill over to that
+store. A squashed store gives its register up in the squash cycle.
 
 The fill grant of a candidate is the lowest request of its hart at that
 bank, so it never delays a load or the oldest operation of its hart. It is
@@ -749,13 +789,15 @@ not held by a guard, because it writes nothing. Under the round robin it is
 a grant of the hart like any other, so the bound of two grants for every
 agent and the worst-case load latency of section 7 stay as they are. The
 write grant of the store remains its write and works on the value the word
-has at that grant (section 10.4).
+has at that grant (section 10.4). A fill is a read, so a CE or UE that it
+finds is recorded and counted, and a CE loads the write-back register
+(section 10.3), also when the store is squashed later.
 
 A store whose fills were all made ahead needs only its write grants when it
 is first offered. A write grant is requested from the later of the first
 offer and the second cycle after the fill grant of its word, so such a store
-can be written in the cycle after the previous write of its hart. The worst
-cases of the table above are unchanged.
+can be written in the cycle after the previous write of its hart, or with
+it as its second. The worst cases of the table above are unchanged.
 
 6. CSR map and PMP registers
 ============================
@@ -1029,7 +1071,7 @@ the block goes on for cycles r and r + 1 with what it already holds, and from
 r + 2 it grants nothing until reset ends. A write granted at its bank in r or
 r + 1 completes (section 5.6), and a write not granted by r + 1 is dropped,
 each 32-bit word on its own, so a store or DMA beat can be left half written.
-For a partial word or an AMO the write grant counts. One whose write grant
+Both writes of a pair (section 5.6) granted in r or r + 1 complete. For a partial word or an AMO the write grant counts. One whose write grant
 falls in r or r + 1 completes, although its fill was granted earlier, so an
 AMO whose write is granted in r + 1 is carried out. One whose fill was
 granted but whose write was not granted by r + 1 writes nothing and leaves
@@ -1500,7 +1542,8 @@ after its fill writes a fresh codeword and takes it. The codeword written
 has the mask bits inverted, so a read of the word finds a CE when one bit
 was flipped and returns the data written, and finds a UE when two were. When
 both words of a store are granted in one cycle, the even word (the lower
-address) takes the injection. Writes of the other hart and of the DMA port
+address) takes the injection. When two stores of the hart are written in
+one cycle (section 5.6), only the older store can take it. Writes of the other hart and of the DMA port
 never take it.
 
 In the cycle of the write grant that takes the injection, ARM is cleared and
@@ -1545,58 +1588,67 @@ The crossbar drives one request per bank and cycle. The operation codes are
    ========= ======================================================================
    READ      Read for a load, LR or DMA read beat. Data and UE flag in the output
              register in t + 2.
-   FILL      Read into the fill register of ``lane``. Loaded at the end of t + 1.
-   WRITE     Whole-word write of ``wdata``, encoded in t.
-   MERGE     Write of the ``wmask`` bytes of ``wdata`` over the fill register of
-             ``lane``. Written with every check bit inverted (poison) when the fill
-             register holds a UE and ``wmask`` is not all ones. Frees the fill
-             register.
-   AMO       Write of the ALU result of ``func`` over the fill register of
-             ``lane`` and ``wdata``. Nothing is written when the fill register
-             holds a UE. The old value and its UE flag are in the output register
-             in t + 2. Frees the fill register.
+   FILL      Read into fill register ``bank_freg``. Loaded at the end of t + 1.
+   WRITE     Whole-word write of the word offered by source ``bank_wsel``.
+   MERGE     Write of the masked bytes offered by source ``bank_wsel`` over fill
+             register ``bank_freg``. Written with every check bit inverted (poison)
+             when the fill register holds a UE and the mask is not all ones. Frees
+             the fill register.
+   AMO       Write of the ALU result over fill register ``bank_freg`` and the word
+             offered by the head source of hart ``bank_lane``. Nothing is written
+             when the fill register holds a UE. The old value and its UE flag are
+             in the output register in t + 2. Frees the fill register.
    ========= ======================================================================
+
+Each bank has five fill registers: two per hart lane (index 2h + r for
+register r of hart h) and one for the DMA lane (index 4). The write sources
+of a bank are the head and the second entry of the store lane of each hart
+and the DMA beat, in the order hart 0 head, hart 0 second, hart 1 head,
+hart 1 second, DMA (``CRW_WSRC_*`` in ``crw_ecc.vh``). Every source presents
+its word at every bank from registers, offered or not, and the bank forms
+the codeword of each in parallel with the arbitration, so the grant drives
+only the codeword select and the macro enables.
 
 .. table:: crw_bxb to crw_bank (per bank)
 
-   ============ ====== ==================== ==================================================
-   Signal       Dir    Width                Meaning
-   ============ ====== ==================== ==================================================
-   bank_req     out    1                    An agent access is granted in t
-   bank_op      out    CRW_BOP_W            Operation
-   bank_lane    out    CRW_LANE_W           Writing lane of FILL, MERGE, AMO (0, 1 hart, 2 DMA)
-   bank_agent   out    CRW_ERR_AGENT_W      Agent of the access, for the error record
-   bank_row     out    CRW_ROW_W            Row
-   bank_wdata   out    CRW_XLEN             Write data or AMO operand
-   bank_wmask   out    CRW_WORD_BYTES       Bytes of MERGE
-   bank_func    out    CRW_AMO_FN_W         AMO function
-   bank_inj     out    1                    Apply the injection of hart ``lane`` to this write
-   bank_rdata   in     CRW_XLEN             Output register (t + 2), corrected
-   bank_rue     in     1                    Output register holds an uncorrectable word
-   bank_fill_ue in     CRW_NUM_LANES        Fill register of each lane holds a UE (registered)
-   ============ ====== ==================== ==================================================
+   ============ ====== ============================= =========================================
+   Signal       Dir    Width                         Meaning
+   ============ ====== ============================= =========================================
+   bank_req     out    1                             An agent access is granted in t
+   bank_op      out    CRW_BOP_W                     Operation
+   bank_lane    out    CRW_LANE_W                    Agent lane of the access (0, 1 hart, 2 DMA)
+   bank_agent   out    CRW_ERR_AGENT_W               Agent of the access, for the error record
+   bank_row     out    CRW_ROW_W                     Row
+   bank_freg    out    CRW_FREG_W                    Fill register of FILL, MERGE and AMO
+   bank_wsel    out    CRW_NUM_WSRC                  One-hot write source of WRITE, MERGE, AMO
+   bank_wo_data out    CRW_NUM_WSRC*CRW_XLEN         Word offered by each source
+   bank_wo_mask out    CRW_NUM_WSRC*CRW_WORD_BYTES   Byte mask of each offered word
+   bank_wo_freg out    CRW_NUM_WSRC*CRW_FREG_W       Fill register each offered word merges over
+   bank_wo_func out    CRW_NUM_HARTS*CRW_AMO_FN_W    AMO function of each hart's head
+   bank_inj     out    1                             Apply the injection of hart ``lane`` to this
+                                                     write, which is a head-source write
+   bank_hold    out    1                             A second entry is offered at the bank, so no
+                                                     scrub read and no write-back in t
+   bank_rdata   in     CRW_XLEN                      Output register (t + 2), corrected
+   bank_rue     in     1                             Output register holds an uncorrectable word
+   bank_fill_ue in     CRW_NUM_FREGS                 Each fill register holds a UE (registered)
+   ============ ====== ============================= =========================================
 
-A FILL of a lane is followed by its MERGE or AMO at the earliest in t + 2.
-The crossbar keeps one fill register per lane at a bank busy from the FILL
-grant to the MERGE or AMO grant. The FILL may be made for the head of a
-hart or for a fill-ahead candidate (section 11.6). A failed SC raises no
-``bank_req``.
+A FILL into a register is followed by its MERGE or AMO at the earliest in
+t + 2. The crossbar keeps a fill register busy from the FILL grant to the
+MERGE or AMO grant, or until its owner gives it up (section 5.6). A failed
+SC raises no ``bank_req``.
 
 11.2 AMO ALU
 ------------
 
-The ALU of each bank in crw_amo computes in the cycle of the AMO grant.
-
-.. table:: crw_bank and crw_bxb to crw_amo (per bank)
-
-   ============ ====== ==================== ==================================================
-   Signal       Dir    Width                Meaning
-   ============ ====== ==================== ==================================================
-   amo_old      bank   CRW_XLEN             Fill register of ``bank_lane``, from a register
-   amo_operand  bxb    CRW_XLEN             ``bank_wdata``
-   amo_func     bxb    CRW_AMO_FN_W         ``bank_func``
-   amo_result   amo    CRW_XLEN             New value, taken by the bank for an AMO grant
-   ============ ====== ==================== ==================================================
+Each bank holds two AMO ALUs (crw_amo_alu), one for the head source of each
+hart. Each computes every cycle from the fill register that its head word
+merges over and the offered word, so the AMO result is formed from
+registers like every other codeword. crw_amo keeps the reservations and the
+guards. It takes the write of each hart's head as ``wr_valid``, ``wr_gnt``,
+``wr_last`` and ``wr_dwaddr``, and the effective grant of each hart's second
+entry as ``wr2_gnt`` with its 64-bit word address ``wr2_dwaddr``.
 
 11.3 Lane returns and flags
 ---------------------------
