@@ -9,6 +9,20 @@ set clock_margin   0.30
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty $clock_margin [get_clocks clk]
 
+# ---------------------------------------------------------------- port clock
+# The neighbouring flops of an SoC are clocked from the same tree as the
+# block, so the ports are timed against a virtual clock that carries the
+# insertion delay of the block's own tree (about 1.3 ns at the slow corner in
+# the release layout). As source latency it survives clock propagation. The
+# same figure is the ideal latency of clk before the tree exists, so that the
+# input paths keep their budget in synthesis and placement.
+set tree_latency   1.30
+
+create_clock -name port_clk -period $clock_period
+set_clock_uncertainty $clock_margin [get_clocks port_clk]
+set_clock_latency -source $tree_latency [get_clocks port_clk]
+set_clock_latency $tree_latency [get_clocks clk]
+
 # ---------------------------------------------------------------- port budgets
 # Maximum delays leave the block most of C0 for decode, arbitration and the
 # SRAM setup, and most of C2 for the response select. Minimum delays are the
@@ -59,23 +73,23 @@ set axi_outputs [get_ports {
 set reset_inputs [get_ports rst_ni]
 
 # ---------------------------------------------------------------- port delays
-set_input_delay  -max $hart_input_max   -clock clk $hart_inputs
-set_input_delay  -min $hart_input_min   -clock clk $hart_inputs
-set_output_delay -max $hart_output_max  -clock clk $hart_outputs
-set_output_delay -min $hart_output_min  -clock clk $hart_outputs
+set_input_delay  -max $hart_input_max   -clock port_clk $hart_inputs
+set_input_delay  -min $hart_input_min   -clock port_clk $hart_inputs
+set_output_delay -max $hart_output_max  -clock port_clk $hart_outputs
+set_output_delay -min $hart_output_min  -clock port_clk $hart_outputs
 
-set_input_delay  -max $csr_input_max    -clock clk $csr_inputs
-set_input_delay  -min $csr_input_min    -clock clk $csr_inputs
-set_output_delay -max $csr_output_max   -clock clk $csr_outputs
-set_output_delay -min $csr_output_min   -clock clk $csr_outputs
+set_input_delay  -max $csr_input_max    -clock port_clk $csr_inputs
+set_input_delay  -min $csr_input_min    -clock port_clk $csr_inputs
+set_output_delay -max $csr_output_max   -clock port_clk $csr_outputs
+set_output_delay -min $csr_output_min   -clock port_clk $csr_outputs
 
-set_input_delay  -max $axi_input_max    -clock clk $axi_inputs
-set_input_delay  -min $axi_input_min    -clock clk $axi_inputs
-set_output_delay -max $axi_output_max   -clock clk $axi_outputs
-set_output_delay -min $axi_output_min   -clock clk $axi_outputs
+set_input_delay  -max $axi_input_max    -clock port_clk $axi_inputs
+set_input_delay  -min $axi_input_min    -clock port_clk $axi_inputs
+set_output_delay -max $axi_output_max   -clock port_clk $axi_outputs
+set_output_delay -min $axi_output_min   -clock port_clk $axi_outputs
 
-set_input_delay  -max $reset_input_max  -clock clk $reset_inputs
-set_input_delay  -min $reset_input_min  -clock clk $reset_inputs
+set_input_delay  -max $reset_input_max  -clock port_clk $reset_inputs
+set_input_delay  -min $reset_input_min  -clock port_clk $reset_inputs
 
 set data_inputs [all_inputs -no_clocks]
 
