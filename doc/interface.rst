@@ -734,14 +734,14 @@ not apply while an initialization runs (section 10.8).
 The committed plain store that follows the oldest write of a hart (the
 second) can be written in the same cycle as the last word of the oldest
 write, when the oldest write is a plain store too. A word of the second is
-written in that cycle when all of these hold:
+written in a cycle exactly when all of these hold:
 
-* the last word of the oldest write still to be granted is granted in the
+* the oldest write has one word left, and that word is granted in the
   cycle, at another bank;
 * no other agent requests the bank of the word, and no load, oldest write
   or fill of the own hart requests it;
 * the word is whole, or its fill was granted two or more cycles earlier;
-* the word is not held by a guard (section 5.4);
+* neither the word nor the oldest write is held by a guard (section 5.4);
 * no initialization runs.
 
 Both writes are in the TCM at the end of that cycle, so no agent can see
@@ -765,14 +765,18 @@ never a candidate and never fills. A candidate requests the fill grant of a
 32-bit word in which it writes one to three bytes, at the bank of that
 word, in a cycle in which all of these hold:
 
-* the oldest operation of the hart is offered (a plain store held by a
-  guard counts as offered, an LR, SC or AMO that waits for its slot or is
-  held does not);
 * neither a load of the hart nor the oldest operation of the hart requests
   that bank, and no older candidate requests a fill there;
 * the word has no fill yet and holds one of the two fill registers of its
   hart at that bank;
+* no older operation of the hart in the window of candidates writes the
+  same 32-bit word with a fill still needed, because the candidate usually
+  merges into that operation at its commit and then shares its fill;
 * no initialization runs.
+
+Neither the commit of the candidate nor the offer of the oldest operation
+is needed, so a fill can be granted from the cycle after the BK stage of its
+store.
 
 Each hart has two fill registers at every bank. They belong to the two
 oldest operations of the hart, the oldest one included, with an unwritten
