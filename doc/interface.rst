@@ -731,9 +731,13 @@ comes first and adds up to 6 or 13 cycles of its own, and an older LR, SC or
 AMO adds the time to its grant (section 4.7). The bounds of this section do
 not apply while an initialization runs (section 10.8).
 
-The committed plain store that follows the oldest write of a hart (the
-second) can be written in the same cycle as the last word of the oldest
-write, when the oldest write is a plain store too. A word of the second is
+The store that directly follows the oldest write of a hart in its store
+buffer (the second) can be written in the same cycle as the last word of the oldest
+write, when both are committed plain stores. A store that was merged into
+an earlier store at its commit (section 5.1) leaves its place in the buffer
+empty until the oldest write completes, so no second is written while such
+a place directly follows the oldest write. The two parts of a store that
+crosses a 64-bit boundary are two writes in this sense. A word of the second is
 written in a cycle exactly when all of these hold:
 
 * the oldest write has one word left, and that word is granted in the
@@ -756,12 +760,16 @@ an earlier one (section 5.1), an LR, an SC and an AMO are never written as a
 second, and no second is written with an LR, SC or AMO.
 
 Fill grants of partial words are made ahead of the write (fill-ahead). The
-candidates are up to four stores of the hart that follow its oldest
-unwritten store, LR, SC or AMO (section 4.2), in program order, committed or
-not. A store becomes a candidate in the cycle after its BK stage, once both
-of its words have passed the PMP and TCM-window checks, and stops being one
-when it is squashed or merged into an earlier store. A store that faults is
-never a candidate and never fills. A candidate requests the fill grant of a
+candidates are the stores in the four store-buffer entries that follow the
+entry of the oldest unwritten store, LR, SC or AMO of the hart (section 4.2),
+in program order, committed or not, up to the first entry that holds
+anything else. A store that crosses a 64-bit boundary takes two entries,
+and an entry left empty by a merge keeps its place until the oldest write
+completes. A store becomes a candidate in C2, the second cycle after the
+cycle C0 in which its request is accepted, once both of its words have
+passed the PMP and TCM-window checks, and stops being one when it is
+squashed or merged into an earlier store. A store that faults is never a
+candidate and never fills. A candidate requests the fill grant of a
 32-bit word in which it writes one to three bytes, at the bank of that
 word, in a cycle in which all of these hold:
 
@@ -775,8 +783,7 @@ word, in a cycle in which all of these hold:
 * no initialization runs.
 
 Neither the commit of the candidate nor the offer of the oldest operation
-is needed, so a fill can be granted from the cycle after the BK stage of its
-store.
+is needed, so a fill can be granted from C2 of its store.
 
 Each hart has two fill registers at every bank. They belong to the two
 oldest operations of the hart, the oldest one included, with an unwritten
