@@ -1640,6 +1640,8 @@ only the codeword select and the macro enables.
                                                      write, which is a head-source write
    bank_hold    out    1                             A second entry is offered at the bank, so no
                                                      scrub read and no write-back in t
+   bank_frel    out    CRW_NUM_FREGS                 The holder of each fill register gives it up
+                                                     in t
    bank_rdata   in     CRW_XLEN                      Output register (t + 2), corrected
    bank_rue     in     1                             Output register holds an uncorrectable word
    bank_fill_ue in     CRW_NUM_FREGS                 Each fill register holds a UE (registered)
@@ -1647,8 +1649,16 @@ only the codeword select and the macro enables.
 
 A FILL into a register is followed by its MERGE or AMO at the earliest in
 t + 2. The crossbar keeps a fill register busy from the FILL grant to the
-MERGE or AMO grant, or until its owner gives it up (section 5.6). A failed
-SC raises no ``bank_req``.
+MERGE or AMO grant, or until its owner gives it up (section 5.6). A holder
+that gives up a register with a FILL granted, because an older operation
+takes it, because it is squashed or because a merge makes it needless,
+raises ``bank_frel`` for that register in the cycle it gives it up. The
+bank then clears the register at the end of that cycle, and drops the load
+of a FILL granted into it in the cycle before. No FILL into a register is
+granted in the cycle of its release, so a FILL is granted only into a
+register that is free and has no load pending, and a MERGE or AMO only
+names a register that its own operation filled. A failed SC raises no
+``bank_req``.
 
 11.2 AMO ALU
 ------------
