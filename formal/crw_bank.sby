@@ -6,12 +6,14 @@
 # row and reads a free value from every other row, so the proof holds for
 # every row of the shipped bank and for any contents of the others. All
 # five fill registers and all five write sources are free, within the rules
-# of the crossbar. The prove task is a complete proof by k-induction. The
+# of the crossbar, and any register may be released in any cycle in which
+# it is not filled. The prove task is a complete proof by k-induction. The
 # reach task shows that the assumptions let a watched fill register see a
 # poisoning merge, an AMO over a UE, a write-back, a write in its loading
 # cycle, a two-bit injection, an initialization write and a merge of a
-# second source with both registers of its hart at the watched row, and a
-# write-back held back by an offered second entry.
+# second source with both registers of its hart at the watched row, a
+# write-back held back by an offered second entry, a load dropped by a
+# release and a merge over a register filled again after a release.
 
 [tasks]
 prove

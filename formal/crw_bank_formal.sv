@@ -58,6 +58,7 @@ module crw_bank_formal (
     input logic [77:0]  inj_flip,
     input logic [1:0]   inj_double,
     input logic         hold,
+    input logic [4:0]   frel,
     input logic        scrub_req,
     input logic [11:0] scrub_row,
     input logic        init_valid,
@@ -101,6 +102,7 @@ module crw_bank_formal (
       .inj_flip    (inj_flip),
       .inj_double  (inj_double),
       .hold        (hold),
+      .frel        (frel),
       .rdata       (rdata),
       .rue         (rue),
       .fill_ue     (fill_ue),
@@ -222,6 +224,8 @@ module crw_bank_formal (
   wire is_amo   = req && op == OP_AMO;
 
   // ---------------------------------------------------------------- fills outstanding per register
+  // A register is pending from its FILL grant up to the MERGE or AMO grant
+  // that frees it or up to its release.
   logic [4:0]  pending_q;
   logic [1:0]  pending_age_q [0:4];
   logic [11:0] pending_row_q [0:4];
@@ -234,7 +238,7 @@ module crw_bank_formal (
         pending_q[f]     <= 1'b1;
         pending_age_q[f] <= 2'd1;
         pending_row_q[f] <= row;
-      end else if ((is_merge || is_amo) && freg == 3'(f)) begin
+      end else if (frel[f] || ((is_merge || is_amo) && freg == 3'(f))) begin
         pending_q[f] <= 1'b0;
       end else if (pending_age_q[f] != 2'd2) begin
         pending_age_q[f] <= pending_age_q[f] + 2'd1;
@@ -283,10 +287,13 @@ module crw_bank_formal (
         assume (src_freg == freg);
       end
 
-      // a write grant follows its own fill by two cycles or more, at its row.
-      // A fill may take a register that is still held, because the crossbar
-      // takes registers back from younger and squashed entries.
+      // a fill goes into a register that is neither pending nor released in
+      // the same cycle, and a write grant follows its own fill by two cycles
+      // or more, at its row. Releases are free otherwise.
       for (int f = 0; f < 5; f++) begin
+        if (is_fill && freg == 3'(f)) begin
+          assume (!pending_q[f] && !frel[f]);
+        end
         if ((is_merge || is_amo) && freg == 3'(f)) begin
           assume (pending_q[f] && pending_age_q[f] == 2'd2 && pending_row_q[f] == row);
         end
@@ -358,6 +365,11 @@ module crw_bank_formal (
       if (dut.wb_valid_q && dut.wb_row_q == watch_row) begin
         a_wb_clean: assert (watch_ce && !watch_ue);
         a_wb_data:  assert (dut.wb_data_q == watch_data);
+      end
+
+      // ---------------------------------------------------------------- a fill finds its register empty with no load pending
+      if (is_fill) begin
+        a_fill_free: assert (!dut.fill_valid_q[freg] && !(dut.fill_q && dut.fill_freg_q == freg));
       end
 
       // ---------------------------------------------------------------- the register of a write grant holds its row
@@ -480,6 +492,9 @@ module crw_bank_formal (
           h_fill_held:   assert (dut.fill_valid_q[l] &&
                                  dut.fill_row_q[l*12+:12] == pending_row_q[l]);
         end
+        if (!pending_q[l]) begin
+          h_fill_empty:  assert (!dut.fill_valid_q[l] && !(dut.fill_q && dut.fill_freg_q == 3'(l)));
+        end
       end
     end
   end
@@ -487,6 +502,26 @@ module crw_bank_formal (
   // ==========================================================================
   // Reach
   // ==========================================================================
+
+  // registers released while loaded, and refilled after such a release
+  logic [4:0] freed_q;
+  logic [4:0] refilled_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      freed_q    <= '0;
+      refilled_q <= '0;
+    end else begin
+      freed_q <= frel & dut.fill_valid_q;
+      for (int f = 0; f < 5; f++) begin
+        if (is_fill && freg == 3'(f)) begin
+          refilled_q[f] <= freed_q[f];
+        end else if (frel[f] || ((is_merge || is_amo) && freg == 3'(f))) begin
+          refilled_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (rst_ni) begin
@@ -505,6 +540,9 @@ module crw_bank_formal (
                             dut.fill_row_q[35:24] == watch_row && dut.fill_row_q[47:36] == watch_row &&
                             watch_write && is_merge && wsel[3]);
       c_hold_wb:     cover (dut.wb_valid_q && dut.wb_row_q == watch_row && hold && !req && !init_valid);
+      c_drop_load:   cover (dut.fill_q && dut.read_row_q == watch_row && frel[dut.fill_freg_q] &&
+                            watch_write && is_write);
+      c_refill:      cover (is_merge && row == watch_row && refilled_q[freg] && !watch_ue);
     end
   end
 

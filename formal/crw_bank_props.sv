@@ -18,6 +18,7 @@ module crw_bank_props (
     input logic         inj,
     input logic [77:0]  inj_flip,
     input logic         hold,
+    input logic [4:0]   frel,
     input logic [31:0]  rdata,
     input logic         rue,
     input logic [4:0]   fill_ue,
@@ -118,7 +119,7 @@ module crw_bank_props (
       fill_read_q <= is_fill;
       any_read_q  <= is_read || is_fill || scrub_ack;
       for (int l = 0; l < 5; l++) begin
-        if ((is_merge || is_amo) && freg == 3'(l)) begin
+        if (frel[l] || ((is_merge || is_amo) && freg == 3'(l))) begin
           copy_valid_q[l] <= 1'b0;
         end else if (fill_read_q && fill_freg_q == 3'(l)) begin
           copy_valid_q[l] <= 1'b1;
@@ -266,8 +267,11 @@ module crw_bank_props (
   p_wb_clean:     assert property (wb_valid_q |-> wb_copy_ce && !wb_copy_ue);
   p_wb_data:      assert property (wb_valid_q |-> wb_data_q == wb_copy_data);
 
-  // ---------------------------------------------------------------- the fill of a write grant
-  // A MERGE or AMO holds its own row in its register.
+  // ---------------------------------------------------------------- fill and write grants
+  // A FILL finds its register empty with no load pending, and a MERGE or AMO
+  // holds its own row in its register.
+  p_fill_free:    assert property (is_fill |-> freg <= 3'd4 && !fill_valid_q[freg] &&
+                                               !(fill_read_q && fill_freg_q == freg));
   p_write_filled: assert property (is_merge || is_amo
                                    |-> freg <= 3'd4 && fill_valid_q[freg] && fill_row_q[freg*12+:12] == row);
 
@@ -346,6 +350,7 @@ bind crw_bank crw_bank_props u_bank_props (
     .inj         (inj),
     .inj_flip    (inj_flip),
     .hold        (hold),
+    .frel        (frel),
     .rdata       (rdata),
     .rue         (rue),
     .fill_ue     (fill_ue),

@@ -20,6 +20,7 @@ module crw_bank (
     inj_flip,
     inj_double,
     hold,
+    frel,
     rdata,
     rue,
     fill_ue,
@@ -69,6 +70,9 @@ module crw_bank (
 
   // ---------------------------------------------------------------- idle-cycle hold
   input  wire                                        hold;
+
+  // ---------------------------------------------------------------- fill register release
+  input  wire [CRW_NUM_FREGS-1:0]                    frel;
 
   // ---------------------------------------------------------------- returns
   output wire [CRW_XLEN-1:0]                         rdata;
@@ -390,9 +394,9 @@ module crw_bank (
 
   // ---------------------------------------------------------------- fill registers
   // A fill is loaded one cycle after its read. A macro write to the same row
-  // in that cycle is newer than the read data and is taken instead. A FILL
-  // may reload a register that is still valid, because the crossbar takes a
-  // register back from a younger or squashed entry without a write grant.
+  // in that cycle is newer than the read data and is taken instead. A release
+  // clears the register and wins over the load of a FILL granted in the cycle
+  // before, whose owner has given the register up.
   reg [NF-1:0] fill_load;
   reg [NF-1:0] fill_follow;
   reg [NF-1:0] fill_free;
@@ -401,7 +405,7 @@ module crw_bank (
     for (k = 0; k < NF; k = k + 1) begin
       fill_load[k]   = fill_q & (fill_freg_q == k[FW-1:0]);
       fill_follow[k] = fill_valid_q[k] & ram_we & (ram_addr == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
-      fill_free[k]   = agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]);
+      fill_free[k]   = frel[k] | (agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]));
     end
   end
 

@@ -20,6 +20,7 @@ module crw_bank_chk (
     input logic [77:0]  inj_flip,
     input logic [1:0]   inj_double,
     input logic         hold,
+    input logic [4:0]   frel,
     input logic [31:0]  rdata,
     input logic         rue,
     input logic         scrub_req,
@@ -155,11 +156,77 @@ module crw_bank_chk (
     lane_flip = (lane < 2) ? inj_flip[lane*39+:39] : 39'd0;
   end
 
+  // ---------------------------------------------------------------- fills held by the crossbar
+  // A register is held from its FILL grant up to the MERGE or AMO grant that
+  // frees it or up to its release. Kept from the requests alone.
+  logic [4:0]  held_q;
+  logic [4:0]  held_young_q;
+  logic [4:0]  frel_q;
+  logic [1:0]  held_lane_q [0:4];
+  logic [11:0] held_row_q  [0:4];
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      held_young_q <= '0;
+      frel_q       <= '0;
+    end else begin
+      frel_q <= frel;
+      for (int k = 0; k < 5; k++) begin
+        held_young_q[k] <= granted && op == OP_FILL && freg == k;
+        if (granted && op == OP_FILL && freg == k) begin
+          held_q[k]      <= 1'b1;
+          held_lane_q[k] <= lane;
+          held_row_q[k]  <= row;
+        end else if (frel[k] || (granted && op inside {OP_MERGE, OP_AMO} && freg == k)) begin
+          held_q[k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic        reg_held;
+  logic        reg_young;
+  logic [1:0]  reg_held_lane;
+  logic [11:0] reg_held_row;
+  logic        reg_released;
+  logic        reg_was_released;
+
+  always_comb begin
+    reg_held         = (freg < 5) ? held_q[freg] : 1'b0;
+    reg_young        = (freg < 5) ? held_young_q[freg] : 1'b0;
+    reg_held_lane    = (freg < 5) ? held_lane_q[freg] : 2'd3;
+    reg_held_row     = (freg < 5) ? held_row_q[freg] : 12'd0;
+    reg_released     = (freg < 5) ? frel[freg] : 1'b0;
+    reg_was_released = (freg < 5) ? frel_q[freg] : 1'b0;
+  end
+
   // ---------------------------------------------------------------- request rules
+  // A FILL finds its register free with no load pending, and a register is
+  // never filled in the cycle of its release. A MERGE or AMO comes two or
+  // more cycles after the FILL of its own lane at its row, with no release
+  // in between or in its own cycle.
   a_no_req_in_init: assert property (!(req && init_valid));
   a_op_known:       assert property (req |-> op <= OP_AMO);
   a_lane_known:     assert property (req && op inside {OP_FILL, OP_MERGE, OP_AMO} |-> lane < 3 && freg_ok);
+  a_fill_free:      assert property (req && op == OP_FILL |-> !reg_valid && !reg_young);
+  a_fill_owned:     assert property (req && op == OP_FILL |-> !reg_held);
+  a_fill_release:   assert property (req && op == OP_FILL |-> !reg_released);
+  a_write_owned:    assert property (req && op inside {OP_MERGE, OP_AMO} |->
+                                     reg_held && !reg_young && reg_held_lane == lane && reg_held_row == row);
+  a_write_kept:     assert property (req && op inside {OP_MERGE, OP_AMO} |-> !reg_released);
   a_write_filled:   assert property (req && op inside {OP_MERGE, OP_AMO} |-> reg_valid && reg_row == row);
+
+  // ---------------------------------------------------------------- fill register state
+  // A held register is loaded by the end of the cycle after its FILL, with
+  // its row. Any other register is empty, so a release clears it and drops
+  // a load in flight.
+  for (genvar k = 0; k < 5; k++) begin : g_held
+    a_held_loaded: assert property (held_q[k] && !held_young_q[k] |->
+                                    fill_valid[k] && fill_row[k*12+:12] == held_row_q[k]);
+    a_free_empty:  assert property (!held_q[k] |-> !fill_valid[k]);
+    a_young_empty: assert property (held_young_q[k] |-> !fill_valid[k]);
+  end
 
   // ---------------------------------------------------------------- write select
   a_wsel_onehot:    assert property ($onehot0(wsel));
@@ -370,7 +437,9 @@ module crw_bank_chk (
   c_second_merge:  cover property (req && op == OP_MERGE && (wsel[1] || wsel[3]));
   c_hold_wb:       cover property (hold && !req && !init_valid && wb_valid);
   c_hold_scrub:    cover property (hold && !req && !init_valid && !wb_valid && scrub_req);
-  c_fill_taken:    cover property (req && op == OP_FILL && reg_valid);
+  c_release_held:  cover property (|(frel & fill_valid));
+  c_release_load:  cover property (|(frel & held_young_q));
+  c_refill:        cover property (req && op == OP_FILL && reg_was_released);
 
 endmodule
 
@@ -392,6 +461,7 @@ bind crw_bank crw_bank_chk u_bank_chk (
     .inj_flip    (inj_flip),
     .inj_double  (inj_double),
     .hold        (hold),
+    .frel        (frel),
     .rdata       (rdata),
     .rue         (rue),
     .scrub_req   (scrub_req),

@@ -165,6 +165,7 @@ module crw_bank_tb;
   logic [77:0]  inj_flip;
   logic [1:0]   inj_double;
   logic         hold;
+  logic [4:0]   frel;
   logic [31:0]  rdata;
   logic         rue;
   logic [4:0]   fill_ue;
@@ -197,6 +198,7 @@ module crw_bank_tb;
       .inj_flip    (inj_flip),
       .inj_double  (inj_double),
       .hold        (hold),
+      .frel        (frel),
       .rdata       (rdata),
       .rue         (rue),
       .fill_ue     (fill_ue),
@@ -229,6 +231,7 @@ module crw_bank_tb;
     logic [77:0] inj_flip;
     logic [1:0]  inj_double;
     logic        hold;
+    logic [4:0]  frel;
     logic        scrub_req;
     logic [11:0] scrub_row;
     logic        init_valid;
@@ -355,12 +358,16 @@ module crw_bank_tb;
   int          stim_index;
   int          lane_fill_at[5];
   int          lane_fill_row[5];
+  int          refill_reg;
+  logic [4:0]  last_frel;
 
   function automatic void model_reset();
     for (int k = 0; k < 5; k++) begin
       m_fill_valid[k]  = 1'b0;
       lane_fill_at[k]  = -1;
     end
+    refill_reg     = -1;
+    last_frel      = '0;
     m_wb_valid     = 1'b0;
     due_next.valid = 1'b0;
     due_now.valid  = 1'b0;
@@ -403,9 +410,12 @@ module crw_bank_tb;
     end
     last_rdata = rdata;
     last_rue   = rue;
-    for (int k = 0; k < 5; k++)
+    for (int k = 0; k < 5; k++) begin
       if (fill_ue[k] !== (m_fill_valid[k] && m_fill_ue[k]))
         fail($sformatf("fill_ue of register %0d is %b, expected %b", k, fill_ue[k], m_fill_valid[k] && m_fill_ue[k]));
+      if (dut.fill_valid_q[k] !== m_fill_valid[k])
+        fail($sformatf("fill register %0d valid is %b, expected %b", k, dut.fill_valid_q[k], m_fill_valid[k]));
+    end
     if (m_fill_valid[0] && m_fill_valid[1] || m_fill_valid[2] && m_fill_valid[3]) count("two fills held by one hart");
 
     // the macro access of this cycle
@@ -495,8 +505,15 @@ module crw_bank_tb;
     w_word = ref_decode(w_cw);
 
     // fill and write-back registers
+    if (s.req && s.op == OP_FILL && last_frel[s.freg]) count("FILL in the cycle after a release");
+    last_frel = s.frel;
     for (int k = 0; k < 5; k++) begin
-      if (s.req && (s.op == OP_MERGE || s.op == OP_AMO) && s.freg == k) begin
+      if (s.frel[k]) begin
+        if (due_next.valid && due_next.kind == OP_FILL && due_next.freg == k) count("release of a fill in flight");
+        else if (m_fill_valid[k]) count("release of a loaded fill");
+        else count("release of a free register");
+      end
+      if (s.frel[k] || (s.req && (s.op == OP_MERGE || s.op == OP_AMO) && s.freg == k)) begin
         m_fill_valid[k] = 1'b0;
       end else if (due_next.valid && due_next.kind == OP_FILL && due_next.freg == k) begin
         m_fill_valid[k] = 1'b1;
@@ -545,11 +562,22 @@ module crw_bank_tb;
   int p_inj;
   int p_flip;
   int p_scrub;
+  int p_rel;
   int row_span;
   int row_base;
 
   function automatic int pick_row();
     return (row_base + $urandom_range(row_span - 1)) % ROWS;
+  endfunction
+
+  // Releases some held registers and now and then a free one, never the
+  // register that the access of the cycle names.
+  function automatic stim_t with_releases(input stim_t s);
+    for (int k = 0; k < 5; k++) begin
+      if (s.req && s.op inside {OP_FILL, OP_MERGE, OP_AMO} && s.freg == k) continue;
+      if (lane_fill_at[k] >= 0 ? $urandom_range(99) < p_rel : $urandom_range(199) == 0) s.frel[k] = 1'b1;
+    end
+    return s;
   endfunction
 
   function automatic stim_t random_stim();
@@ -563,7 +591,17 @@ module crw_bank_tb;
       s.bd_row  = pick_row();
       s.bd_flip = flip_bits($urandom_range(1, 2));
     end
-    if ($urandom_range(99) >= p_req) return s;
+
+    // a register taken back in the last cycle is filled for its new owner
+    if (refill_reg >= 0 && lane_fill_at[refill_reg] < 0) begin
+      s           = access(OP_FILL, refill_reg, pick_row());
+      s.scrub_req = $urandom_range(99) < p_scrub;
+      s.scrub_row = pick_row();
+      refill_reg  = -1;
+      return with_releases(s);
+    end
+    refill_reg = -1;
+    if ($urandom_range(99) >= p_req) return with_releases(s);
 
     // a register whose fill is due for its write grant goes first half the time
     k = $urandom_range(4);
@@ -572,22 +610,25 @@ module crw_bank_tb;
       s.scrub_req = $urandom_range(99) < p_scrub;
       s.scrub_row = pick_row();
       if (k < 4 && !m_fill_ue[k] && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
-      return s;
+      return with_releases(s);
     end
     choice = $urandom_range(99);
     if (choice < p_write_op) begin
       s = access(OP_WRITE, k, pick_row());
       if (k < 4 && $urandom_range(99) < p_inj) s = with_inj(s, $urandom_range(2));
-    end else if (choice < p_write_op + 25 && (lane_fill_at[k] < 0 || $urandom_range(9) == 0)) begin
-      // a held register is now and then taken back and filled for another entry
-      if (lane_fill_at[k] >= 0) count("FILL into a held register");
+    end else if (choice < p_write_op + 25 && lane_fill_at[k] < 0) begin
       s = access(OP_FILL, k, pick_row());
+    end else if (choice < p_write_op + 25 && $urandom_range(3) == 0) begin
+      // a held register is taken back for another entry
+      s          = access(OP_READ, k, pick_row());
+      s.frel[k]  = 1'b1;
+      refill_reg = k;
     end else begin
       s = access(OP_READ, k, pick_row());
     end
     s.scrub_req = $urandom_range(99) < p_scrub;
     s.scrub_row = pick_row();
-    return s;
+    return with_releases(s);
   endfunction
 
   task automatic draw_knobs();
@@ -597,6 +638,7 @@ module crw_bank_tb;
     p_flip     = $urandom_range(8);
     p_scrub    = $urandom_range(2) * 40;
     p_hold     = $urandom_range(2) * 15;
+    p_rel      = $urandom_range(2) * 3;
     row_span   = $urandom_range(1) ? $urandom_range(6, 1) : ROWS;
     row_base   = $urandom_range(ROWS - 1);
   endtask
@@ -632,6 +674,7 @@ module crw_bank_tb;
     inj_flip   = s.inj_flip;
     inj_double = s.inj_double;
     hold       = s.hold;
+    frel       = s.frel;
     scrub_req  = s.scrub_req;
     scrub_row  = s.scrub_row;
     init_valid = s.init_valid;
@@ -655,6 +698,7 @@ module crw_bank_tb;
       lane_fill_row[s.freg] = s.row;
     end
     if (s.req && (s.op == OP_MERGE || s.op == OP_AMO)) lane_fill_at[s.freg] = -1;
+    for (int k = 0; k < 5; k++) if (s.frel[k]) lane_fill_at[k] = -1;
     stim_index++;
   endtask
 
@@ -885,6 +929,33 @@ module crw_bank_tb;
       plan_idle(2);
     end
 
+    // a fill released in its loading cycle, with a write to its row then,
+    // and its register filled again in the next cycle
+    begin
+      stim_t s;
+      plan.push_back(access(OP_FILL, 0, r));
+      s         = access(OP_WRITE, 4, r);
+      s.frel[0] = 1'b1;
+      plan.push_back(s);
+      plan.push_back(access(OP_FILL, 0, other));
+      plan.push_back(access(OP_WRITE, 3, other));
+      plan.push_back(access(OP_MERGE, 0, other));
+      plan.push_back(access(OP_READ, 4, other));
+
+      // a loaded fill that holds a UE released, then its row filled again
+      plan.push_back(flipped(access(OP_FILL, 3, r), r, 2));
+      plan.push_back(idle());
+      s         = idle();
+      s.frel[3] = 1'b1;
+      plan.push_back(s);
+      plan.push_back(access(OP_FILL, 3, r));
+      plan.push_back(idle());
+      plan.push_back(access(OP_AMO, 3, r));
+      plan.push_back(access(OP_READ, 0, r));
+      plan.push_back(access(OP_WRITE, 0, r));
+      plan_idle(2);
+    end
+
     // a write-back and a scrub read held back while a second entry is offered
     begin
       stim_t s;
@@ -1014,7 +1085,10 @@ module crw_bank_tb;
     need("WRITE from source 3");
     need("hold over a write-back");
     need("hold over a scrub read");
-    need("FILL into a held register");
+    need("release of a fill in flight");
+    need("release of a loaded fill");
+    need("release of a free register");
+    need("FILL in the cycle after a release");
     for (int fn = 0; fn <= 8; fn++) need($sformatf("AMO function %0d", fn));
     if (errors == 0) begin
       $display("crw_bank_tb: PASS");
