@@ -402,6 +402,7 @@ request of section 4 are listed below.
    wo_freg      CRW_NUM_WSRC x 3        Fill register that each offer merges over
    wo_func      CRW_NUM_HARTS x 4       AMO function of each head source
    hold         1                       A second entry is offered at the bank
+   frel         CRW_NUM_FREGS           The holder of each fill register gives it up
    fill_ue      CRW_NUM_FREGS           UE flag of each fill register
    ============ ======================= ===============================================
 
@@ -473,21 +474,43 @@ whoever makes it (an agent write of any source, a write-back or an
 initialization write). The data becomes the word written (after the merge
 and before any injection), and the UE flag becomes set for a poisoned write
 or an injection that flips two bits, and clear otherwise. The MERGE or AMO
-grant that names the register frees it, and reset clears it. The crossbar
-can also take a register back from a younger or a squashed entry without a
-write grant, and the FILL of the next owner then reloads the register while
-it is still valid. ``fill_ue`` shows the UE flag of every valid register.
+grant that names the register frees it, and reset clears it. ``fill_ue``
+shows the UE flag of every valid register.
 
-Every register therefore holds the value that its word has in the macro,
+A holder can also give its register up without a write grant, when an
+older entry takes the register, when the entry is squashed or when a merge
+makes its fill needless. The crossbar then raises ``frel`` for the register
+in that cycle. The release clears the register at the end of the cycle and
+wins over the load of a FILL granted in the cycle before, so a load that
+arrives after its owner has left is dropped. No FILL into a register is
+granted in the cycle of its release, and the FILL of the next owner comes
+one cycle later at the earliest. A FILL therefore always finds its register
+empty with no load pending.
+
+Every valid register holds the value that its word has in the macro,
 corrected, and a write grant merges over the word as it is at that grant. An
 AMO is atomic at its writing grant, and a write of another agent or of the
-other register's entry between the two grants is never lost. The bank
-checker and the bank proof state this as an invariant for all five
-registers: a valid register has the UE flag of the decoded macro word at its
-row and, when that flag is clear, its corrected data. They also check that
-the register of a MERGE or AMO is valid and holds the row of the grant. A
-bit error that appears in the macro between the FILL and the writing grant
-is not seen by the register, and the write replaces it.
+other register's entry between the two grants is never lost. A bit error
+that appears in the macro between the FILL and the writing grant is not
+seen by the register, and the write replaces it.
+
+The bank checker and the bank proof check the following rules for all five
+registers:
+
+* a valid register has the UE flag of the decoded macro word at its row
+  and, when that flag is clear, its corrected data;
+* a FILL is granted only into a register that is not valid, has no load
+  pending and is not released in the same cycle;
+* a MERGE or AMO names a register that is valid, holds the row of the grant
+  and was loaded by a FILL of the same lane two or more cycles before, with
+  no release since.
+
+The checker keeps the holding of each register from the grants and releases
+alone. It also checks that every register that is not held is empty and
+that no register is released in the cycle of a MERGE or AMO that names it. The
+proof environment releases any register in any cycle in which it is not
+filled, and the unit testbench releases held, loading and free registers at
+random and fills a register again in the cycle after its release.
 
 5.3 Write-back register
 -----------------------
@@ -734,7 +757,8 @@ Each bank has one ALU (``crw_amo_alu``) for each head source, for swap, add,
 and, or, xor, min, max, minu and maxu (section 5.1). It computes in every
 cycle from the fill register of the head's offer and the offered operand,
 and the bank encodes the result in parallel with the arbitration and writes
-it for an AMO grant. An AMO whose fill register holds a UE writes nothing
+it for an AMO grant. The register of an AMO was filled by its own hart and
+not released since (section 5.2), so the old value is the word at the grant. An AMO whose fill register holds a UE writes nothing
 but is still reported as a write (``wr_gnt``), so it clears the reservation
 of the other hart and ends a guard of its own hart like any write.
 
