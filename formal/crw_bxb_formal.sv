@@ -29,7 +29,7 @@ module crw_bxb_formal (
     input logic [1:0]   inj_armed,
     input logic [255:0] bank_rdata,
     input logic [7:0]   bank_rue,
-    input logic [23:0]  bank_fill_ue
+    input logic [39:0]  bank_fill_ue
 );
 
   localparam logic [1:0] KIND_STORE = 2'd0;
@@ -74,7 +74,7 @@ module crw_bxb_formal (
   logic [15:0] bank_agent;
   logic [95:0] bank_row;
   logic [7:0]  bank_inj;
-  logic [31:0] bank_wmask;
+  logic [23:0] bank_freg;
 
   crw_bxb dut (
       .clk         (clk),
@@ -121,6 +121,8 @@ module crw_bxb_formal (
       .wr_dwaddr   (),
       .wr_gnt      (),
       .wr_last     (wr_last),
+      .wr2_gnt     (),
+      .wr2_dwaddr  (),
       .init_busy   (init_busy),
       .inj_armed   (inj_armed),
       .inj_used    (inj_used),
@@ -129,9 +131,13 @@ module crw_bxb_formal (
       .bank_lane   (bank_lane),
       .bank_agent  (bank_agent),
       .bank_row    (bank_row),
-      .bank_wdata  (),
-      .bank_wmask  (bank_wmask),
-      .bank_func   (),
+      .bank_freg   (bank_freg),
+      .bank_wsel   (),
+      .bank_wo_data(),
+      .bank_wo_mask(),
+      .bank_wo_freg(),
+      .bank_wo_func(),
+      .bank_hold   (),
       .bank_inj    (bank_inj),
       .bank_rdata  (bank_rdata),
       .bank_rue    (bank_rue),
@@ -214,7 +220,8 @@ module crw_bxb_formal (
   logic [1:0]  lane_at    [0:7];
   logic [1:0]  agent_at   [0:7];
   logic [11:0] row_at     [0:7];
-  logic [2:0]  fill_ue_at [0:7];
+  logic [2:0]  freg_at    [0:7];
+  logic [4:0]  fill_ue_at [0:7];
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
@@ -222,7 +229,8 @@ module crw_bxb_formal (
       lane_at[b]    = bank_lane[b*2+:2];
       agent_at[b]   = bank_agent[b*2+:2];
       row_at[b]     = bank_row[b*12+:12];
-      fill_ue_at[b] = bank_fill_ue[b*3+:3];
+      freg_at[b]    = bank_freg[b*3+:3];
+      fill_ue_at[b] = bank_fill_ue[b*5+:5];
     end
   end
 
@@ -923,8 +931,9 @@ module crw_bxb_formal (
                                 (bank_op[b*3+:3] == OP_WRITE || bank_op[b*3+:3] == OP_MERGE ||
                                  bank_op[b*3+:3] == OP_AMO));
           a_inj_fresh:  assert (!((bank_op[b*3+:3] == OP_AMO ||
-                                   (bank_op[b*3+:3] == OP_MERGE && bank_wmask[b*4+:4] != 4'hf)) &&
-                                  fill_ue_at[b][bank_lane[b*2]]));
+                                   (bank_op[b*3+:3] == OP_MERGE &&
+                                    st_wmask[bank_lane[b*2]*8+(b%2)*4+:4] != 4'hf)) &&
+                                  fill_ue_at[b][freg_at[b]]));
         end
 
         // ---------------------------------------------------------------- agent fairness
@@ -997,7 +1006,7 @@ module crw_bxb_formal (
     always_comb begin
       if (rst_ni) begin
         a_dma_poison: assert (dma_poison[e] == (dma_gnt[e] && op_at[half_bank[4+e]] == OP_MERGE &&
-                                                fill_ue_at[half_bank[4+e]][2] &&
+                                                fill_ue_at[half_bank[4+e]][4] &&
                                                 dma_wstrb[e*4+:4] != 4'hf));
         a_dma_rue:    assert (!dma_rvalid[e] || dma_rue[e] == bank_rue[dma_bank_q[2][e]]);
       end
@@ -1016,7 +1025,7 @@ module crw_bxb_formal (
     inj_expect = '0;
     for (int i = 0; i < 4; i++) begin
       fresh[i] = st_gnt[i] && half_write[i] && !(half_sc[i] && !sc_ok[i/2]) &&
-                 !(half_fill[i] && fill_ue_at[half_bank[i]][i/2]);
+                 !(half_fill[i] && fill_ue_at[half_bank[i]][freg_at[half_bank[i]]]);
     end
     for (int h = 0; h < 2; h++) begin
       used_expect[h] = inj_armed[h] && (fresh[h*2] || fresh[h*2+1]);

@@ -44,10 +44,10 @@ module crw_bxb_props (
     input logic [15:0] bank_lane,
     input logic [15:0] bank_agent,
     input logic [95:0] bank_row,
-    input logic [31:0] bank_wmask,
+    input logic [23:0] bank_freg,
     input logic [7:0]  bank_inj,
     input logic [7:0]  bank_rue,
-    input logic [23:0] bank_fill_ue,
+    input logic [39:0] bank_fill_ue,
     input logic [5:0]  fill_done_q,
     input logic [5:0]  fill_ripe_q,
     input logic [7:0]  pf_done_q
@@ -151,7 +151,8 @@ module crw_bxb_props (
   logic [1:0]  agent_at   [0:7];
   logic [11:0] row_at     [0:7];
   logic [3:0]  wmask_at   [0:7];
-  logic [2:0]  fill_ue_at [0:7];
+  logic [2:0]  freg_at    [0:7];
+  logic [4:0]  fill_ue_at [0:7];
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
@@ -159,8 +160,9 @@ module crw_bxb_props (
       lane_at[b]    = bank_lane[b*2+:2];
       agent_at[b]   = bank_agent[b*2+:2];
       row_at[b]     = bank_row[b*12+:12];
-      wmask_at[b]   = bank_wmask[b*4+:4];
-      fill_ue_at[b] = bank_fill_ue[b*3+:3];
+      wmask_at[b]   = lane_at[b] <= 2'd1 ? st_wmask[lane_at[b][0]*8+(b%2)*4+:4] : dma_wstrb[(b%2)*4+:4];
+      freg_at[b]    = bank_freg[b*3+:3];
+      fill_ue_at[b] = bank_fill_ue[b*5+:5];
     end
   end
 
@@ -479,7 +481,7 @@ module crw_bxb_props (
     inj_expect = '0;
     for (int i = 0; i < 4; i++) begin
       fresh[i] = st_gnt[i] && half_write[i] && !(half_sc[i] && !sc_ok[i/2]) &&
-                 !(half_fill[i] && fill_ue_at[half_bank[i]][i/2]);
+                 !(half_fill[i] && fill_ue_at[half_bank[i]][freg_at[half_bank[i]]]);
     end
     for (int h = 0; h < 2; h++) begin
       used_expect[h] = inj_armed[h] && (fresh[h*2] || fresh[h*2+1]);
@@ -567,7 +569,7 @@ module crw_bxb_props (
                                                      op_at[b] == OP_AMO));
     p_inj_fresh:   assert property (bank_inj[b] |-> !((op_at[b] == OP_AMO ||
                                                        (op_at[b] == OP_MERGE && wmask_at[b] != 4'hf)) &&
-                                                      fill_ue_at[b][lane_at[b][0]]));
+                                                      fill_ue_at[b][freg_at[b]]));
     p_fair_hart0:  assert property (agent_count_q[b][0] <= 2'd2);
     p_fair_hart1:  assert property (agent_count_q[b][1] <= 2'd2);
     p_fair_dma:    assert property (agent_count_q[b][2] <= 2'd2);
@@ -609,7 +611,7 @@ module crw_bxb_props (
   for (genvar e = 0; e < 2; e++) begin : g_dma
     p_dma_poison:  assert property (dma_poison[e] == (dma_gnt[e] &&
                                                       op_at[half_bank[4+e]] == OP_MERGE &&
-                                                      fill_ue_at[half_bank[4+e]][2] &&
+                                                      fill_ue_at[half_bank[4+e]][4] &&
                                                       dma_wstrb[e*4+:4] != 4'hf));
     p_dma_rue:     assert property (##2 dma_rvalid[e] |-> dma_rue[e] == bank_rue[$past(dma_bank_now[e], 2)]);
   end
@@ -677,7 +679,7 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .bank_lane   (bank_lane),
     .bank_agent  (bank_agent),
     .bank_row    (bank_row),
-    .bank_wmask  (bank_wmask),
+    .bank_freg   (bank_freg),
     .bank_inj    (bank_inj),
     .bank_rue    (bank_rue),
     .bank_fill_ue(bank_fill_ue),
