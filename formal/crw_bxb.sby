@@ -3,15 +3,23 @@
 # ============================================================================
 #
 # Every prove task is a complete proof. The grants task holds the grant,
-# fill, ownership, phase-shift, field, return and injection properties and
-# proves them by k-induction with the helper invariants of the harness. The
-# fair, bound and turn tasks prove the waiting bounds by PDR, each on its own
-# properties alone, because PDR does not finish on the whole set. The reach
-# task shows that the assumptions let a partial store merge with an
+# fill, second-write, field, return and injection properties and proves them
+# by k-induction. The fair, bound and turn tasks prove the waiting bounds by
+# PDR, each on its own properties alone.
+#
+# The store buffer keeps the fill phases and registers of the hart lanes, and
+# the lane task of its proofs shows the lane rules assumed here. A candidate
+# fill is an ordinary request of its hart in the round robin. The second entry
+# is left free apart from two properties, which are all the bounds need of
+# it: it is written only at a bank with no other request, in the cycle in
+# which its head leaves, and a bank makes at most one macro access per cycle.
+#
+# The reach task shows that the assumptions let a partial store merge with an
 # injection, an AMO past its fill be held, a DMA half be written poisoned, a
 # load and a drain half wait their longest, an LR answer with a UE on both
-# harts, a second candidate take a fill, and a head write over a fill taken
-# while it was a candidate.
+# harts, the fourth candidate take a fill, a candidate fill the second
+# register while the head holds the first, a second be written as a MERGE
+# with its head, and the seconds of both harts meet at one bank.
 
 [tasks]
 grants

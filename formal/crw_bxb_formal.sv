@@ -14,9 +14,18 @@ module crw_bxb_formal (
     input logic [3:0]   st_kind,
     input logic [7:0]   st_func,
     input logic [1:0]   st_full,
-    input logic [7:0]   pf_valid,
-    input logic [55:0]  pf_dwaddr,
-    input logic [31:0]  pf_wmask,
+    input logic [3:0]   st_fill,
+    input logic [3:0]   st_ripe,
+    input logic [3:0]   st_freg,
+    input logic [3:0]   nx_valid,
+    input logic [27:0]  nx_dwaddr,
+    input logic [127:0] nx_wdata,
+    input logic [15:0]  nx_wmask,
+    input logic [3:0]   nx_fill,
+    input logic [3:0]   nx_freg,
+    input logic [15:0]  pf_valid,
+    input logic [111:0] pf_dwaddr,
+    input logic [15:0]  pf_freg,
     input logic [1:0]   dma_valid,
     input logic         dma_we,
     input logic [13:0]  dma_dwaddr,
@@ -44,6 +53,7 @@ module crw_bxb_formal (
   localparam logic [2:0] OP_AMO   = 3'd4;
 
   localparam logic [1:0] AGENT_DMA = 2'd2;
+  localparam logic [2:0] FREG_DMA  = 3'd4;
 
   // ---------------------------------------------------------------- reset
   // Reset is asserted in the first cycle only.
@@ -56,6 +66,9 @@ module crw_bxb_formal (
   logic [3:0]  ld_rvalid;
   logic [3:0]  ld_rue;
   logic [3:0]  st_gnt;
+  logic [3:0]  st_fgnt;
+  logic [3:0]  nx_gnt;
+  logic [15:0] pf_gnt;
   logic [1:0]  st_held;
   logic [1:0]  st_rvalid;
   logic [1:0]  st_rue;
@@ -67,14 +80,17 @@ module crw_bxb_formal (
   logic [1:0]  lr_ue;
   logic [2:0]  wr_valid;
   logic [2:0]  wr_last;
+  logic [1:0]  wr2_gnt;
   logic [1:0]  inj_used;
   logic [7:0]  bank_req;
   logic [23:0] bank_op;
   logic [15:0] bank_lane;
   logic [15:0] bank_agent;
   logic [95:0] bank_row;
-  logic [7:0]  bank_inj;
   logic [23:0] bank_freg;
+  logic [39:0] bank_wsel;
+  logic [7:0]  bank_inj;
+  logic [7:0]  bank_hold;
 
   crw_bxb dut (
       .clk         (clk),
@@ -93,10 +109,22 @@ module crw_bxb_formal (
       .st_kind     (st_kind),
       .st_func     (st_func),
       .st_full     (st_full),
+      .st_fill     (st_fill),
+      .st_ripe     (st_ripe),
+      .st_freg     (st_freg),
+      .nx_valid    (nx_valid),
+      .nx_dwaddr   (nx_dwaddr),
+      .nx_wdata    (nx_wdata),
+      .nx_wmask    (nx_wmask),
+      .nx_fill     (nx_fill),
+      .nx_freg     (nx_freg),
       .pf_valid    (pf_valid),
       .pf_dwaddr   (pf_dwaddr),
-      .pf_wmask    (pf_wmask),
+      .pf_freg     (pf_freg),
       .st_gnt      (st_gnt),
+      .st_fgnt     (st_fgnt),
+      .nx_gnt      (nx_gnt),
+      .pf_gnt      (pf_gnt),
       .st_held     (st_held),
       .st_rvalid   (st_rvalid),
       .st_rdata    (),
@@ -121,7 +149,7 @@ module crw_bxb_formal (
       .wr_dwaddr   (),
       .wr_gnt      (),
       .wr_last     (wr_last),
-      .wr2_gnt     (),
+      .wr2_gnt     (wr2_gnt),
       .wr2_dwaddr  (),
       .init_busy   (init_busy),
       .inj_armed   (inj_armed),
@@ -132,13 +160,13 @@ module crw_bxb_formal (
       .bank_agent  (bank_agent),
       .bank_row    (bank_row),
       .bank_freg   (bank_freg),
-      .bank_wsel   (),
+      .bank_wsel   (bank_wsel),
       .bank_wo_data(),
       .bank_wo_mask(),
       .bank_wo_freg(),
       .bank_wo_func(),
-      .bank_hold   (),
       .bank_inj    (bank_inj),
+      .bank_hold   (bank_hold),
       .bank_rdata  (bank_rdata),
       .bank_rue    (bank_rue),
       .bank_fill_ue(bank_fill_ue)
@@ -149,7 +177,9 @@ module crw_bxb_formal (
   // ==========================================================================
 
   // Half i is word i%2 of lane i/2: lanes 0 and 1 the store lanes of the
-  // harts, lane 2 the DMA port. Its bank is {pair, i%2}.
+  // harts, lane 2 the DMA port. Its bank is {pair, i%2}. The store buffer
+  // keeps the fill phase and register of a hart half, the crossbar that of a
+  // DMA half.
   logic [1:0] held;
   logic       dma_held;
 
@@ -162,9 +192,13 @@ module crw_bxb_formal (
   logic [7:0]  half_sc;
   logic [7:0]  half_fill;
   logic [7:0]  half_gnt;
+  logic [7:0]  fill_of;
+  logic [7:0]  ripe_of;
   logic [2:0]  half_bank [0:7];
   logic [11:0] half_row  [0:7];
-  logic [2:0]  half_op   [0:7];
+  logic [2:0]  half_freg [0:7];
+  logic [7:0]  dphase_q;
+  logic [7:0]  dripe_q;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -183,8 +217,11 @@ module crw_bxb_formal (
         half_amo[i]   = 1'b0;
         half_sc[i]    = 1'b0;
         half_gnt[i]   = 1'b0;
+        fill_of[i]    = 1'b0;
+        ripe_of[i]    = 1'b0;
         half_bank[i]  = 3'd0;
         half_row[i]   = 12'd0;
+        half_freg[i]  = 3'd0;
         mask          = 4'h0;
       end else if (i < 4) begin
         half_valid[i] = st_valid[i];
@@ -193,8 +230,11 @@ module crw_bxb_formal (
         half_amo[i]   = st_kind[(i/2)*2+:2] == KIND_AMO;
         half_sc[i]    = st_kind[(i/2)*2+:2] == KIND_SC;
         half_gnt[i]   = st_gnt[i];
+        fill_of[i]    = st_fill[i];
+        ripe_of[i]    = st_ripe[i];
         half_bank[i]  = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
         half_row[i]   = st_dwaddr[(i/2)*14+2+:12];
+        half_freg[i]  = {2'(i / 2), st_freg[i]};
         mask          = st_wmask[(i/2)*8+(i%2)*4+:4];
       end else begin
         half_valid[i] = dma_valid[i%2];
@@ -203,15 +243,15 @@ module crw_bxb_formal (
         half_amo[i]   = 1'b0;
         half_sc[i]    = 1'b0;
         half_gnt[i]   = dma_gnt[i%2];
+        fill_of[i]    = dphase_q[i];
+        ripe_of[i]    = dripe_q[i];
         half_bank[i]  = {dma_dwaddr[1:0], 1'(i % 2)};
         half_row[i]   = dma_dwaddr[13:2];
+        half_freg[i]  = FREG_DMA;
         mask          = dma_wstrb[(i%2)*4+:4];
       end
       // the operation of the writing grant, from the kind and the bytes
       half_fill[i] = half_write[i] && (half_amo[i] || (!half_sc[i] && mask != 4'hf));
-      half_op[i]   = !half_write[i] ? OP_READ :
-                     half_amo[i]    ? OP_AMO  :
-                     half_fill[i]   ? OP_MERGE : OP_WRITE;
     end
   end
 
@@ -221,6 +261,7 @@ module crw_bxb_formal (
   logic [1:0]  agent_at   [0:7];
   logic [11:0] row_at     [0:7];
   logic [2:0]  freg_at    [0:7];
+  logic [4:0]  wsel_at    [0:7];
   logic [4:0]  fill_ue_at [0:7];
 
   always_comb begin
@@ -230,46 +271,18 @@ module crw_bxb_formal (
       agent_at[b]   = bank_agent[b*2+:2];
       row_at[b]     = bank_row[b*12+:12];
       freg_at[b]    = bank_freg[b*3+:3];
+      wsel_at[b]    = bank_wsel[b*5+:5];
       fill_ue_at[b] = bank_fill_ue[b*5+:5];
     end
   end
 
-  // ---------------------------------------------------------------- fill-ahead candidates
-  // Candidate half j = (hart*2 + c)*2 + e is word e of the entry c + 1 places
-  // behind the head of the hart.
-  logic [7:0]  cand_partial;
-  logic [2:0]  cand_bank [0:7];
-  logic [11:0] cand_row  [0:7];
-  logic [1:0]  cand_any;
-
-  always_comb begin
-    for (int j = 0; j < 8; j++) begin
-      cand_bank[j]    = {pf_dwaddr[(j/2)*14+:2], 1'(j % 2)};
-      cand_row[j]     = pf_dwaddr[(j/2)*14+2+:12];
-      cand_partial[j] = pf_wmask[(j/2)*8+(j%2)*4+:4] != 4'hf;
-    end
-    for (int h = 0; h < 2; h++) begin
-      cand_any[h] = |pf_valid[h*4+:4];
-    end
-  end
-
-  // ---------------------------------------------------------------- phases
-  // A half is in its write phase from the cycle after its fill grant, and
-  // ripe from the cycle after that, up to its writing grant. A candidate
-  // keeps only its fill, and hands it on when the head leaves.
-  logic [7:0]  phase_q;
-  logic [7:0]  ripe_q;
-  logic [11:0] fill_row_q  [0:7];
-  logic [1:0]  fill_pair_q [0:7];
-  logic [7:0]  cphase_q;
-  logic [11:0] crow_q      [0:7];
-  logic [1:0]  cpair_q     [0:7];
-  logic [7:0]  half_offer;
-  logic [1:0]  leave;
+  // ---------------------------------------------------------------- offers of the writing halves
+  logic [7:0] half_offer;
+  logic [1:0] leave;
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      half_offer[i] = half_valid[i] && !half_held[i] && (!phase_q[i] || ripe_q[i]);
+      half_offer[i] = half_valid[i] && !half_held[i] && (!fill_of[i] || ripe_of[i]);
     end
     // the head leaves when its remaining halves are all granted
     for (int h = 0; h < 2; h++) begin
@@ -277,34 +290,29 @@ module crw_bxb_formal (
     end
   end
 
-  // ---------------------------------------------------------------- holders of the fill registers
-  // The lane's register at a bank is held by an entry that took its fill
-  // there and has not written yet.
-  logic [1:0] holders [0:2][0:7];
+  // ---------------------------------------------------------------- fill-ahead candidates
+  // Candidate half j = (hart*4 + c)*2 + e is word e of the entry c + 1 places
+  // behind the head. The store buffer shows only halves that own a fill
+  // register at their bank and still need their fill.
+  logic [2:0]  cand_bank [0:15];
+  logic [11:0] cand_row  [0:15];
 
   always_comb begin
-    for (int l = 0; l < 3; l++) begin
-      for (int b = 0; b < 8; b++) begin
-        holders[l][b] = 2'(phase_q[l*2+b%2] && fill_pair_q[l*2+b%2] == 2'(b / 2));
-        if (l < 2) begin
-          for (int c = 0; c < 2; c++) begin
-            holders[l][b] = holders[l][b] +
-                            2'(cphase_q[(l*2+c)*2+b%2] && cpair_q[(l*2+c)*2+b%2] == 2'(b / 2));
-          end
-        end
-      end
+    for (int j = 0; j < 16; j++) begin
+      cand_bank[j] = {pf_dwaddr[(j/2)*14+:2], 1'(j % 2)};
+      cand_row[j]  = pf_dwaddr[(j/2)*14+2+:12];
     end
   end
 
   // ---------------------------------------------------------------- fill grants seen at the banks
-  // A fill of a lane at a bank goes to the head half offered there, else to
-  // the first candidate with a partial half there that has no fill yet.
-  logic [7:0] fill_at;
-  logic [7:0] half_fill_gnt;
-  logic [7:0] cand_fill_gnt;
-  logic [7:0] fill_owned;
-  logic [7:0] cand_fill_at;
-  logic [2:0] cand_of [0:7];
+  // A fill of a lane at a bank goes to the head or DMA half offered there,
+  // else to the oldest candidate of the hart there.
+  logic [7:0]  fill_at;
+  logic [7:0]  half_fill_gnt;
+  logic [15:0] cand_fill_gnt;
+  logic [7:0]  fill_owned;
+  logic [7:0]  cand_fill_at;
+  logic [3:0]  cand_of [0:7];
 
   always_comb begin
     half_fill_gnt = '0;
@@ -317,17 +325,17 @@ module crw_bxb_formal (
       fill_at[b]      = bank_req[b] && bank_op[b*3+:3] == OP_FILL;
       fill_owned[b]   = 1'b0;
       cand_fill_at[b] = 1'b0;
-      cand_of[b]      = 3'(b % 2);
+      cand_of[b]      = 4'(b % 2);
       if (fill_at[b] && lane <= 2'd2) begin
-        if (half_offer[i] && half_fill[i] && !phase_q[i] && half_bank[i] == 3'(b)) begin
+        if (half_offer[i] && half_fill[i] && !fill_of[i] && half_bank[i] == 3'(b)) begin
           half_fill_gnt[i] = 1'b1;
           fill_owned[b]    = 1'b1;
         end else if (lane < 2'd2) begin
-          for (int c = 1; c >= 0; c--) begin
+          for (int c = 3; c >= 0; c--) begin
             int j;
-            j = (lane * 2 + c) * 2 + b % 2;
-            if (pf_valid[j] && cand_partial[j] && !cphase_q[j] && cand_bank[j] == 3'(b)) begin
-              cand_of[b]      = 3'(j);
+            j = (lane * 4 + c) * 2 + b % 2;
+            if (pf_valid[j] && cand_bank[j] == 3'(b)) begin
+              cand_of[b]      = 4'(j);
               cand_fill_at[b] = 1'b1;
             end
           end
@@ -338,53 +346,48 @@ module crw_bxb_formal (
     end
   end
 
-  // ---------------------------------------------------------------- phase updates
-  logic [7:0] cdone;
-  logic [7:0] cripe;
-
-  always_comb begin
-    cdone = (cphase_q | cand_fill_gnt) & pf_valid;
-    cripe = cphase_q & pf_valid;
-  end
+  // ---------------------------------------------------------------- DMA phase
+  // A DMA half is in its write phase from the cycle after its fill grant,
+  // and ripe from the cycle after that, up to its writing grant.
+  logic [11:0] fill_row_q  [0:7];
+  logic [1:0]  fill_pair_q [0:7];
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
-      phase_q  <= '0;
-      ripe_q   <= '0;
-      cphase_q <= '0;
+      dphase_q <= '0;
+      dripe_q  <= '0;
     end else begin
-      phase_q  <= (phase_q | half_fill_gnt) & ~half_gnt;
-      ripe_q   <= phase_q & ~half_gnt;
-      cphase_q <= cdone;
-      for (int h = 0; h < 2; h++) begin
-        if (leave[h]) begin
-          phase_q[h*2+:2]  <= cdone[h*4+:2];
-          ripe_q[h*2+:2]   <= cripe[h*4+:2];
-          cphase_q[h*4+:2] <= cdone[h*4+2+:2];
-          cphase_q[h*4+2+:2] <= 2'b00;
-        end
-      end
+      dphase_q <= ((dphase_q | half_fill_gnt) & ~half_gnt) & 8'h30;
+      dripe_q  <= (dphase_q & ~half_gnt) & 8'h30;
     end
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 4; i < 6; i++) begin
       if (half_fill_gnt[i]) begin
         fill_row_q[i]  <= half_row[i];
         fill_pair_q[i] <= half_bank[i][2:1];
       end
     end
-    for (int j = 0; j < 8; j++) begin
-      if (pf_valid[j]) begin
-        crow_q[j]  <= cand_row[j];
-        cpair_q[j] <= cand_bank[j][2:1];
-      end
-    end
+  end
+
+  // ---------------------------------------------------------------- second entries
+  // A second half is offered at its bank when no agent requests there, and
+  // it is written there only with the last half of its head.
+  logic [2:0] nx_bank   [0:3];
+  logic [7:0] nx_at;
+  logic [1:0] nx_granted [0:7];
+  logic [1:0] nx_held;
+
+  always_comb begin
     for (int h = 0; h < 2; h++) begin
-      if (leave[h]) begin
-        for (int e = 0; e < 2; e++) begin
-          fill_row_q[h*2+e]  <= cand_row[h*4+e];
-          fill_pair_q[h*2+e] <= cand_bank[h*4+e][2:1];
-          crow_q[h*4+e]      <= cand_row[h*4+2+e];
-          cpair_q[h*4+e]     <= cand_bank[h*4+2+e][2:1];
-        end
+      nx_held[h] = guard_valid[1-h] && guard_dwaddr[(1-h)*14+:14] == nx_dwaddr[h*14+:14];
+    end
+    for (int k = 0; k < 4; k++) begin
+      nx_bank[k] = {nx_dwaddr[(k/2)*14+:2], 1'(k % 2)};
+    end
+    for (int b = 0; b < 8; b++) begin
+      nx_at[b] = 1'b0;
+      for (int h = 0; h < 2; h++) begin
+        nx_granted[b][h] = nx_gnt[h*2+b%2] && nx_bank[h*2+b%2] == 3'(b);
+        nx_at[b]         = nx_at[b] || nx_granted[b][h];
       end
     end
   end
@@ -401,8 +404,10 @@ module crw_bxb_formal (
   logic [1:0] st_granted [0:7];
   logic [1:0] pf_offer   [0:7];
   logic [1:0] pf_granted [0:7];
+  logic [1:0] nx_offer   [0:7];
   logic [2:0] grants     [0:7];
   logic [7:0] failed_sc;
+  logic [7:0] quiet;
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
@@ -412,23 +417,12 @@ module crw_bxb_formal (
         int i;
         i = h * 2 + b % 2;
 
-        // A candidate asks for a fill when the earliest entry that needs
-        // the register there is its own and the head is on the lane.
+        // a candidate is the lowest request of its hart at the bank
         pf_offer[b][h] = 1'b0;
-        for (int c = 0; c < 2; c++) begin
-          int  j;
-          logic free;
-          j    = (h * 2 + c) * 2 + b % 2;
-          free = !(phase_q[i] && fill_pair_q[i] == 2'(b / 2)) &&
-                 !(st_valid[i] && half_fill[i] && half_bank[i][2:1] == 2'(b / 2));
-          for (int k = 0; k < c; k++) begin
-            int m;
-            m    = (h * 2 + k) * 2 + b % 2;
-            free = free && !(pf_valid[m] && (cphase_q[m] || cand_partial[m]) &&
-                             cand_bank[m][2:1] == 2'(b / 2));
-          end
-          if (pf_valid[j] && cand_partial[j] && !cphase_q[j] && cand_bank[j] == 3'(b) && free &&
-              |st_valid[h*2+:2] && !init_busy) begin
+        for (int c = 0; c < 4; c++) begin
+          int j;
+          j = (h * 4 + c) * 2 + b % 2;
+          if (pf_valid[j] && cand_bank[j] == 3'(b)) begin
             pf_offer[b][h] = 1'b1;
           end
         end
@@ -453,11 +447,14 @@ module crw_bxb_formal (
         if (half_gnt[i] && half_bank[i] == 3'(b) && half_sc[i] && !sc_ok[h]) begin
           failed_sc[b] = 1'b1;
         end
+        nx_offer[b][h]   = nx_valid[i] && nx_bank[i] == 3'(b) && !nx_held[h] && !init_busy;
       end
       offer[b][2]   = (half_offer[4 + b%2] && half_bank[4 + b%2] == 3'(b));
       granted[b][2] = (half_gnt[4 + b%2] || half_fill_gnt[4 + b%2]) &&
                       half_bank[4 + b%2] == 3'(b);
       grants[b]     = grants[b] + 3'(granted[b][2]);
+      // no agent requests the bank
+      quiet[b]      = init_busy || offer[b] == 3'b000;
     end
   end
 
@@ -582,6 +579,19 @@ module crw_bxb_formal (
         end
       end
 
+      // Fill phases come from the store buffer, ripe one cycle after the
+      // fill at the earliest and only for a store or AMO. The second is
+      // shown only behind a plain store head with one half left.
+      assume ((st_ripe & ~st_fill) == 4'b0000);
+      for (int h = 0; h < 2; h++) begin
+        if (nx_valid[h*2+:2] != 2'b00) begin
+          assume (st_kind[h*2+:2] == KIND_STORE && ^st_valid[h*2+:2]);
+        end
+        if (st_fill[h*2+:2] != 2'b00) begin
+          assume (st_kind[h*2+:2] == KIND_STORE || st_kind[h*2+:2] == KIND_AMO);
+        end
+      end
+
       assume ((st_valid & st_done_q) == 4'b0000);
       assume ((dma_valid & dma_done_q) == 2'b00);
 
@@ -597,113 +607,6 @@ module crw_bxb_formal (
       if (dma_wait_q != 2'b00) begin
         assume ((dma_valid & dma_wait_q) == dma_wait_q);
         assume (dma_dwaddr == dma_dwaddr_q && dma_we == dma_we_q);
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- head and candidate entries
-  // The entry at the head keeps its address, kind and half until it leaves,
-  // and its mask only grows. Candidate c + 1 becomes candidate c, and
-  // candidate 0 the head, when the head leaves. A store merges only into the
-  // youngest committed entry with bytes, so a mask grows only while no
-  // younger candidate is presented. The lane task of the store-buffer proofs
-  // proves these rules at the ports of crw_stb.
-  logic [1:0]  head_act_q;
-  logic [13:0] head_addr_q  [0:1];
-  logic [1:0]  head_kind_q  [0:1];
-  logic [7:0]  head_mask_q  [0:1];
-  logic [1:0]  head_half_q  [0:1];
-  logic [1:0]  head_grow_q;
-  logic [3:0]  cand_act_q;
-  logic [13:0] cand_addr_q  [0:3];
-  logic [7:0]  cand_mask_q  [0:3];
-  logic [3:0]  cand_grow_q;
-  logic [7:0]  inherit_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_ni) begin
-      head_act_q <= '0;
-      cand_act_q <= '0;
-      inherit_q  <= '0;
-    end else begin
-      inherit_q <= inherit_q & ~half_gnt & ~half_fill_gnt;
-      for (int h = 0; h < 2; h++) begin
-        head_grow_q[h]     <= !cand_any[h];
-        cand_grow_q[h*2]   <= !(|pf_valid[h*4+2+:2]);
-        cand_grow_q[h*2+1] <= 1'b1;
-        if (leave[h]) begin
-          head_act_q[h]      <= |pf_valid[h*4+:2];
-          head_addr_q[h]     <= pf_dwaddr[(h*2)*14+:14];
-          head_kind_q[h]     <= KIND_STORE;
-          head_mask_q[h]     <= pf_wmask[(h*2)*8+:8];
-          head_half_q[h]     <= pf_valid[h*4+:2];
-          cand_act_q[h*2]    <= |pf_valid[h*4+2+:2];
-          cand_addr_q[h*2]   <= pf_dwaddr[(h*2+1)*14+:14];
-          cand_mask_q[h*2]   <= pf_wmask[(h*2+1)*8+:8];
-          cand_act_q[h*2+1]  <= 1'b0;
-          head_grow_q[h]     <= !(|pf_valid[h*4+2+:2]);
-          cand_grow_q[h*2]   <= 1'b1;
-          inherit_q[h*2+:2]  <= cdone[h*4+:2];
-        end else begin
-          if (|st_valid[h*2+:2]) begin
-            head_act_q[h]  <= 1'b1;
-            head_addr_q[h] <= st_dwaddr[h*14+:14];
-            head_kind_q[h] <= st_kind[h*2+:2];
-            head_mask_q[h] <= st_wmask[h*8+:8];
-            head_half_q[h] <= st_valid[h*2+:2];
-          end
-          for (int c = 0; c < 2; c++) begin
-            cand_act_q[h*2+c]  <= |pf_valid[(h*2+c)*2+:2];
-            cand_addr_q[h*2+c] <= pf_dwaddr[(h*2+c)*14+:14];
-            cand_mask_q[h*2+c] <= pf_wmask[(h*2+c)*8+:8];
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_ni) begin
-      for (int h = 0; h < 2; h++) begin
-        logic [7:0] mask;
-        mask = st_wmask[h*8+:8];
-        if (head_act_q[h] && |st_valid[h*2+:2]) begin
-          assume (st_dwaddr[h*14+:14] == head_addr_q[h]);
-          assume (st_kind[h*2+:2] == head_kind_q[h]);
-          assume ((mask & head_mask_q[h]) == head_mask_q[h]);
-          assume (mask == head_mask_q[h] || head_grow_q[h]);
-          if (head_kind_q[h] != KIND_STORE) begin
-            assume (st_valid[h*2+:2] == head_half_q[h]);
-          end
-        end
-        // a store head offers every half with bytes that is not yet written
-        if (st_kind[h*2+:2] == KIND_STORE && |st_valid[h*2+:2]) begin
-          for (int e = 0; e < 2; e++) begin
-            assume (st_valid[h*2+e] == (mask[e*4+:4] != 4'h0 && !st_done_q[h*2+e]));
-          end
-        end
-
-        // candidates form a run from the head and present their halves with bytes
-        if (|pf_valid[h*4+2+:2]) begin
-          assume (|pf_valid[h*4+:2]);
-        end
-        for (int c = 0; c < 2; c++) begin
-          int         k;
-          logic [7:0] cmask;
-          k     = h * 2 + c;
-          cmask = pf_wmask[k*8+:8];
-          if (|pf_valid[k*2+:2]) begin
-            for (int e = 0; e < 2; e++) begin
-              assume (pf_valid[k*2+e] == (cmask[e*4+:4] != 4'h0));
-            end
-          end
-          if (cand_act_q[k]) begin
-            assume (|pf_valid[k*2+:2]);
-            assume (pf_dwaddr[k*14+:14] == cand_addr_q[k]);
-            assume ((cmask & cand_mask_q[k]) == cand_mask_q[k]);
-            assume (cmask == cand_mask_q[k] || cand_grow_q[k]);
-          end
-        end
       end
     end
   end
@@ -765,7 +668,7 @@ module crw_bxb_formal (
 
       for (int i = 0; i < 4; i++) begin
         st_waiting_q[i] <= st_offer[half_bank[i]][i/2] && !st_granted[half_bank[i]][i/2];
-        st_phase_q[i]   <= phase_q[i];
+        st_phase_q[i]   <= fill_of[i];
       end
 
       for (int i = 0; i < 4; i++) begin
@@ -788,7 +691,7 @@ module crw_bxb_formal (
         if (!st_offer[st_bank][i/2] || st_granted[st_bank][i/2]) begin
           st_count_q[i] <= 3'd0;
         end else begin
-          st_count_q[i] <= sat_add(st_waiting_q[i] && st_phase_q[i] == phase_q[i] &&
+          st_count_q[i] <= sat_add(st_waiting_q[i] && st_phase_q[i] == fill_of[i] &&
                                    st_dwaddr[(i/2)*14+:14] == st_dwaddr_q[(i/2)*14+:14] &&
                                    st_kind[(i/2)*2+:2] == st_kind_q[(i/2)*2+:2]
                                    ? st_count_q[i] : 3'd0, grants[st_bank]);
@@ -884,45 +787,55 @@ module crw_bxb_formal (
       a_ld_return:     assert (ld_rvalid == ld_ret_q[2]);
       a_st_return:     assert (st_rvalid == st_ret_q[2]);
       a_dma_return:    assert (dma_rvalid == dma_ret_q[2]);
+
+      // ---------------------------------------------------------------- fill grants reported to the store buffer
+      a_st_fgnt:       assert (st_fgnt == half_fill_gnt[3:0]);
+      a_pf_gnt:        assert (pf_gnt == cand_fill_gnt);
+
+      // ---------------------------------------------------------------- second writes reported to the guards
+      a_wr2_gnt:       assert (wr2_gnt == {nx_gnt[3:2] != 2'b00, nx_gnt[1:0] != 2'b00});
     end
   end
 
   for (genvar b = 0; b < 8; b++) begin : g_bank
     always_comb begin
       if (rst_ni) begin
-        // ---------------------------------------------------------------- one grant per bank
+        // ---------------------------------------------------------------- one macro access per bank
         a_one_grant:  assert (grants[b] <= 3'd1);
-        a_bank_req:   assert (bank_req[b] == (grants[b] != 3'd0 && !failed_sc[b]));
+        a_one_access: assert (grants[b] + 3'(nx_granted[b][0]) + 3'(nx_granted[b][1]) <= 3'd1);
+        a_bank_req:   assert (bank_req[b] == ((grants[b] != 3'd0 && !failed_sc[b]) || nx_at[b]));
+
+        // ---------------------------------------------------------------- second writes
+        // A second half is written only at a bank with no other request, in
+        // the cycle in which its head leaves. A bank where one is offered
+        // holds its write-back and scrub read.
+        if (nx_at[b]) begin
+          a_nx_idle:    assert (quiet[b] && !init_busy && grants[b] == 3'd0);
+        end
+        a_nx_hold:    assert (bank_hold[b] == (quiet[b] && (nx_offer[b] != 2'b00)));
 
         // ---------------------------------------------------------------- fill grants
         // A fill belongs to a head or DMA half that offers at this bank and
-        // needs one, or to a candidate of the hart, and it goes to the row of
-        // that entry while no entry of the lane holds the register there.
+        // needs one, or to a candidate of the hart, and it goes to the row and
+        // register of that entry. A DMA fill finds its register free.
         if (fill_at[b]) begin
           a_fill_owned: assert (fill_owned[b]);
           a_fill_agent: assert (bank_agent[b*2+:2] == bank_lane[b*2+:2]);
-          a_fill_free:  assert (holders[bank_lane[b*2+:2]][b] == 2'd0);
+          a_fill_free:  assert (bank_lane[b*2+:2] != AGENT_DMA ||
+                                !(dphase_q[4 + b%2] && fill_pair_q[4 + b%2] == 2'(b / 2)));
         end
         if (fill_owned[b] && !cand_fill_at[b]) begin
-          a_fill_row:   assert (bank_row[b*12+:12] == half_row[bank_lane[b*2+:2] * 2 + b % 2]);
+          a_fill_row:   assert (row_at[b] == half_row[lane_at[b] * 2 + b % 2] &&
+                                freg_at[b] == half_freg[lane_at[b] * 2 + b % 2]);
         end
 
-        // A candidate fills only while the head is on the lane, as the lowest
-        // request of its hart there, and never ahead of an entry before it
-        // that needs the register.
+        // A candidate fills as the lowest request of its hart there, the
+        // oldest candidate at the bank first.
         if (cand_fill_at[b]) begin
-          a_cand_row:   assert (bank_row[b*12+:12] == cand_row[cand_of[b]]);
+          a_cand_row:   assert (row_at[b] == cand_row[cand_of[b]] &&
+                                freg_at[b] == {lane_at[b][0], pf_freg[cand_of[b]]});
           a_cand_quiet: assert (!ld_offer[b][bank_lane[b*2]] && !st_offer[b][bank_lane[b*2]]);
-          a_cand_head:  assert (st_valid[bank_lane[b*2]*2+:2] != 2'b00);
-          a_cand_owner: assert (!(st_valid[bank_lane[b*2]*2 + b%2] &&
-                                  half_fill[bank_lane[b*2]*2 + b%2] &&
-                                  half_bank[bank_lane[b*2]*2 + b%2] == 3'(b)));
         end
-
-        // ---------------------------------------------------------------- one holder per register
-        a_one_holder0: assert (holders[0][b] <= 2'd1);
-        a_one_holder1: assert (holders[1][b] <= 2'd1);
-        a_one_holder2: assert (holders[2][b] <= 2'd1);
 
         // ---------------------------------------------------------------- injection
         if (bank_inj[b]) begin
@@ -979,17 +892,19 @@ module crw_bxb_formal (
           // store has made it whole since.
           a_gnt_op:      assert (op_at[half_bank[i]] != OP_FILL &&
                                  op_at[half_bank[i]] == (!half_write[i] ? OP_READ  :
-                                                         !phase_q[i]    ? OP_WRITE :
+                                                         !fill_of[i]    ? OP_WRITE :
                                                          half_amo[i]    ? OP_AMO   : OP_MERGE));
           a_gnt_fields:  assert (lane_at[half_bank[i]] == LANE &&
                                  agent_at[half_bank[i]] == (i < 4 ? LANE : AGENT_DMA) &&
                                  row_at[half_bank[i]] == half_row[i]);
 
-          // A partial half or AMO writes two cycles or more after the fill of
-          // its own entry at that bank and row.
-          if (half_fill[i] || phase_q[i]) begin
-            a_after_fill: assert (phase_q[i] && ripe_q[i] && fill_row_q[i] == half_row[i] &&
-                                  fill_pair_q[i] == half_bank[i][2:1]);
+          // A partial half or AMO writes two cycles or more after its fill,
+          // over the register that the fill loaded.
+          if (half_fill[i] || fill_of[i]) begin
+            a_after_fill: assert (fill_of[i] && ripe_of[i] && freg_at[half_bank[i]] == half_freg[i]);
+          end
+          if (i >= 4 && fill_of[i]) begin
+            a_dma_row:    assert (fill_row_q[i] == half_row[i] && fill_pair_q[i] == half_bank[i][2:1]);
           end
         end
 
@@ -1076,17 +991,41 @@ module crw_bxb_formal (
     end
   end
 
+  // ---------------------------------------------------------------- second writes of each hart
+  for (genvar h = 0; h < 2; h++) begin : g_second
+    always_comb begin
+      if (rst_ni) begin
+        a_nx_presented: assert ((nx_gnt[h*2+:2] & ~nx_valid[h*2+:2]) == 2'b00);
+        if (nx_gnt[h*2+:2] != 2'b00) begin
+          a_nx_head:    assert (leave[h] && !nx_held[h]);
+        end
+      end
+    end
+
+    for (genvar e = 0; e < 2; e++) begin : g_half
+      localparam int K = h * 2 + e;
+
+      always_comb begin
+        if (rst_ni && nx_gnt[K]) begin
+          a_nx_fields: assert (op_at[nx_bank[K]] == (nx_fill[K] ? OP_MERGE : OP_WRITE) &&
+                               lane_at[nx_bank[K]] == 2'(h) && agent_at[nx_bank[K]] == 2'(h) &&
+                               row_at[nx_bank[K]] == nx_dwaddr[h*14+2+:12] &&
+                               freg_at[nx_bank[K]] == {1'(h), nx_freg[K]} &&
+                               wsel_at[nx_bank[K]] == 5'(1 << (h * 2 + 1)) &&
+                               !bank_inj[nx_bank[K]]);
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Phase shift
   // ==========================================================================
 
-  // The crossbar keeps the phases of the head, the DMA port and the
-  // candidates as the model above does, moving them by one entry on every
-  // departure of the head.
+  // The crossbar keeps the DMA phases as the model above does.
   always_comb begin
     if (rst_ni) begin
-      a_shift_head: assert (phase_q[5:0] == dut.fill_done_q && ripe_q[5:0] == dut.fill_ripe_q);
-      a_shift_cand: assert (cphase_q == dut.pf_done_q);
+      a_shift_dma: assert (dphase_q[5:4] == dut.dma_fill_q && dripe_q[5:4] == dut.dma_ripe_q);
     end
   end
 
@@ -1094,59 +1033,22 @@ module crw_bxb_formal (
   // Induction helpers
   // ==========================================================================
 
-  // A filled head half belongs to the entry at the head, at its row, and is
-  // not written yet. A filled candidate half belongs to the candidate that
-  // is still presented. A filled DMA half is a write beat still waiting.
-  for (genvar i = 0; i < 6; i++) begin : g_phase
+  // A filled DMA half is a write beat still waiting.
+  for (genvar i = 4; i < 6; i++) begin : g_phase
     always_comb begin
       if (rst_ni) begin
-        if (phase_q[i]) begin
-          if (i < 4) begin
-            h_phase_owner: assert (head_act_q[i/2] && !st_done_q[i] &&
-                                   (head_kind_q[i/2] == KIND_STORE ?
-                                    head_mask_q[i/2][(i%2)*4+:4] != 4'h0 :
-                                    head_kind_q[i/2] == KIND_AMO && head_half_q[i/2][i%2]));
-            h_phase_row:   assert (fill_row_q[i] == head_addr_q[i/2][13:2] &&
-                                   fill_pair_q[i] == head_addr_q[i/2][1:0]);
-          end else begin
-            h_dma_owner:   assert (dma_wait_q[i%2] && dma_we_q);
-            h_dma_row:     assert (fill_row_q[i] == dma_dwaddr_q[13:2] &&
-                                   fill_pair_q[i] == dma_dwaddr_q[1:0]);
-          end
+        if (dphase_q[i]) begin
+          h_dma_owner: assert (dma_wait_q[i%2] && dma_we_q);
+          h_dma_row:   assert (fill_row_q[i] == dma_dwaddr_q[13:2] &&
+                               fill_pair_q[i] == dma_dwaddr_q[1:0]);
         end
       end
     end
   end
 
-  for (genvar j = 0; j < 8; j++) begin : g_cand
-    localparam int H = j / 4;
-    localparam int C = (j / 2) % 2;
-    localparam int E = j % 2;
-
-    always_comb begin
-      if (rst_ni) begin
-        if (cphase_q[j]) begin
-          h_cand_owner: assert (head_act_q[H] && cand_act_q[H*2+C] &&
-                                cand_mask_q[H*2+C][E*4+:4] != 4'h0);
-          h_cand_row:   assert (crow_q[j] == cand_addr_q[H*2+C][13:2] &&
-                                cpair_q[j] == cand_addr_q[H*2+C][1:0]);
-          // no entry ahead of it needs the register there
-          h_cand_head:  assert (!(head_act_q[H] && head_addr_q[H][1:0] == cpair_q[j] &&
-                                  !st_done_q[H*2+E] &&
-                                  (head_kind_q[H] == KIND_STORE ?
-                                   head_mask_q[H][E*4+:4] != 4'h0 &&
-                                   head_mask_q[H][E*4+:4] != 4'hf :
-                                   head_kind_q[H] == KIND_AMO && head_half_q[H][E])));
-          if (C == 1) begin
-            h_cand_first: assert (!(cand_act_q[H*2] && cand_addr_q[H*2][1:0] == cpair_q[j] &&
-                                    cand_mask_q[H*2][E*4+:4] != 4'h0 &&
-                                    cand_mask_q[H*2][E*4+:4] != 4'hf));
-          end
-        end
-        if (cand_act_q[H*2+1]) begin
-          h_cand_run:   assert (cand_act_q[H*2]);
-        end
-      end
+  always_comb begin
+    if (rst_ni) begin
+      h_dma_idle: assert ((dphase_q & 8'hcf) == 8'h00 && (dripe_q & ~dphase_q) == 8'h00);
     end
   end
 
@@ -1155,7 +1057,6 @@ module crw_bxb_formal (
       if (rst_ni) begin
         h_gave_way: assert (gave_way_q[h] == dut.gave_way_q[h]);
         h_own_turn: assert (own_turn_q[h] == dut.own_turn_q[h]);
-        h_atom:     assert (!atom_phase_q[h] || phase_q[h*2 + atom_half_q[h]]);
       end
     end
   end
@@ -1171,10 +1072,12 @@ module crw_bxb_formal (
       c_dma_merge: cover (dma_poison[1] && dma_gnt[0]);
       c_ld_wait:   cover (ld_count_q[1] == 3'd5 && ld_gnt[1]);
       c_own_turn:  cover (own_count_q[2] == 2'd1 && ld_gnt[2] && ld_count_q[2] == 3'd4);
-      c_st_wait:   cover (st_count_q[3] == 3'd5 && st_gnt[3] && phase_q[3]);
+      c_st_wait:   cover (st_count_q[3] == 3'd5 && st_gnt[3] && st_fill[3]);
       c_lr_ue:     cover (lr_ue[0] && lr_ue[1]);
-      c_cand_fill: cover (cand_fill_at[3] && cand_of[3] == 3'd3);
-      c_ahead:     cover (st_gnt[1] && op_at[half_bank[1]] == OP_MERGE && inherit_q[1]);
+      c_cand_fill: cover (cand_fill_at[3] && cand_of[3] == 4'd15);
+      c_cand_reg:  cover (cand_fill_at[2] && freg_at[2] == 3'd1 && st_fill[0] && st_freg[0] == 1'b0);
+      c_pair:      cover (nx_gnt[1] && op_at[nx_bank[1]] == OP_MERGE && st_gnt[0]);
+      c_pair_both: cover (nx_offer[4] == 2'b11 && nx_gnt[2] && !nx_gnt[0]);
     end
   end
 

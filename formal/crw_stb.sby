@@ -14,20 +14,29 @@
 #
 # The lane task proves the store-lane rules that the crossbar proof assumes
 # of each hart, with the control invariants of ctrl as assumptions. An entry
-# leaves the head only with a grant, a byte mask grows only while no younger
-# candidate is shown, and an AMO shown on the lane keeps its address and half
-# up to its grant. A store half also stays until granted, a granted half
-# stays off while the other waits, a store head shows every half with bytes
-# not yet written, an atomic uses one half, and the candidates form a run
-# from the head that shows every half with bytes.
+# leaves the head only with a grant and its mask only grows, an AMO shown on
+# the lane keeps its address and half up to its grant, a store half stays
+# until granted, a granted half stays off while the other waits, an atomic
+# uses one half, and a fill phase belongs to a store or AMO and ripens a
+# cycle after its fill. The task also proves the pair write and the fill
+# ownership. The second entry is the slot after the head, both are committed
+# plain stores that are neither dead nor merged, and it is shown only while
+# the head has one half left. The two oldest halves in the window that need a
+# fill register at a bank own one, no register is owned by two slots, a
+# holder keeps its register, and a store that merges at commit hands its
+# fill to its target. The byte tasks watch the writes of the head and the second in
+# program order, so the bytes task shows that the write order of the hart to
+# every word stays program order with the pair write.
 #
 # The reach tasks show that the assumptions let the buffer fill after its
 # head has passed the last slot, let a squash remove entries of a full
-# buffer, let a shown head and a candidate take merged bytes, let the head
-# leave with two candidates shown, let a held AMO come back to the lane, and
-# let the byte check see a full wrapped buffer with queued bytes, a drain
-# that passes over merged bytes, and a squash next to a dead entry while
-# bytes are queued.
+# buffer, let a shown head take merged bytes, let a held AMO come back to the
+# lane, let a second be written without leaving, let the first and fourth
+# candidates be shown together, let the head hold the second register, let
+# a merge hand a fill over, and let the byte check see a full wrapped buffer
+# with queued bytes, a drain that passes over merged bytes, a pair that
+# writes both watched bytes in one cycle, and a squash next to a dead entry
+# while bytes are queued.
 
 [tasks]
 ctrl        ctrl_side
@@ -64,8 +73,8 @@ smtbmc bitwuzla
 ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 prep -top crw_stb_formal
-ctrl: chformal -remove c:a_head_* c:a_cand*_* c:a_amo_* c:h_* c:*.h_*
-reach: chformal -assert -remove c:a_head_* c:a_cand*_* c:a_amo_* c:h_* c:*.h_*
+ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_own_* c:*.a_hand_* c:*.a_fill_live c:h_* c:*.h_*
+reach: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_own_* c:*.a_hand_* c:*.a_fill_live c:h_* c:*.h_*
 lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
 slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*

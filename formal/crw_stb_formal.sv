@@ -20,12 +20,16 @@ module crw_stb_formal #(
     input logic [5:0]  sd_tag,
     input logic [31:0] sd_data,
     input logic        kill_valid_bk,
+    input logic        pass_valid_bk,
     input logic        cmt_valid,
     input logic [5:0]  cmt_tag,
     input logic        sq_valid,
     input logic [5:0]  sq_from,
     input logic        atom_slot_is,
     input logic [1:0]  st_gnt_is,
+    input logic [1:0]  st_fgnt_is,
+    input logic [1:0]  nx_gnt_is,
+    input logic [7:0]  pf_gnt_is,
     input logic        st_held_is,
     input logic [13:0] watch_dwaddr0,
     input logic [2:0]  watch_byte0,
@@ -62,9 +66,18 @@ module crw_stb_formal #(
   logic [7:0]  st_wmask_is;
   logic [1:0]  st_kind_is;
   logic        st_full;
-  logic [3:0]  pf_valid_is;
-  logic [27:0] pf_dwaddr_is;
-  logic [15:0] pf_wmask_is;
+  logic [1:0]  st_fill_is;
+  logic [1:0]  st_ripe_is;
+  logic [1:0]  st_freg_is;
+  logic [1:0]  nx_valid_is;
+  logic [13:0] nx_dwaddr_is;
+  logic [63:0] nx_wdata_is;
+  logic [7:0]  nx_wmask_is;
+  logic [1:0]  nx_fill_is;
+  logic [1:0]  nx_freg_is;
+  logic [7:0]  pf_valid_is;
+  logic [55:0] pf_dwaddr_is;
+  logic [7:0]  pf_freg_is;
 
   crw_stb #(
       .DEPTH(DEPTH)
@@ -94,6 +107,9 @@ module crw_stb_formal #(
       .kill_valid_bk  (kill_valid_bk),
       .kill_idx_bk    (alloc_idx_q),
       .kill_two_bk    (alloc_two_q),
+      .pass_valid_bk  (pass_valid_bk),
+      .pass_idx_bk    (alloc_idx_q),
+      .pass_two_bk    (alloc_two_q),
       .cmt_valid      (cmt_valid),
       .cmt_tag        (cmt_tag),
       .sq_valid       (sq_valid),
@@ -117,11 +133,23 @@ module crw_stb_formal #(
       .st_kind_is     (st_kind_is),
       .st_func_is     (),
       .st_full        (st_full),
+      .st_fill_is     (st_fill_is),
+      .st_ripe_is     (st_ripe_is),
+      .st_freg_is     (st_freg_is),
       .st_gnt_is      (st_gnt_is),
+      .st_fgnt_is     (st_fgnt_is),
       .st_held_is     (st_held_is),
+      .nx_valid_is    (nx_valid_is),
+      .nx_dwaddr_is   (nx_dwaddr_is),
+      .nx_wdata_is    (nx_wdata_is),
+      .nx_wmask_is    (nx_wmask_is),
+      .nx_fill_is     (nx_fill_is),
+      .nx_freg_is     (nx_freg_is),
+      .nx_gnt_is      (nx_gnt_is),
       .pf_valid_is    (pf_valid_is),
       .pf_dwaddr_is   (pf_dwaddr_is),
-      .pf_wmask_is    (pf_wmask_is)
+      .pf_freg_is     (pf_freg_is),
+      .pf_gnt_is      (pf_gnt_is)
   );
 
   function automatic logic at_or_after(input logic [5:0] tag, input logic [5:0] from);
@@ -145,6 +173,7 @@ module crw_stb_formal #(
   logic [DEPTH-1:0] slot_valid_q;
   logic [DEPTH-1:0] slot_cmt_q;
   logic [DEPTH-1:0] slot_dead_q;
+  logic [DEPTH-1:0] slot_pass_q;
   logic [DEPTH-1:0] slot_dv_q;
   logic [DEPTH-1:0] slot_store_q;
   logic [DEPTH-1:0] slot_aged_q;
@@ -210,41 +239,58 @@ module crw_stb_formal #(
   end
 
   // ---------------------------------------------------------------- lane observations
-  logic [1:0] seen;
-  logic [7:0] seen_byte [0:1];
-  logic [1:0] seen_ok;
-  logic [PTR_W-1:0] seen_pop [0:1];
+  // Drain event 0 is the head, event 1 the second entry, written in that
+  // order. Each names at most one watched byte, because the two watched
+  // bytes lie in different words.
+  logic [1:0]       ev_hit;
+  logic [1:0]       ev_which;
+  logic [7:0]       ev_byte [0:1];
+  logic [1:0]       ev_ok;
+  logic [PTR_W-1:0] ev_pop  [0:1];
+  logic [PTR_W-1:0] popped;
 
   always_comb begin
-    for (int j = 0; j < 2; j++) begin
-      logic [13:0] watch_dwaddr;
-      logic [2:0]  watch_byte;
-      logic        found;
-      logic        blocked;
-      watch_dwaddr = j ? watch_dwaddr1 : watch_dwaddr0;
-      watch_byte   = j ? watch_byte1 : watch_byte0;
-      seen[j]      = st_kind_is == KIND_STORE && st_dwaddr_is == watch_dwaddr &&
-                     st_wmask_is[watch_byte] && st_valid_is[watch_byte[2]] &&
-                     st_gnt_is[watch_byte[2]];
-      seen_byte[j] = st_wdata_is[watch_byte*8+:8];
+    for (int k = 0; k < 2; k++) begin
+      logic [13:0] dwaddr;
+      logic [7:0]  mask;
+      logic [63:0] data;
+      logic [1:0]  lane;
+      logic        store;
+      logic [1:0]  hit;
+      dwaddr = k ? nx_dwaddr_is : st_dwaddr_is;
+      mask   = k ? nx_wmask_is : st_wmask_is;
+      data   = k ? nx_wdata_is : st_wdata_is;
+      lane   = k ? nx_valid_is & nx_gnt_is : st_valid_is & st_gnt_is;
+      store  = k || st_kind_is == KIND_STORE;
+      hit[0] = store && dwaddr == watch_dwaddr0 && mask[watch_byte0] && lane[watch_byte0[2]];
+      hit[1] = store && dwaddr == watch_dwaddr1 && mask[watch_byte1] && lane[watch_byte1[2]];
+      ev_hit[k]   = hit != 2'b00;
+      ev_which[k] = hit[1];
+      ev_byte[k]  = data[(hit[1] ? watch_byte1 : watch_byte0)*8+:8];
+    end
 
-      // The value drained must be the oldest queued value of this byte, or a
-      // younger one when the older ones were merged away. No other byte may
-      // be passed over.
-      found       = 1'b0;
-      blocked     = 1'b0;
-      seen_pop[j] = '0;
+    // The value drained must be the oldest queued value of this byte, or a
+    // younger one when the older ones were merged away. No other byte may be
+    // passed over. The second event searches what the first left.
+    popped = '0;
+    for (int k = 0; k < 2; k++) begin
+      logic found;
+      logic blocked;
+      found     = 1'b0;
+      blocked   = 1'b0;
+      ev_pop[k] = popped;
       for (int m = 0; m < DEPTH; m++) begin
-        if (PTR_W'(m) < queue_count_q && !found && !blocked) begin
-          if (queue_which_q[m] != 1'(j)) begin
+        if (PTR_W'(m) >= popped && PTR_W'(m) < queue_count_q && !found && !blocked) begin
+          if (queue_which_q[m] != ev_which[k]) begin
             blocked = 1'b1;
-          end else if (queue_byte_q[m] == seen_byte[j]) begin
-            found       = 1'b1;
-            seen_pop[j] = PTR_W'(m + 1);
+          end else if (queue_byte_q[m] == ev_byte[k]) begin
+            found     = 1'b1;
+            ev_pop[k] = PTR_W'(m + 1);
           end
         end
       end
-      seen_ok[j] = found;
+      ev_ok[k] = found;
+      if (ev_hit[k] && found) popped = ev_pop[k];
     end
   end
 
@@ -260,6 +306,7 @@ module crw_stb_formal #(
       slot_valid_q  <= '0;
       slot_cmt_q    <= '0;
       slot_dead_q   <= '0;
+      slot_pass_q   <= '0;
       slot_dv_q     <= '0;
       slot_store_q  <= '0;
       slot_aged_q   <= '0;
@@ -271,6 +318,7 @@ module crw_stb_formal #(
       logic [DEPTH-1:0] valid;
       logic [DEPTH-1:0] cmt;
       logic [DEPTH-1:0] dead;
+      logic [DEPTH-1:0] pass;
       logic [DEPTH-1:0] dv;
       logic [PTR_W-1:0] squashed;
       logic             alloc_squashed;
@@ -287,6 +335,11 @@ module crw_stb_formal #(
       valid = slot_valid_q;
       cmt   = slot_cmt_q;
       dead  = slot_dead_q | (killing & slot_valid_q & ~slot_cmt_q);
+      pass  = slot_pass_q;
+      if (pass_valid_bk) begin
+        pass[alloc_idx_q] = 1'b1;
+        if (alloc_two_q) pass[alloc_idx_q+IDX_W'(1)] = 1'b1;
+      end
       dv    = slot_dv_q;
 
       // store data
@@ -322,16 +375,14 @@ module crw_stb_formal #(
       cmt_q <= cmt_q + PTR_W'(cmt_first) + PTR_W'(cmt_second);
 
       // drained bytes leave the queue
-      for (int j = 0; j < 2; j++) begin
-        if (seen[j] && seen_ok[j]) begin
-          for (int m = 0; m < DEPTH; m++) begin
-            if (m + seen_pop[j] < DEPTH) begin
-              which[m] = which[m+seen_pop[j]];
-              bytes[m] = bytes[m+seen_pop[j]];
-            end
+      if (popped != '0) begin
+        for (int m = 0; m < DEPTH; m++) begin
+          if (m + popped < DEPTH) begin
+            which[m] = which[m+popped];
+            bytes[m] = bytes[m+popped];
           end
-          count = count - seen_pop[j];
         end
+        count = count - popped;
       end
       queue_count_q <= count;
       queue_which_q <= which;
@@ -377,6 +428,7 @@ module crw_stb_formal #(
             valid[idx] = !alloc_squashed;
             cmt[idx]   = 1'b0;
             dead[idx]  = 1'b0;
+            pass[idx]  = 1'b0;
             dv[idx]    = alloc_kind_is == KIND_LR ||
                          (sd_valid && sd_tag == alloc_tag_is && alloc_kind_is != KIND_LR);
             slot_store_q[idx] <= alloc_kind_is == KIND_STORE;
@@ -407,6 +459,7 @@ module crw_stb_formal #(
       slot_valid_q <= valid;
       slot_cmt_q   <= cmt;
       slot_dead_q  <= dead;
+      slot_pass_q  <= pass;
       slot_dv_q    <= dv;
 
       // tags of the hart, restarting at the squash point
@@ -436,6 +489,29 @@ module crw_stb_formal #(
 
   logic       sd_known;
   logic [5:0] oldest_tag;
+
+  // ---------------------------------------------------------------- grants by bank
+  // Events 0 to 1 are the head's grants, 2 to 3 its fills, 4 to 11 the
+  // candidate fills and 12 to 13 the second's writes.
+  localparam logic [1:0] KIND_AMO_K = 2'd3;
+
+  logic [13:0] gnt_used;
+  logic [2:0]  gnt_bank [0:13];
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      gnt_used[e]      = st_gnt_is[e];
+      gnt_bank[e]      = {st_dwaddr_is[1:0], 1'(e)};
+      gnt_used[2+e]    = st_fgnt_is[e];
+      gnt_bank[2+e]    = {st_dwaddr_is[1:0], 1'(e)};
+      gnt_used[12+e]   = nx_gnt_is[e];
+      gnt_bank[12+e]   = {nx_dwaddr_is[1:0], 1'(e)};
+    end
+    for (int j = 0; j < 8; j++) begin
+      gnt_used[4+j]    = pf_gnt_is[j];
+      gnt_bank[4+j]    = {pf_dwaddr_is[(j/2)*14+:2], 1'(j % 2)};
+    end
+  end
 
   always_comb begin
     sd_known = sd_valid && alloc_valid_is && sd_tag == alloc_tag_is && alloc_kind_is != KIND_LR;
@@ -507,11 +583,38 @@ module crw_stb_formal #(
         assume (6'(next_tag_q + 6'(alloc_valid_is) - sq_from) < 6'd32);
       end
 
-      // the check result comes in the cycle after allocation
+      // the check result comes in the cycle after allocation, a fault or a pass
       if (kill_valid_bk) assume (alloc_valid_q);
+      if (pass_valid_bk) assume (alloc_valid_q && !kill_valid_bk);
 
       assume (!atom_slot_is || atom_req);
       assume ((st_gnt_is & ~st_valid_is) == 2'b00);
+
+      // Grants of the crossbar, as its proof shows them: a FILL only for a
+      // half that needs one and has none, a writing grant of a filled half
+      // only when ripe, candidate fills only for candidates shown, one grant
+      // per bank, and a second half only with the head's last half.
+      assume ((st_fgnt_is & ~st_valid_is) == 2'b00 && (st_fgnt_is & st_gnt_is) == 2'b00);
+      for (int e = 0; e < 2; e++) begin
+        if (st_fgnt_is[e]) begin
+          assume (!st_fill_is[e] && (st_kind_is == KIND_AMO_K ||
+                                     (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf)));
+        end
+        if (st_gnt_is[e] && (st_fill_is[e] || st_kind_is == KIND_AMO_K ||
+                             (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf))) begin
+          assume (st_fill_is[e] && st_ripe_is[e]);
+        end
+      end
+      assume ((pf_gnt_is & ~pf_valid_is) == 8'h00);
+      assume ((nx_gnt_is & ~nx_valid_is) == 2'b00);
+      if (nx_gnt_is != 2'b00) begin
+        assume (st_gnt_is != 2'b00 && (st_valid_is & ~st_gnt_is) == 2'b00);
+      end
+      for (int m = 0; m < 14; m++) begin
+        for (int n = m + 1; n < 14; n++) begin
+          assume (!(gnt_used[m] && gnt_used[n] && gnt_bank[m] == gnt_bank[n]));
+        end
+      end
     end
   end
 
@@ -523,28 +626,18 @@ module crw_stb_formal #(
   assign head_idx = stb_head_ptr[IDX_W-1:0];
 
   // ---------------------------------------------------------------- fill-ahead candidates
-  // By the records, every slot from head + 1 up to a candidate is a committed
-  // store that passed its check. A candidate 0 that is offered becomes the
-  // head when the head leaves.
-  logic [1:0]       pf_plain;
-  logic             pf_first_q;
-  logic [PTR_W-1:0] pf_head_q;
+  // By the records, a candidate shown is a live store behind the head that
+  // has passed its check and is not dead.
+  logic [3:0] pf_passed;
 
   always_comb begin
-    logic run;
-    run = 1'b1;
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < 4; c++) begin
       logic [IDX_W-1:0] idx;
-      idx         = head_idx + IDX_W'(c + 1);
-      run         = run && c + 1 < DEPTH && waiting[idx] && slot_valid_q[idx] &&
-                    slot_store_q[idx] && !slot_dead_q[idx];
-      pf_plain[c] = run;
+      idx          = head_idx + IDX_W'(c + 1);
+      pf_passed[c] = c + 1 < DEPTH && PTR_W'(c + 1) < PTR_W'(tail_q - stb_head_ptr) &&
+                     slot_valid_q[idx] && slot_store_q[idx] && !slot_dead_q[idx] &&
+                     (slot_pass_q[idx] || slot_cmt_q[idx]);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    pf_first_q <= rst_ni && pf_valid_is[1:0] != 2'b00;
-    pf_head_q  <= stb_head_ptr;
   end
 
   always_comb begin
@@ -568,15 +661,17 @@ module crw_stb_formal #(
                                !slot_dead_q[head_idx] && slot_dv_q[head_idx]));
 
       // ---------------------------------------------------------------- fill-ahead candidates
-      a_pf_record:    assert ((pf_valid_is[1:0] == 2'b00 || pf_plain[0]) &&
-                              (pf_valid_is[3:2] == 2'b00 || pf_plain[1]));
-      a_pf_step:      assert (!pf_first_q || stb_head_ptr == pf_head_q ||
-                              stb_head_ptr == PTR_W'(pf_head_q + PTR_W'(1)));
+      a_pf_record:    assert ((pf_valid_is[1:0] == 2'b00 || pf_passed[0]) &&
+                              (pf_valid_is[3:2] == 2'b00 || pf_passed[1]) &&
+                              (pf_valid_is[5:4] == 2'b00 || pf_passed[2]) &&
+                              (pf_valid_is[7:6] == 2'b00 || pf_passed[3]));
 
       // ---------------------------------------------------------------- committed bytes
 `ifdef CRW_FORMAL_BYTES
-      a_byte_order0:  assert (!seen[0] || seen_ok[0]);
-      a_byte_order1:  assert (!seen[1] || seen_ok[1]);
+      a_byte_order0:  assert (!(ev_hit[0] && !ev_which[0] && !ev_ok[0]) &&
+                              !(ev_hit[1] && !ev_which[1] && !ev_ok[1]));
+      a_byte_order1:  assert (!(ev_hit[0] && ev_which[0] && !ev_ok[0]) &&
+                              !(ev_hit[1] && ev_which[1] && !ev_ok[1]));
       a_byte_kept:    assert (stb_head_ptr != cmt_q || queue_count_q == '0);
       a_queue_bound:  assert (queue_count_q <= PTR_W'(DEPTH));
 `endif
@@ -588,10 +683,10 @@ module crw_stb_formal #(
   // Lane seen by the crossbar
   // ==========================================================================
 
-  // The records below are those the crossbar harness keeps for one hart, so
-  // each assertion is one of its lane assumptions, stated at these ports. An
-  // AMO is tracked from the first cycle it is shown rather than from its fill
-  // grant, because the crossbar fills only a half that is shown.
+  // Each assertion of this section is one of the lane assumptions of the
+  // crossbar harness for one hart, stated at these ports. An AMO is tracked
+  // from the first cycle it is shown rather than from its fill grant,
+  // because the crossbar fills only a half that is shown.
   localparam logic [1:0] KIND_AMO = 2'd3;
 
   logic        leave;
@@ -600,17 +695,13 @@ module crw_stb_formal #(
   logic [1:0]  head_kind_q;
   logic [7:0]  head_mask_q;
   logic [1:0]  head_half_q;
-  logic        head_grow_q;
-  logic [1:0]  cand_act_q;
-  logic [13:0] cand_addr_q [0:1];
-  logic [7:0]  cand_mask_q [0:1];
-  logic [1:0]  cand_grow_q;
   logic        atom_phase_q;
   logic        atom_half_q;
   logic [13:0] st_dwaddr_q;
   logic [1:0]  st_kind_q;
   logic [1:0]  st_wait_q;
   logic [1:0]  st_done_q;
+  logic [1:0]  pair_done_q;
   logic        lane_idle_q;
 
   assign leave = st_gnt_is != 2'b00 && (st_valid_is & ~st_gnt_is) == 2'b00;
@@ -618,38 +709,20 @@ module crw_stb_formal #(
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
       head_act_q   <= 1'b0;
-      cand_act_q   <= '0;
       atom_phase_q <= 1'b0;
       st_wait_q    <= 2'b00;
       st_done_q    <= 2'b00;
+      pair_done_q  <= 2'b00;
     end else begin
-      head_grow_q    <= pf_valid_is == 4'b0000;
-      cand_grow_q[0] <= pf_valid_is[3:2] == 2'b00;
-      cand_grow_q[1] <= 1'b1;
       if (leave) begin
-        head_act_q     <= pf_valid_is[1:0] != 2'b00;
-        head_addr_q    <= pf_dwaddr_is[13:0];
-        head_kind_q    <= KIND_STORE;
-        head_mask_q    <= pf_wmask_is[7:0];
-        head_half_q    <= pf_valid_is[1:0];
-        cand_act_q     <= {1'b0, pf_valid_is[3:2] != 2'b00};
-        cand_addr_q[0] <= pf_dwaddr_is[27:14];
-        cand_mask_q[0] <= pf_wmask_is[15:8];
-        head_grow_q    <= pf_valid_is[3:2] == 2'b00;
-        cand_grow_q[0] <= 1'b1;
-      end else begin
-        if (st_valid_is != 2'b00) begin
-          head_act_q  <= 1'b1;
-          head_addr_q <= st_dwaddr_is;
-          head_kind_q <= st_kind_is;
-          head_mask_q <= st_wmask_is;
-          head_half_q <= st_valid_is;
-        end
-        for (int c = 0; c < 2; c++) begin
-          cand_act_q[c]  <= pf_valid_is[c*2+:2] != 2'b00;
-          cand_addr_q[c] <= pf_dwaddr_is[c*14+:14];
-          cand_mask_q[c] <= pf_wmask_is[c*8+:8];
-        end
+        head_act_q  <= 1'b0;
+        pair_done_q <= dut.second_leaves ? 2'b00 : nx_gnt_is & nx_valid_is;
+      end else if (st_valid_is != 2'b00) begin
+        head_act_q  <= 1'b1;
+        head_addr_q <= st_dwaddr_is;
+        head_kind_q <= st_kind_is;
+        head_mask_q <= st_wmask_is;
+        head_half_q <= st_valid_is;
       end
       atom_phase_q <= (atom_phase_q || (st_kind_is == KIND_AMO && st_valid_is != 2'b00)) &&
                       st_gnt_is == 2'b00;
@@ -666,23 +739,11 @@ module crw_stb_formal #(
 
   always_comb begin
     if (rst_ni) begin
-      // an entry leaves the head only with a grant
+      // an entry leaves the head only with a grant, and its mask only grows
       a_head_kept:   assert (!head_act_q || st_valid_is == 2'b00 ||
                              (st_dwaddr_is == head_addr_q && st_kind_is == head_kind_q &&
                               (st_wmask_is & head_mask_q) == head_mask_q &&
                               (head_kind_q == KIND_STORE || st_valid_is == head_half_q)));
-      a_cand0_kept:  assert (!cand_act_q[0] ||
-                             (pf_valid_is[1:0] != 2'b00 && pf_dwaddr_is[13:0] == cand_addr_q[0] &&
-                              (pf_wmask_is[7:0] & cand_mask_q[0]) == cand_mask_q[0]));
-      a_cand1_kept:  assert (!cand_act_q[1] ||
-                             (pf_valid_is[3:2] != 2'b00 && pf_dwaddr_is[27:14] == cand_addr_q[1] &&
-                              (pf_wmask_is[15:8] & cand_mask_q[1]) == cand_mask_q[1]));
-
-      // a mask grows only while no younger candidate is shown
-      a_head_grows:  assert (!head_act_q || st_valid_is == 2'b00 || head_grow_q ||
-                             st_wmask_is == head_mask_q);
-      a_cand0_grows: assert (!cand_act_q[0] || cand_grow_q[0] || pf_wmask_is[7:0] == cand_mask_q[0]);
-      a_cand1_grows: assert (!cand_act_q[1] || cand_grow_q[1] || pf_wmask_is[15:8] == cand_mask_q[1]);
 
       // a filled AMO stays with its address and half
       a_amo_kept:    assert (!atom_phase_q ||
@@ -690,22 +751,202 @@ module crw_stb_formal #(
                               !st_valid_is[!atom_half_q]));
 
       // Further lane behaviour the crossbar proof assumes: a store half stays
-      // until granted, a granted half stays off while the other waits, a
-      // store head shows every half with bytes not yet written, an atomic
-      // uses one half, and candidates form a run that shows its halves.
+      // until granted, a granted half stays off while the other waits, an
+      // atomic uses one half, a fill phase belongs to a store or AMO and is
+      // ripe one cycle after its fill at the earliest, and a second entry is
+      // shown only behind a plain store head with one half left.
       a_head_waits:  assert ((st_wait_q & ~st_valid_is) == 2'b00 &&
                              (st_wait_q == 2'b00 ||
                               (st_dwaddr_is == st_dwaddr_q && st_kind_is == st_kind_q)));
       a_head_once:   assert ((st_valid_is & st_done_q) == 2'b00);
-      a_head_halves: assert (st_kind_is != KIND_STORE || st_valid_is == 2'b00 ||
-                             st_valid_is == ({st_wmask_is[7:4] != 4'h0, st_wmask_is[3:0] != 4'h0} &
-                                             ~st_done_q));
       a_head_single: assert (st_kind_is == KIND_STORE || st_valid_is != 2'b11);
-      a_cand_run:    assert ((pf_valid_is[3:2] == 2'b00 || pf_valid_is[1:0] != 2'b00) &&
-                             (pf_valid_is[1:0] == 2'b00 ||
-                              pf_valid_is[1:0] == {pf_wmask_is[7:4] != 4'h0, pf_wmask_is[3:0] != 4'h0}) &&
-                             (pf_valid_is[3:2] == 2'b00 ||
-                              pf_valid_is[3:2] == {pf_wmask_is[15:12] != 4'h0, pf_wmask_is[11:8] != 4'h0}));
+      a_head_fill:   assert ((st_ripe_is & ~st_fill_is) == 2'b00 &&
+                             (st_fill_is == 2'b00 || st_kind_is == KIND_STORE ||
+                              st_kind_is == KIND_AMO));
+      a_nx_last:     assert (nx_valid_is == 2'b00 || (st_kind_is == KIND_STORE && ^st_valid_is));
+    end
+  end
+
+  // ==========================================================================
+  // Pair write and fill ownership
+  // ==========================================================================
+
+  logic [IDX_W-1:0] second_idx;
+  logic [1:0]       bare      [0:DEPTH-1];
+
+  always_comb begin
+    second_idx = head_idx + IDX_W'(1);
+    for (int i = 0; i < DEPTH; i++) begin
+      bare[i] = {dut.mask_q[i*8+4+:4] == 4'h0, dut.mask_q[i*8+:4] == 4'h0};
+    end
+  end
+
+  // ---------------------------------------------------------------- second entry
+  // The second is the slot after the head, and both are committed plain
+  // stores that are neither dead nor merged slots. It shows only its halves
+  // with bytes not yet written.
+  always_comb begin
+    if (rst_ni && nx_valid_is != 2'b00) begin
+      a_nx_slot:   assert (DEPTH > 1 && waiting[head_idx] && waiting[second_idx] &&
+                           slot_store_q[head_idx] && slot_store_q[second_idx] &&
+                           !slot_dead_q[head_idx] && !slot_dead_q[second_idx] &&
+                           !dut.empty_q[head_idx] && !dut.empty_q[second_idx] &&
+                           slot_dv_q[second_idx] &&
+                           nx_dwaddr_is == dut.dwaddr_q[second_idx*14+:14] &&
+                           nx_wmask_is == dut.mask_q[second_idx*8+:8]);
+      a_nx_halves: assert ((nx_valid_is & (bare[second_idx] | dut.done_q[second_idx*2+:2])) == 2'b00);
+    end
+  end
+
+  // ---------------------------------------------------------------- fill ownership
+  // Window position p is the slot head + p. A half needs a register at its
+  // bank while its slot may fill (the head once committed or checked, a
+  // store behind it once checked or committed, up to the first slot that
+  // may not), it is not written, and it is a partial store half, an AMO
+  // half or a half that holds a fill. A half of a word that an older half
+  // in the window still needs waits for it. The two oldest needing halves
+  // at a bank own the two registers.
+  localparam int WINDOW = DEPTH < 5 ? DEPTH : 5;
+
+  logic [DEPTH*2-1:0] need_ref;
+  logic [DEPTH*2-1:0] owner_ref;
+  logic [DEPTH-1:0]   in_window;
+
+  always_comb begin
+    logic             run;
+    logic [DEPTH*2-1:0] first;
+    need_ref  = '0;
+    owner_ref = '0;
+    in_window = '0;
+    first     = '0;
+    run       = 1'b1;
+    for (int p = 0; p < WINDOW; p++) begin
+      logic [IDX_W-1:0] slot;
+      logic             may;
+      logic [1:0]       kind;
+      slot = head_idx + IDX_W'(p);
+      kind = dut.kind_q[slot*2+:2];
+      if (PTR_W'(p) >= PTR_W'(tail_q - stb_head_ptr)) run = 1'b0;
+      if (p == 0) begin
+        may = run && !slot_dead_q[slot] && !dut.empty_q[slot] &&
+              ((slot_cmt_q[slot] && kind != KIND_LR) || (slot_pass_q[slot] && slot_store_q[slot]));
+      end else begin
+        run = run && (dut.empty_q[slot] ||
+                      (!slot_dead_q[slot] && (slot_pass_q[slot] || slot_cmt_q[slot]) &&
+                       slot_store_q[slot]));
+        may = run && !dut.empty_q[slot];
+      end
+      in_window[slot] = may;
+      for (int e = 0; e < 2; e++) begin
+        logic [3:0] bytes;
+        bytes = dut.mask_q[slot*8+e*4+:4];
+        first[slot*2+e] = may && !dut.done_q[slot*2+e] &&
+                          ((bytes != 4'h0 && (kind == KIND_AMO ||
+                                              (kind == KIND_STORE && bytes != 4'hf))) ||
+                           dut.fdone_q[slot*2+e]);
+      end
+    end
+    for (int p = 0; p < WINDOW; p++) begin
+      logic [IDX_W-1:0] slot;
+      slot = head_idx + IDX_W'(p);
+      for (int e = 0; e < 2; e++) begin
+        logic shadowed;
+        shadowed = 1'b0;
+        for (int q = 0; q < p; q++) begin
+          logic [IDX_W-1:0] other;
+          other = head_idx + IDX_W'(q);
+          if (first[other*2+e] && dut.dwaddr_q[other*14+:14] == dut.dwaddr_q[slot*14+:14]) begin
+            shadowed = 1'b1;
+          end
+        end
+        need_ref[slot*2+e] = first[slot*2+e] && !shadowed;
+      end
+    end
+    for (int p = 0; p < WINDOW; p++) begin
+      logic [IDX_W-1:0] slot;
+      slot = head_idx + IDX_W'(p);
+      for (int e = 0; e < 2; e++) begin
+        int older;
+        older = 0;
+        for (int q = 0; q < p; q++) begin
+          logic [IDX_W-1:0] other;
+          other = head_idx + IDX_W'(q);
+          if (need_ref[other*2+e] && dut.dwaddr_q[other*14+:2] == dut.dwaddr_q[slot*14+:2]) begin
+            older++;
+          end
+        end
+        owner_ref[slot*2+e] = need_ref[slot*2+e] && older < 2;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- merge hand-over
+  // A store that merges at commit hands the fill it holds to its target,
+  // which covers the same word, when the target holds none there.
+  logic [1:0]       hand_q;
+  logic [1:0]       hand_reg_q;
+  logic [IDX_W-1:0] hand_to_q;
+  logic [IDX_W-1:0] hand_from_q;
+  logic             merged_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) begin
+      hand_q   <= 2'b00;
+      merged_q <= 1'b0;
+    end else begin
+      merged_q    <= dut.merge;
+      hand_to_q   <= dut.last_idx_q;
+      hand_from_q <= dut.cmt_idx;
+      for (int e = 0; e < 2; e++) begin
+        logic from_holds;
+        logic to_holds;
+        from_holds = (dut.fdone_q[dut.cmt_idx*2+e] || dut.fill_gnt[dut.cmt_idx*2+e]) &&
+                     dut.own_now[dut.cmt_idx*2+e];
+        to_holds   = (dut.fdone_q[dut.last_idx_q*2+e] || dut.fill_gnt[dut.last_idx_q*2+e]) &&
+                     dut.own_now[dut.last_idx_q*2+e];
+        hand_q[e]     <= dut.merge && from_holds && !to_holds;
+        hand_reg_q[e] <= dut.freg_now[dut.cmt_idx*2+e];
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_hand
+    always_comb begin
+      if (rst_ni) begin
+        a_hand_over:  assert (!hand_q[e] ||
+                              (dut.fdone_q[hand_to_q*2+e] && dut.freg_q[hand_to_q*2+e] == hand_reg_q[e]));
+        a_hand_clear: assert (!merged_q || !dut.fdone_q[hand_from_q*2+e]);
+      end
+    end
+  end
+
+  for (genvar i = 0; i < DEPTH * 2; i++) begin : g_own
+    localparam int S = i / 2;
+    localparam int E = i % 2;
+
+    always_comb begin
+      if (rst_ni) begin
+        // the two oldest halves that need a register at a bank hold one
+        a_own_oldest: assert (dut.own_now[i] == owner_ref[i]);
+
+        // a holder keeps its register, and a fill belongs to an unwritten half
+        a_own_kept:   assert (!(dut.fdone_q[i] && dut.own_now[i]) || dut.freg_now[i] == dut.freg_q[i]);
+        a_fill_live:  assert (!dut.fdone_q[i] ||
+                              (dut.valid_q[S] && !dut.empty_q[S] && !dut.done_q[i] && dut.fown_q[i]));
+      end
+    end
+
+    for (genvar k = i + 2; k < DEPTH * 2; k += 2) begin : g_pair
+      localparam int T = k / 2;
+
+      // no register is owned by two slots at one bank
+      always_comb begin
+        if (rst_ni) begin
+          a_own_unique: assert (!(dut.own_now[i] && dut.own_now[k] &&
+                                  dut.dwaddr_q[S*14+:2] == dut.dwaddr_q[T*14+:2] &&
+                                  dut.freg_now[i] == dut.freg_now[k]));
+        end
+      end
     end
   end
 `endif
@@ -739,6 +980,7 @@ module crw_stb_formal #(
                                 dut.tag_q[i*6+:6] == slot_tag_q[i] &&
                                 dut.dead_q[i] == slot_dead_q[i] &&
                                 dut.dv_q[i] == slot_dv_q[i] &&
+                                dut.chk_q[i] == slot_pass_q[i] &&
                                 (dut.kind_q[i*2+:2] == KIND_STORE) == slot_store_q[i]));
         a_slot_tag:    assert (!live[i] || slot_cmt_q[i] ||
                                (distance[i] != 6'd0 && distance[i] <= 6'd24 &&
@@ -761,28 +1003,16 @@ module crw_stb_formal #(
   // The records match the slots they name. The merge target is the youngest
   // committed slot with bytes, so a slot with bytes behind it keeps its mask.
   // A slot has only its empty halves done, and the head also the half granted
-  // while the other waits.
+  // while the other waits or written as a second. A fill is held only by a
+  // half inside the window.
   logic [IDX_W-1:0] lane_pos  [0:DEPTH-1];
   logic [IDX_W-1:0] last_pos;
-  logic [1:0]       lane_run;
-  logic [IDX_W-1:0] cand_idx  [0:1];
-  logic [IDX_W-1:0] head_next;
-  logic [1:0]       bare      [0:DEPTH-1];
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       lane_pos[i] = IDX_W'(i) - head_idx;
-      bare[i]     = {dut.mask_q[i*8+4+:4] == 4'h0, dut.mask_q[i*8+:4] == 4'h0};
     end
-    last_pos  = dut.last_idx_q - head_idx;
-    head_next = head_idx + IDX_W'(1);
-    for (int c = 0; c < 2; c++) begin
-      logic [IDX_W-1:0] idx;
-      idx         = head_idx + IDX_W'(c + 1);
-      cand_idx[c] = idx;
-      lane_run[c] = (c == 0 || lane_run[0]) && c + 1 < DEPTH && waiting[idx] &&
-                    !dut.empty_q[idx] && !dut.dead_q[idx] && dut.kind_q[idx*2+:2] == KIND_STORE;
-    end
+    last_pos = dut.last_idx_q - head_idx;
   end
 
   always_comb begin
@@ -792,9 +1022,6 @@ module crw_stb_formal #(
                         dut.dwaddr_q[head_idx*14+:14] == head_addr_q &&
                         dut.kind_q[head_idx*2+:2] == head_kind_q &&
                         (head_mask_q & ~dut.mask_q[head_idx*8+:8]) == 8'h00 &&
-                        (dut.mask_q[head_idx*8+:8] == head_mask_q ||
-                         (head_grow_q && head_kind_q == KIND_STORE && waiting[head_next] &&
-                          dut.empty_q[head_next])) &&
                         (head_kind_q == KIND_STORE || head_half_q == ~dut.done_q[head_idx*2+:2])));
       h_amo:   assert (!atom_phase_q ||
                        (waiting[head_idx] && dut.kind_q[head_idx*2+:2] == KIND_AMO &&
@@ -806,22 +1033,15 @@ module crw_stb_formal #(
                         (st_wait_q & dut.done_q[head_idx*2+:2]) == 2'b00));
       h_once:  assert (st_done_q == 2'b00 ||
                        (waiting[head_idx] && dut.kind_q[head_idx*2+:2] == KIND_STORE &&
-                        st_done_q != 2'b11 && dut.done_q[head_idx*2+:2] == st_done_q &&
+                        st_done_q != 2'b11 && pair_done_q == 2'b00 &&
+                        dut.done_q[head_idx*2+:2] == st_done_q &&
                         (st_done_q & bare[head_idx]) == 2'b00));
+      h_paired: assert (pair_done_q == 2'b00 ||
+                        (waiting[head_idx] && dut.kind_q[head_idx*2+:2] == KIND_STORE &&
+                         pair_done_q != 2'b11 && dut.done_q[head_idx*2+:2] == pair_done_q &&
+                         (pair_done_q & bare[head_idx]) == 2'b00));
       h_last:  assert (dut.last_valid_q ? waiting[dut.last_idx_q] && !dut.empty_q[dut.last_idx_q]
                                         : waiting == '0);
-    end
-  end
-
-  for (genvar c = 0; c < 2; c++) begin : g_lane_cand
-    always_comb begin
-      if (rst_ni) begin
-        h_cand: assert (!cand_act_q[c] ||
-                        (lane_run[c] &&
-                         dut.dwaddr_q[cand_idx[c]*14+:14] == cand_addr_q[c] &&
-                         (cand_mask_q[c] & ~dut.mask_q[cand_idx[c]*8+:8]) == 8'h00 &&
-                         (cand_grow_q[c] || dut.mask_q[cand_idx[c]*8+:8] == cand_mask_q[c])));
-      end
     end
   end
 
@@ -834,8 +1054,9 @@ module crw_stb_formal #(
                           dut.empty_q[i]);
         h_done:   assert (!live[i] || dut.empty_q[i] ||
                           (dut.done_q[i*2+:2] != 2'b11 &&
-                           dut.done_q[i*2+:2] == (IDX_W'(i) == head_idx ? bare[i] | st_done_q
-                                                                       : bare[i])));
+                           dut.done_q[i*2+:2] == (IDX_W'(i) == head_idx
+                                                  ? bare[i] | st_done_q | pair_done_q
+                                                  : bare[i])));
         h_fresh:  assert (!live[i] || waiting[i] || !dut.empty_q[i]);
         h_data:   assert (!waiting[i] || dut.dv_q[i]);
         h_pair:   assert (!live[i] || !live[Next] || Next == int'(tail_q[IDX_W-1:0]) ||
@@ -843,6 +1064,10 @@ module crw_stb_formal #(
                           slot_dv_q[i] == slot_dv_q[Next]);
         h_single: assert (!live[i] || dut.kind_q[i*2+:2] == KIND_STORE ||
                           dut.mask_q[i*8+:8] == 8'h0f || dut.mask_q[i*8+:8] == 8'hf0);
+        h_alive:  assert (!live[i] || !(slot_cmt_q[i] && slot_dead_q[i]));
+        h_held:   assert ((dut.fdone_q[i*2+:2] == 2'b00 || in_window[i]) &&
+                          (dut.fripe_q[i*2+:2] & ~dut.fdone_q[i*2+:2]) == 2'b00 &&
+                          (dut.fown_q[i*2+:2] == 2'b00 || live[i]));
       end
     end
   end
@@ -864,9 +1089,11 @@ module crw_stb_formal #(
       c_full:        cover (st_full && wrapped_q);
       c_squash_full: cover (st_full && wrapped_q && sq_valid && dut.squashed != '0);
       c_head_grows:  cover (head_act_q && st_valid_is != 2'b00 && st_wmask_is != head_mask_q);
-      c_cand_grows:  cover (cand_act_q[0] && pf_wmask_is[7:0] != cand_mask_q[0]);
-      c_handover:    cover (leave && pf_valid_is[1:0] != 2'b00 && pf_valid_is[3:2] != 2'b00);
       c_amo_back:    cover (atom_phase_q && st_valid_is != 2'b00 && lane_idle_q);
+      c_pair:        cover (nx_gnt_is != 2'b00 && pair_done_q == 2'b00 && !dut.second_leaves);
+      c_cand_both:   cover (pf_valid_is[1:0] != 2'b00 && pf_valid_is[7:6] != 2'b00);
+      c_two_regs:    cover (dut.fdone_q != '0 && (st_fill_is & st_freg_is) != 2'b00);
+      c_hand_over:   cover (hand_q != 2'b00);
     end
   end
 `endif
@@ -875,7 +1102,8 @@ module crw_stb_formal #(
   always_comb begin
     if (rst_ni) begin
       c_byte_full:   cover (st_full && wrapped_q && queue_count_q >= PTR_W'(2));
-      c_byte_merged: cover ((seen[0] && seen_pop[0] >= PTR_W'(2)) || (seen[1] && seen_pop[1] >= PTR_W'(2)));
+      c_byte_merged: cover (ev_hit[0] && ev_pop[0] >= PTR_W'(2));
+      c_byte_pair:   cover (ev_hit[0] && ev_hit[1] && ev_ok[1]);
       c_byte_squash: cover (wrapped_q && queue_count_q != '0 && dut.squashed != '0 &&
                             (dut.dead_q & dut.valid_q) != '0);
     end

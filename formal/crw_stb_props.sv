@@ -35,12 +35,33 @@ module crw_stb_props (
     input logic [1:0]  st_kind_is,
     input logic        st_full,
     input logic [1:0]  st_gnt_is,
-    input logic [3:0]  pf_valid_is,
-    input logic [27:0] pf_dwaddr_is,
-    input logic [15:0] pf_wmask_is,
+    input logic [1:0]  st_fill_is,
+    input logic [1:0]  st_ripe_is,
+    input logic [1:0]  nx_valid_is,
+    input logic [13:0] nx_dwaddr_is,
+    input logic [63:0] nx_wdata_is,
+    input logic [7:0]  nx_wmask_is,
+    input logic [1:0]  nx_gnt_is,
+    input logic [7:0]  pf_valid_is,
+    input logic        pass_valid_bk,
     input logic [3:0]  cmt_ptr_q,
     input logic [7:0]  valid_q,
-    input logic [7:0]  committed_q
+    input logic [7:0]  committed_q,
+    input logic [7:0]  empty_q,
+    input logic [15:0] done_q,
+    input logic [63:0] mask_q,
+    input logic [111:0] dwaddr_q,
+    input logic [15:0] kind_q,
+    input logic [15:0] fdone_q,
+    input logic [15:0] fown_q,
+    input logic [15:0] freg_q,
+    input logic [15:0] own_now,
+    input logic [15:0] freg_now,
+    input logic [15:0] fill_gnt,
+    input logic        merge,
+    input logic [2:0]  cmt_idx_q,
+    input logic [2:0]  last_idx_q,
+    input logic        second_leaves
 );
 
   `include "crw_chk_reset.svh"
@@ -78,6 +99,7 @@ module crw_stb_props (
   logic [7:0]  slot_dead_q;
   logic [7:0]  slot_dv_q;
   logic [7:0]  slot_store_q;
+  logic [7:0]  slot_pass_q;
   logic [5:0]  slot_tag_q    [0:7];
   logic [1:0]  slot_off_q    [0:7];
   logic [13:0] slot_dwaddr_q [0:7];
@@ -124,6 +146,7 @@ module crw_stb_props (
       slot_dead_q    <= '0;
       slot_dv_q      <= '0;
       slot_store_q   <= '0;
+      slot_pass_q    <= '0;
       watch_valid_q  <= 1'b0;
       watch_dwaddr_q <= '0;
       pending_q      <= '0;
@@ -149,12 +172,20 @@ module crw_stb_props (
         end
       end
       slot_dead_q <= slot_dead_q | (killing & slot_valid_q & ~slot_cmt_q);
+      if (pass_valid_bk) begin
+        slot_pass_q[kill_idx_bk] <= 1'b1;
+        if (kill_two_bk) slot_pass_q[kill_idx_bk+3'd1] <= 1'b1;
+      end
 
-      // bytes drained by the store lane
+      // bytes drained by the store lane, the head's and the second's
       for (int k = 0; k < 8; k++) begin
         if (watch_valid_q && st_kind_is == KIND_STORE && st_dwaddr_is == watch_dwaddr_q &&
             st_wmask_is[k] && st_valid_is[k/4] && st_gnt_is[k/4] &&
             st_wdata_is[k*8+:8] == last_byte_q[k]) begin
+          pending[k] = 1'b0;
+        end
+        if (watch_valid_q && nx_dwaddr_is == watch_dwaddr_q && nx_wmask_is[k] &&
+            nx_valid_is[k/4] && nx_gnt_is[k/4] && nx_wdata_is[k*8+:8] == last_byte_q[k]) begin
           pending[k] = 1'b0;
         end
       end
@@ -209,6 +240,7 @@ module crw_stb_props (
             valid[idx] = !alloc_squashed;
             cmt[idx]   = 1'b0;
             slot_dead_q[idx]   <= 1'b0;
+            slot_pass_q[idx]   <= 1'b0;
             slot_dv_q[idx]     <= alloc_kind_is == KIND_LR ||
                                   (sd_valid && sd_tag == alloc_tag_is);
             slot_data_q[idx]   <= sd_data;
@@ -232,9 +264,11 @@ module crw_stb_props (
   // A byte written by the store lane must be the value of a committed store to
   // that byte that is still in the buffer, and no older value of the byte may
   // follow it. The search takes the oldest matching slot, so that a value
-  // repeated by several stores cannot make a correct drain fail.
-  logic [7:0] drained;
-  logic [7:0] drain_found;
+  // repeated by several stores cannot make a correct drain fail. Drain 0 is
+  // the head and drain 1 the second entry, which never write one word in the
+  // same cycle.
+  logic [7:0] drained      [0:1];
+  logic [7:0] drain_found  [0:1];
   logic [7:0] drain_passed [0:7];
 
   function automatic logic [7:0] slot_byte(input logic [2:0] slot, input int position);
@@ -245,21 +279,28 @@ module crw_stb_props (
 
   always_comb begin
     for (int i = 0; i < 8; i++) drain_passed[i] = '0;
-    for (int k = 0; k < 8; k++) begin
-      logic open;
-      drained[k]     = st_kind_is == KIND_STORE && st_wmask_is[k] && st_valid_is[k/4] &&
-                       st_gnt_is[k/4];
-      drain_found[k] = 1'b0;
-      open           = drained[k];
-      for (int p = 0; p < 8; p++) begin
-        logic [2:0] slot;
-        slot = stb_head_ptr[2:0] + 3'(p);
-        if (open && waiting[slot] && slot_store_q[slot] && slot_dwaddr_q[slot] == st_dwaddr_is &&
-            slot_mask_q[slot][k] && !passed_q[slot][k]) begin
-          drain_passed[slot][k] = 1'b1;
-          if (slot_byte(slot, k) == st_wdata_is[k*8+:8]) begin
-            drain_found[k] = 1'b1;
-            open           = 1'b0;
+    for (int d = 0; d < 2; d++) begin
+      logic [13:0] dwaddr;
+      logic [63:0] data;
+      dwaddr = d ? nx_dwaddr_is : st_dwaddr_is;
+      data   = d ? nx_wdata_is : st_wdata_is;
+      for (int k = 0; k < 8; k++) begin
+        logic open;
+        drained[d][k]     = d ? nx_wmask_is[k] && nx_valid_is[k/4] && nx_gnt_is[k/4]
+                              : st_kind_is == KIND_STORE && st_wmask_is[k] && st_valid_is[k/4] &&
+                                st_gnt_is[k/4];
+        drain_found[d][k] = 1'b0;
+        open              = drained[d][k];
+        for (int p = 0; p < 8; p++) begin
+          logic [2:0] slot;
+          slot = stb_head_ptr[2:0] + 3'(p);
+          if (open && waiting[slot] && slot_store_q[slot] && slot_dwaddr_q[slot] == dwaddr &&
+              slot_mask_q[slot][k] && !passed_q[slot][k]) begin
+            drain_passed[slot][k] = 1'b1;
+            if (slot_byte(slot, k) == data[k*8+:8]) begin
+              drain_found[d][k] = 1'b1;
+              open              = 1'b0;
+            end
           end
         end
       end
@@ -306,41 +347,33 @@ module crw_stb_props (
                                  !slot_dead_q[head_idx] && slot_dv_q[head_idx]);
 
   // ---------------------------------------------------------------- fill-ahead candidates
-  logic [1:0] pf_plain;
+  // A candidate shown is a live store behind the head that has passed its
+  // check and is not dead.
+  logic [3:0] pf_passed;
 
   always_comb begin
-    logic run;
-    run = 1'b1;
-    for (int c = 0; c < 2; c++) begin
+    for (int c = 0; c < 4; c++) begin
       logic [2:0] idx;
-      idx         = head_idx + 3'(c + 1);
-      run         = run && waiting[idx] && slot_valid_q[idx] && slot_store_q[idx] &&
-                    !slot_dead_q[idx];
-      pf_plain[c] = run;
+      idx          = head_idx + 3'(c + 1);
+      pf_passed[c] = 4'(c + 1) < 4'(tail_q - stb_head_ptr) && slot_valid_q[idx] &&
+                     slot_store_q[idx] && !slot_dead_q[idx] && (slot_pass_q[idx] || slot_cmt_q[idx]);
     end
   end
 
-  p_pf_record:  assert property ((pf_valid_is[1:0] == 2'b00 || pf_plain[0]) &&
-                                 (pf_valid_is[3:2] == 2'b00 || pf_plain[1]));
-  p_pf_step:    assert property (pf_valid_is[1:0] != 2'b00 |=>
-                                 stb_head_ptr == $past(stb_head_ptr) ||
-                                 stb_head_ptr == 4'($past(stb_head_ptr) + 4'd1));
+  for (genvar c = 0; c < 4; c++) begin : g_cand
+    p_pf_record: assert property (pf_valid_is[c*2+:2] != 2'b00 |-> pf_passed[c]);
+  end
 
   // ---------------------------------------------------------------- lane seen by the crossbar
-  // The records are those the crossbar proof keeps for one hart, so each
-  // property is one of its lane assumptions. An AMO is tracked from the first
-  // cycle it is shown, because the crossbar fills only a half that is shown.
+  // Each property is one of the lane assumptions of the crossbar proof for
+  // one hart. An AMO is tracked from the first cycle it is shown, because the
+  // crossbar fills only a half that is shown.
   logic        leave;
   logic        head_act_q;
   logic [13:0] head_addr_q;
   logic [1:0]  head_kind_q;
   logic [7:0]  head_mask_q;
   logic [1:0]  head_half_q;
-  logic        head_grow_q;
-  logic [1:0]  cand_act_q;
-  logic [13:0] cand_addr_q [0:1];
-  logic [7:0]  cand_mask_q [0:1];
-  logic [1:0]  cand_grow_q;
   logic        atom_phase_q;
   logic        atom_half_q;
   logic [13:0] st_dwaddr_q;
@@ -357,11 +390,6 @@ module crw_stb_props (
       head_kind_q  <= '0;
       head_mask_q  <= '0;
       head_half_q  <= '0;
-      head_grow_q  <= 1'b1;
-      cand_act_q   <= '0;
-      cand_addr_q  <= '{default: '0};
-      cand_mask_q  <= '{default: '0};
-      cand_grow_q  <= '1;
       atom_phase_q <= 1'b0;
       atom_half_q  <= 1'b0;
       st_dwaddr_q  <= '0;
@@ -369,33 +397,14 @@ module crw_stb_props (
       st_wait_q    <= '0;
       st_done_q    <= '0;
     end else begin
-      head_grow_q    <= pf_valid_is == 4'b0000;
-      cand_grow_q[0] <= pf_valid_is[3:2] == 2'b00;
-      cand_grow_q[1] <= 1'b1;
       if (leave) begin
-        head_act_q     <= pf_valid_is[1:0] != 2'b00;
-        head_addr_q    <= pf_dwaddr_is[13:0];
-        head_kind_q    <= KIND_STORE;
-        head_mask_q    <= pf_wmask_is[7:0];
-        head_half_q    <= pf_valid_is[1:0];
-        cand_act_q     <= {1'b0, pf_valid_is[3:2] != 2'b00};
-        cand_addr_q[0] <= pf_dwaddr_is[27:14];
-        cand_mask_q[0] <= pf_wmask_is[15:8];
-        head_grow_q    <= pf_valid_is[3:2] == 2'b00;
-        cand_grow_q[0] <= 1'b1;
-      end else begin
-        if (st_valid_is != 2'b00) begin
-          head_act_q  <= 1'b1;
-          head_addr_q <= st_dwaddr_is;
-          head_kind_q <= st_kind_is;
-          head_mask_q <= st_wmask_is;
-          head_half_q <= st_valid_is;
-        end
-        for (int c = 0; c < 2; c++) begin
-          cand_act_q[c]  <= pf_valid_is[c*2+:2] != 2'b00;
-          cand_addr_q[c] <= pf_dwaddr_is[c*14+:14];
-          cand_mask_q[c] <= pf_wmask_is[c*8+:8];
-        end
+        head_act_q  <= 1'b0;
+      end else if (st_valid_is != 2'b00) begin
+        head_act_q  <= 1'b1;
+        head_addr_q <= st_dwaddr_is;
+        head_kind_q <= st_kind_is;
+        head_mask_q <= st_wmask_is;
+        head_half_q <= st_valid_is;
       end
       atom_phase_q <= (atom_phase_q || (st_kind_is == KIND_AMO && st_valid_is != 2'b00)) &&
                       st_gnt_is == 2'b00;
@@ -413,16 +422,6 @@ module crw_stb_props (
                                   st_dwaddr_is == head_addr_q && st_kind_is == head_kind_q &&
                                   (st_wmask_is & head_mask_q) == head_mask_q &&
                                   (head_kind_q == KIND_STORE || st_valid_is == head_half_q));
-  p_cand0_kept:  assert property (cand_act_q[0] |->
-                                  pf_valid_is[1:0] != 2'b00 && pf_dwaddr_is[13:0] == cand_addr_q[0] &&
-                                  (pf_wmask_is[7:0] & cand_mask_q[0]) == cand_mask_q[0]);
-  p_cand1_kept:  assert property (cand_act_q[1] |->
-                                  pf_valid_is[3:2] != 2'b00 && pf_dwaddr_is[27:14] == cand_addr_q[1] &&
-                                  (pf_wmask_is[15:8] & cand_mask_q[1]) == cand_mask_q[1]);
-  p_head_grows:  assert property (head_act_q && st_valid_is != 2'b00 && !head_grow_q |->
-                                  st_wmask_is == head_mask_q);
-  p_cand0_grows: assert property (cand_act_q[0] && !cand_grow_q[0] |-> pf_wmask_is[7:0] == cand_mask_q[0]);
-  p_cand1_grows: assert property (cand_act_q[1] && !cand_grow_q[1] |-> pf_wmask_is[15:8] == cand_mask_q[1]);
   p_amo_kept:    assert property (atom_phase_q |->
                                   st_dwaddr_is == st_dwaddr_q && st_kind_is == KIND_AMO &&
                                   !st_valid_is[!atom_half_q]);
@@ -430,19 +429,154 @@ module crw_stb_props (
                                   (st_wait_q & ~st_valid_is) == 2'b00 &&
                                   st_dwaddr_is == st_dwaddr_q && st_kind_is == st_kind_q);
   p_head_once:   assert property ((st_valid_is & st_done_q) == 2'b00);
-  p_head_halves: assert property (st_kind_is == KIND_STORE && st_valid_is != 2'b00 |->
-                                  st_valid_is == ({st_wmask_is[7:4] != 4'h0, st_wmask_is[3:0] != 4'h0} &
-                                                  ~st_done_q));
   p_head_single: assert property (st_kind_is != KIND_STORE |-> st_valid_is != 2'b11);
-  p_cand_run:    assert property ((pf_valid_is[3:2] == 2'b00 || pf_valid_is[1:0] != 2'b00) &&
-                                  (pf_valid_is[1:0] == 2'b00 ||
-                                   pf_valid_is[1:0] == {pf_wmask_is[7:4] != 4'h0, pf_wmask_is[3:0] != 4'h0}) &&
-                                  (pf_valid_is[3:2] == 2'b00 ||
-                                   pf_valid_is[3:2] == {pf_wmask_is[15:12] != 4'h0, pf_wmask_is[11:8] != 4'h0}));
+  p_head_fill:   assert property ((st_ripe_is & ~st_fill_is) == 2'b00 &&
+                                  (st_fill_is == 2'b00 || st_kind_is == KIND_STORE ||
+                                   st_kind_is == KIND_AMO));
+  p_nx_last:     assert property (nx_valid_is != 2'b00 |-> st_kind_is == KIND_STORE && ^st_valid_is);
+
+  // ---------------------------------------------------------------- second entry
+  logic [2:0] second_idx;
+  logic [1:0] bare [0:7];
+
+  always_comb begin
+    second_idx = head_idx + 3'd1;
+    for (int i = 0; i < 8; i++) begin
+      bare[i] = {mask_q[i*8+4+:4] == 4'h0, mask_q[i*8+:4] == 4'h0};
+    end
+  end
+
+  p_nx_slot:     assert property (nx_valid_is != 2'b00 |->
+                                  waiting[head_idx] && waiting[second_idx] &&
+                                  slot_store_q[head_idx] && slot_store_q[second_idx] &&
+                                  !slot_dead_q[head_idx] && !slot_dead_q[second_idx] &&
+                                  !empty_q[head_idx] && !empty_q[second_idx] &&
+                                  slot_dv_q[second_idx] &&
+                                  nx_dwaddr_is == dwaddr_q[second_idx*14+:14] &&
+                                  nx_wmask_is == mask_q[second_idx*8+:8]);
+  p_nx_halves:   assert property ((nx_valid_is & (bare[second_idx] | done_q[second_idx*2+:2])) == 2'b00);
+
+  // ---------------------------------------------------------------- fill ownership
+  // The two oldest halves in the window that need a register at a bank own
+  // one, as in the lane task of the store-buffer proofs.
+  logic [15:0] need_ref;
+  logic [15:0] owner_ref;
+
+  always_comb begin
+    logic        run;
+    logic [15:0] first;
+    need_ref  = '0;
+    owner_ref = '0;
+    first     = '0;
+    run       = 1'b1;
+    for (int p = 0; p < 5; p++) begin
+      logic [2:0] slot;
+      logic       may;
+      logic [1:0] kind;
+      slot = head_idx + 3'(p);
+      kind = kind_q[slot*2+:2];
+      if (4'(p) >= 4'(tail_q - stb_head_ptr)) run = 1'b0;
+      if (p == 0) begin
+        may = run && !slot_dead_q[slot] && !empty_q[slot] &&
+              ((slot_cmt_q[slot] && kind != KIND_LR) || (slot_pass_q[slot] && slot_store_q[slot]));
+      end else begin
+        run = run && (empty_q[slot] ||
+                      (!slot_dead_q[slot] && (slot_pass_q[slot] || slot_cmt_q[slot]) &&
+                       slot_store_q[slot]));
+        may = run && !empty_q[slot];
+      end
+      for (int e = 0; e < 2; e++) begin
+        logic [3:0] bytes;
+        bytes = mask_q[slot*8+e*4+:4];
+        first[slot*2+e] = may && !done_q[slot*2+e] &&
+                          ((bytes != 4'h0 && (kind == KIND_AMO ||
+                                              (kind == KIND_STORE && bytes != 4'hf))) ||
+                           fdone_q[slot*2+e]);
+      end
+    end
+    for (int p = 0; p < 5; p++) begin
+      logic [2:0] slot;
+      slot = head_idx + 3'(p);
+      for (int e = 0; e < 2; e++) begin
+        logic shadowed;
+        shadowed = 1'b0;
+        for (int q = 0; q < p; q++) begin
+          logic [2:0] other;
+          other = head_idx + 3'(q);
+          if (first[other*2+e] && dwaddr_q[other*14+:14] == dwaddr_q[slot*14+:14]) shadowed = 1'b1;
+        end
+        need_ref[slot*2+e] = first[slot*2+e] && !shadowed;
+      end
+    end
+    for (int p = 0; p < 5; p++) begin
+      logic [2:0] slot;
+      slot = head_idx + 3'(p);
+      for (int e = 0; e < 2; e++) begin
+        int older;
+        older = 0;
+        for (int q = 0; q < p; q++) begin
+          logic [2:0] other;
+          other = head_idx + 3'(q);
+          if (need_ref[other*2+e] && dwaddr_q[other*14+:2] == dwaddr_q[slot*14+:2]) older++;
+        end
+        owner_ref[slot*2+e] = need_ref[slot*2+e] && older < 2;
+      end
+    end
+  end
+
+  p_own_oldest:  assert property (own_now == owner_ref);
+
+  for (genvar i = 0; i < 16; i++) begin : g_own
+    p_own_kept:  assert property (fdone_q[i] && own_now[i] |-> freg_now[i] == freg_q[i]);
+    p_fill_live: assert property (fdone_q[i] |-> valid_q[i/2] && !empty_q[i/2] && !done_q[i] && fown_q[i]);
+
+    for (genvar k = i + 2; k < 16; k += 2) begin : g_pair
+      p_own_unique: assert property (!(own_now[i] && own_now[k] &&
+                                       dwaddr_q[(i/2)*14+:2] == dwaddr_q[(k/2)*14+:2] &&
+                                       freg_now[i] == freg_now[k]));
+    end
+  end
+
+  // ---------------------------------------------------------------- merge hand-over
+  logic [1:0] hand_q;
+  logic [1:0] hand_reg_q;
+  logic [2:0] hand_to_q;
+  logic [2:0] hand_from_q;
+  logic       merged_q;
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hand_q      <= '0;
+      hand_reg_q  <= '0;
+      hand_to_q   <= '0;
+      hand_from_q <= '0;
+      merged_q    <= 1'b0;
+    end else begin
+      merged_q    <= merge;
+      hand_to_q   <= last_idx_q;
+      hand_from_q <= cmt_idx_q;
+      for (int e = 0; e < 2; e++) begin
+        logic from_holds;
+        logic to_holds;
+        from_holds    = (fdone_q[cmt_idx_q*2+e] || fill_gnt[cmt_idx_q*2+e]) && own_now[cmt_idx_q*2+e];
+        to_holds      = (fdone_q[last_idx_q*2+e] || fill_gnt[last_idx_q*2+e]) &&
+                        own_now[last_idx_q*2+e];
+        hand_q[e]     <= merge && from_holds && !to_holds;
+        hand_reg_q[e] <= freg_now[cmt_idx_q*2+e];
+      end
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_hand
+    p_hand_over:  assert property (hand_q[e] |-> fdone_q[hand_to_q*2+e] &&
+                                                 freg_q[hand_to_q*2+e] == hand_reg_q[e]);
+    p_hand_clear: assert property (merged_q |-> !fdone_q[hand_from_q*2+e]);
+  end
 
   // ---------------------------------------------------------------- committed bytes
   p_byte_kept:  assert property (stb_head_ptr == cmt_q |-> pending_q == 8'h00);
-  p_byte_order: assert property ((drained & ~drain_found) == 8'h00);
+  p_byte_order: assert property ((drained[0] & ~drain_found[0]) == 8'h00 &&
+                                 (drained[1] & ~drain_found[1]) == 8'h00);
 
 endmodule
 
@@ -479,10 +613,31 @@ bind crw_stb crw_stb_props u_stb_props (
     .st_kind_is     (st_kind_is),
     .st_full        (st_full),
     .st_gnt_is      (st_gnt_is),
+    .st_fill_is     (st_fill_is),
+    .st_ripe_is     (st_ripe_is),
+    .nx_valid_is    (nx_valid_is),
+    .nx_dwaddr_is   (nx_dwaddr_is),
+    .nx_wdata_is    (nx_wdata_is),
+    .nx_wmask_is    (nx_wmask_is),
+    .nx_gnt_is      (nx_gnt_is),
     .pf_valid_is    (pf_valid_is),
-    .pf_dwaddr_is   (pf_dwaddr_is),
-    .pf_wmask_is    (pf_wmask_is),
+    .pass_valid_bk  (pass_valid_bk),
     .cmt_ptr_q      (cmt_ptr_q),
     .valid_q        (valid_q),
-    .committed_q    (committed_q)
+    .committed_q    (committed_q),
+    .empty_q        (empty_q),
+    .done_q         (done_q),
+    .mask_q         (mask_q),
+    .dwaddr_q       (dwaddr_q),
+    .kind_q         (kind_q),
+    .fdone_q        (fdone_q),
+    .fown_q         (fown_q),
+    .freg_q         (freg_q),
+    .own_now        (own_now),
+    .freg_now       (freg_now),
+    .fill_gnt       (fill_gnt),
+    .merge          (merge),
+    .cmt_idx_q      (cmt_idx),
+    .last_idx_q     (last_idx_q),
+    .second_leaves  (second_leaves)
 );
