@@ -1023,7 +1023,7 @@ stream is the following:
 
 Three Murphi models check the store-buffer, LR/SC and aq/rl protocol, the
 per-hart pipeline, and the fill and write grants at one bank (the bank fill
-model, described in section 2.6 of the test plan). ``make model`` generates them with rumur, compiles the
+model, section 16.3). ``make model`` generates them with rumur, compiles the
 checkers and runs them outside CI. A model fails if the checker reports an
 error, its run does not end with the verified message, or it takes more than
 five minutes.
@@ -1149,7 +1149,88 @@ byte 0 (stores to it are kept), byte accesses to the odd word, faults of
 loads, PMP and more than one hart. The other agent's accesses are abstract,
 so coherence between loads is left to the message model.
 
-16.3 Results
+16.3 Bank fill model
+--------------------
+
+``dv/model/crw_fill.m`` models one bank cycle by cycle with the arbitration,
+the fill and writing grants, the fill registers, the write-back register,
+scrub reads, initialization and bit errors. Hart 0 has a load and a store
+buffer of three entries, the head and two entries behind it, with the two
+fill registers of its lane at the bank. Hart 1 and the DMA port each have one
+access at a time and one register. A value is abstracted to freshness: every
+write of an agent or of an initialization gives its word a new value, and
+each copy of a word carries one bit that says whether it still holds the
+value of the last write.
+
+An entry of hart 0 is allocated unchecked and uncommitted, and it may then
+pass or fail its check, commit, merge into the entry before it or be
+squashed. A store behind the head is a fill-ahead candidate once its check
+has passed, committed or not. The two oldest entries with an unwritten word
+at the bank that needs or holds a fill own the two registers, and a holder
+that is no longer one of them gives its register and phase up. A store that
+merges at its commit hands its fill to the entry it merges into, or frees it
+when that entry has a fill of its own, and a squashed entry frees its
+register.
+
+The second entry follows a plain store head into which no store has merged,
+and is a committed plain store itself. Its word at the bank is written only
+in a cycle in which the bank has no other request, the head has no word left
+at the bank, and the head's last half is granted at its own bank (an input
+of the cycle). A cycle in which a second entry is offered makes no
+write-back and no scrub read, whether it writes or not, and the
+round-robin pointer does not move.
+
+The full product of agents, bit errors, speculation and bound counters does
+not finish in the time limit, so each start state picks one of the setups
+listed below.
+
+.. table:: Fill-model setups
+
+   ============ ========================================= ====================================
+   Setup        Agents                                    Left out in this setup
+   ============ ========================================= ====================================
+   ERRORS       Hart 0 with its load, DMA port, bit       Speculation (entries are committed
+                errors, scrub reads, initialization       at allocation), a third entry
+   CONTENTION   Hart 0 with its load, hart 1, DMA port,   Speculation, row 1 for hart 0
+                one request timed against its bound
+   SPECULATION  Hart 0, DMA writes                        Loads, DMA reads, bit errors, timing
+   ============ ========================================= ====================================
+
+The checks of section 2.6 of the test plan apply to the registers of both
+lanes and to the second entry. The checks added for the pair write and the
+two registers are listed below.
+
+.. table:: Fill-model checks of the pair write and the fill ownership
+
+   ==================== ===============================================================
+   Check                Property
+   ==================== ===============================================================
+   Write order          A store of hart 0 is written only when no older store has an
+                        unwritten word at its row, and a store behind the head only
+                        in the cycle in which the head leaves
+   Register owner       No register of hart 0 is held by two entries, and every holder
+                        is one of the two oldest entries that need or hold a fill
+   Checked fill         No entry holds a fill before its check has passed
+   ==================== ===============================================================
+
+Planted faults, applied to copies of the model, were caught: a second entry
+written without the head's last half, a fill not handed over at a merge, a
+fill kept by a squashed entry, a candidate that fills before its check, and
+a merged store that keeps its register when its target has a fill. Removing
+the give-up leaves the model with the same number of states, so no state of
+the model has a holder that is not one of the two oldest entries. The
+give-up is therefore not checked by this model.
+
+The model leaves out the other bank of each 64-bit word (a hart-0 entry may
+have its word elsewhere, and its other half is granted in any cycle), byte
+values, a third and fourth candidate, merged slots (a merged store leaves
+the buffer at its commit, and the model allows more merges into a target
+than the store buffer orders), fill-ahead and the second register of hart 1,
+loads of hart 1, LR, SC and guards, injection, reset, the scrub interval and
+row order, and every row but two. Only hart 0 reaches the second row. Bit
+errors, speculation and the timing of requests never meet in one state.
+
+16.4 Results
 ------------
 
 The results of the run of ``make model`` for release 1.1 on the build machine
@@ -1165,3 +1246,9 @@ including the liveness proof, without generation and compilation.
    crw_pipeline   113 489    1 834 269    138 s    No error found
    crw_fill       957 339    6 416 944    10 s     No error found
    ============== ========== ============ ======== ================
+
+The bank fill model with the pair write and two registers per hart lane
+(section 16.3) has not yet been through a run of ``make model``. Run alone
+with the generation, compile and time limit of ``make model``, on the same
+machine with other work on it, it found no error in 1 186 840 states with
+6 519 561 rules fired, in 15 s.

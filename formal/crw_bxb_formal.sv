@@ -447,7 +447,8 @@ module crw_bxb_formal (
         if (half_gnt[i] && half_bank[i] == 3'(b) && half_sc[i] && !sc_ok[h]) begin
           failed_sc[b] = 1'b1;
         end
-        nx_offer[b][h]   = nx_valid[i] && nx_bank[i] == 3'(b) && !nx_held[h] && !init_busy;
+        nx_offer[b][h]   = nx_valid[i] && nx_bank[i] == 3'(b) && !nx_held[h] && !held[h] &&
+                           !init_busy;
       end
       offer[b][2]   = (half_offer[4 + b%2] && half_bank[4 + b%2] == 3'(b));
       granted[b][2] = (half_gnt[4 + b%2] || half_fill_gnt[4 + b%2]) &&
@@ -901,10 +902,12 @@ module crw_bxb_formal (
           // A partial half or AMO writes two cycles or more after its fill,
           // over the register that the fill loaded.
           if (half_fill[i] || fill_of[i]) begin
-            a_after_fill: assert (fill_of[i] && ripe_of[i] && freg_at[half_bank[i]] == half_freg[i]);
+            a_after_fill: assert (fill_of[i] && ripe_of[i] &&
+                                  freg_at[half_bank[i]] == half_freg[i]);
           end
           if (i >= 4 && fill_of[i]) begin
-            a_dma_row:    assert (fill_row_q[i] == half_row[i] && fill_pair_q[i] == half_bank[i][2:1]);
+            a_dma_row:    assert (fill_row_q[i] == half_row[i] &&
+                                  fill_pair_q[i] == half_bank[i][2:1]);
           end
         end
 

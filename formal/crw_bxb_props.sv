@@ -368,7 +368,8 @@ module crw_bxb_props (
         if (half_gnt[i] && half_bank[i] == 3'(b) && half_sc[i] && !sc_ok[h]) begin
           failed_sc[b] = 1'b1;
         end
-        nx_offer[b][h]   = nx_valid[i] && nx_bank[i] == 3'(b) && !nx_held[h] && !init_busy;
+        nx_offer[b][h]   = nx_valid[i] && nx_bank[i] == 3'(b) && !nx_held[h] && !held[h] &&
+                           !init_busy;
       end
       offer[b][2]   = (half_offer[4 + b%2] && half_bank[4 + b%2] == 3'(b));
       granted[b][2] = (half_gnt[4 + b%2] || half_fill_gnt[4 + b%2]) &&

@@ -73,8 +73,10 @@ smtbmc bitwuzla
 ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 prep -top crw_stb_formal
-ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_own_* c:*.a_hand_* c:*.a_fill_live c:h_* c:*.h_*
-reach: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_own_* c:*.a_hand_* c:*.a_fill_live c:h_* c:*.h_*
+ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
+ctrl: chformal -remove c:*.a_fill_live c:h_* c:*.h_*
+reach: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
+reach: chformal -assert -remove c:*.a_fill_live c:h_* c:*.h_*
 lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
 slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*

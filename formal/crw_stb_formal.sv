@@ -920,6 +920,40 @@ module crw_stb_formal #(
     end
   end
 
+  // A FILL of the head, of a candidate or a MERGE of the second uses the
+  // register that the half owns, so the register always holds its own row.
+  for (genvar e = 0; e < 2; e++) begin : g_lane_reg
+    always_comb begin
+      if (rst_ni) begin
+        if (st_valid_is[e] && !st_fill_is[e] &&
+            (st_kind_is == KIND_AMO || (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf))) begin
+          a_head_owns: assert (dut.own_now[head_idx*2+e] && st_freg_is[e] == dut.freg_now[head_idx*2+e]);
+        end
+        if (st_fill_is[e]) begin
+          a_head_holds: assert (dut.fdone_q[head_idx*2+e] && dut.own_now[head_idx*2+e] &&
+                                st_freg_is[e] == dut.freg_q[head_idx*2+e]);
+        end
+        if (nx_valid_is[e] && nx_fill_is[e]) begin
+          a_nx_holds:   assert (dut.fdone_q[second_idx*2+e] && dut.own_now[second_idx*2+e] &&
+                                nx_freg_is[e] == dut.freg_q[second_idx*2+e]);
+        end
+      end
+    end
+
+    for (genvar c = 0; c < 4; c++) begin : g_cand
+      logic [IDX_W-1:0] slot;
+      assign slot = head_idx + IDX_W'(c + 1);
+
+      always_comb begin
+        if (rst_ni && pf_valid_is[c*2+e]) begin
+          a_cand_owns: assert (dut.own_now[slot*2+e] && !dut.fdone_q[slot*2+e] &&
+                               pf_freg_is[c*2+e] == dut.freg_now[slot*2+e] &&
+                               pf_dwaddr_is[c*14+:14] == dut.dwaddr_q[slot*14+:14]);
+        end
+      end
+    end
+  end
+
   for (genvar i = 0; i < DEPTH * 2; i++) begin : g_own
     localparam int S = i / 2;
     localparam int E = i % 2;

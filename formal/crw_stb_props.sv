@@ -37,12 +37,17 @@ module crw_stb_props (
     input logic [1:0]  st_gnt_is,
     input logic [1:0]  st_fill_is,
     input logic [1:0]  st_ripe_is,
+    input logic [1:0]  st_freg_is,
     input logic [1:0]  nx_valid_is,
     input logic [13:0] nx_dwaddr_is,
     input logic [63:0] nx_wdata_is,
     input logic [7:0]  nx_wmask_is,
     input logic [1:0]  nx_gnt_is,
+    input logic [1:0]  nx_fill_is,
+    input logic [1:0]  nx_freg_is,
     input logic [7:0]  pf_valid_is,
+    input logic [55:0] pf_dwaddr_is,
+    input logic [7:0]  pf_freg_is,
     input logic        pass_valid_bk,
     input logic [3:0]  cmt_ptr_q,
     input logic [7:0]  valid_q,
@@ -526,6 +531,30 @@ module crw_stb_props (
 
   p_own_oldest:  assert property (own_now == owner_ref);
 
+  // A FILL of the head, of a candidate or a MERGE of the second uses the
+  // register that the half owns.
+  for (genvar e = 0; e < 2; e++) begin : g_lane_reg
+    p_head_owns:  assert property (st_valid_is[e] && !st_fill_is[e] &&
+                                   (st_kind_is == KIND_AMO ||
+                                    (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf))
+                                   |-> own_now[head_idx*2+e] && st_freg_is[e] == freg_now[head_idx*2+e]);
+    p_head_holds: assert property (st_fill_is[e] |-> fdone_q[head_idx*2+e] && own_now[head_idx*2+e] &&
+                                                     st_freg_is[e] == freg_q[head_idx*2+e]);
+    p_nx_holds:   assert property (nx_valid_is[e] && nx_fill_is[e]
+                                   |-> fdone_q[second_idx*2+e] && own_now[second_idx*2+e] &&
+                                       nx_freg_is[e] == freg_q[second_idx*2+e]);
+
+    for (genvar c = 0; c < 4; c++) begin : g_cand
+      logic [2:0] slot;
+      assign slot = head_idx + 3'(c + 1);
+
+      p_cand_owns: assert property (pf_valid_is[c*2+e]
+                                    |-> own_now[slot*2+e] && !fdone_q[slot*2+e] &&
+                                        pf_freg_is[c*2+e] == freg_now[slot*2+e] &&
+                                        pf_dwaddr_is[c*14+:14] == dwaddr_q[slot*14+:14]);
+    end
+  end
+
   for (genvar i = 0; i < 16; i++) begin : g_own
     p_own_kept:  assert property (fdone_q[i] && own_now[i] |-> freg_now[i] == freg_q[i]);
     p_fill_live: assert property (fdone_q[i] |-> valid_q[i/2] && !empty_q[i/2] && !done_q[i] && fown_q[i]);
@@ -615,12 +644,17 @@ bind crw_stb crw_stb_props u_stb_props (
     .st_gnt_is      (st_gnt_is),
     .st_fill_is     (st_fill_is),
     .st_ripe_is     (st_ripe_is),
+    .st_freg_is     (st_freg_is),
     .nx_valid_is    (nx_valid_is),
     .nx_dwaddr_is   (nx_dwaddr_is),
     .nx_wdata_is    (nx_wdata_is),
     .nx_wmask_is    (nx_wmask_is),
     .nx_gnt_is      (nx_gnt_is),
+    .nx_fill_is     (nx_fill_is),
+    .nx_freg_is     (nx_freg_is),
     .pf_valid_is    (pf_valid_is),
+    .pf_dwaddr_is   (pf_dwaddr_is),
+    .pf_freg_is     (pf_freg_is),
     .pass_valid_bk  (pass_valid_bk),
     .cmt_ptr_q      (cmt_ptr_q),
     .valid_q        (valid_q),

@@ -10,36 +10,45 @@
 -- last write. A copy that a write does not update is marked stale, so a
 -- merge, an AMO, a write-back or a read that uses it shows as a stale word.
 --
+-- Hart 0 has a store buffer of three entries, the head and two entries
+-- behind it, and two fill registers at the bank. An entry is a fill-ahead
+-- candidate from its check on, committed or not, and the second entry may
+-- be written with the head's last half when the bank is otherwise idle.
+--
 -- The full product of agents, bit errors and bound counters does not finish
 -- in the time limit, so the model is cut down as follows. Every start state
 -- picks one of two setups. ERRORS has bit errors, scrub reads and
 -- initializations, with hart 0 and the DMA port. CONTENTION has hart 0, hart
 -- 1 and the DMA port, and times one request at a time against its bound.
--- Hart 0 has one fill-ahead candidate, not two. Only hart 0 reaches row 1;
--- loads, hart 1, the DMA port, bit errors and scrub reads use row 0.
+-- Only hart 0 reaches row 1; loads, hart 1, the DMA port, bit errors and
+-- scrub reads use row 0.
 --
 -- Left out as well: the other bank of each 64-bit word (a hart-0 entry may
 -- have its word elsewhere, and its other half is granted in any cycle), byte
 -- values (a partial word is one byte lane, and a merge may widen it), merges
--- that add bytes at this bank to a head that had none there, fill-ahead of
--- hart 1, loads of hart 1, LR, SC and guards, injection, reset, the scrub
--- interval and row order, and more than two rows, which makes an
--- initialization two cycles long.
+-- that add bytes at this bank to a head that had none there, a fourth
+-- candidate, merged slots (a merged store leaves the buffer at its commit),
+-- fill-ahead and the second register of hart 1, loads of hart 1, LR, SC and
+-- guards, injection, reset, the scrub interval and row order, and more than
+-- two rows, which makes an initialization two cycles long.
 
 const
   ROWS      : 2;
-  DEPTH     : 1;
+  DEPTH     : 2;
   HART_LOST : 5;
   DMA_LOST  : 2;
 
 type
   Row    : 0..ROWS - 1;
-  Setup  : enum { ERRORS, CONTENTION };
+  Setup  : enum { ERRORS, CONTENTION, SPECULATION };
   Lane   : 0..2;
   Other  : 1..2;
+  Reg    : 0..3;
+  Own    : 0..1;
   Slot   : 0..DEPTH;
   Cell   : enum { CLEAN, CORRECTABLE, UNCORRECTABLE, POISONED };
   Kind   : enum { STORE, AMO, READ };
+  Check  : enum { UNCHECKED, PASSED, FAILED };
   Phase  : enum { UNFILLED, FILLED, RIPE };
   Hold   : enum { EMPTY, PENDING, LOADED };
   Choice : enum { C_NONE, C_LOAD, C_HEAD, C_AHEAD };
@@ -67,13 +76,16 @@ type
   end;
 
   Entry : record
-    valid  : boolean;
-    kind   : Kind;
-    here   : boolean;
-    row    : Row;
-    whole  : boolean;
-    phase  : Phase;
-    sealed : boolean;
+    valid     : boolean;
+    kind      : Kind;
+    check     : Check;
+    committed : boolean;
+    here      : boolean;
+    row       : Row;
+    whole     : boolean;
+    phase     : Phase;
+    reg       : Own;
+    merged    : boolean;
   end;
 
   Access : record
@@ -95,11 +107,11 @@ type
 var
   setup      : Setup;
 
-  -- bank
+  -- bank: registers 0 and 1 of hart 0, 2 of hart 1, 3 of the DMA port
   cell       : array [Row] of Cell;
   current    : array [Row] of boolean;
-  fill       : array [Lane] of FillReg;
-  expect     : array [Lane] of Expect;
+  fill       : array [Reg] of FillReg;
+  expect     : array [Reg] of Expect;
   wb         : WordCopy;
   wbNext     : WordCopy;
   initRow    : 0..ROWS;
@@ -133,18 +145,16 @@ begin
   return initRow != ROWS;
 end;
 
--- an AMO always takes a fill and is kept with whole = false
-function NeedsFill(e : Entry) : boolean;
+function LaneReg(o : Other) : Reg;
 begin
-  if !e.valid then return false; endif;
-  if !e.here then return false; endif;
-  return !e.whole;
+  return o + 1;
 end;
 
 -- an AMO at the head is offered only once no load of the hart holds the slot
 function HeadOffered() : boolean;
 begin
   if !stb[0].valid then return false; endif;
+  if !stb[0].committed then return false; endif;
   return stb[0].kind = STORE | !load.valid;
 end;
 
@@ -155,21 +165,54 @@ begin
   return stb[0].phase != FILLED;
 end;
 
--- the candidate that requests a FILL: the register of the lane belongs to
--- the earliest entry with an unwritten word here that needs a fill
+-- A store behind the head is a candidate once its check has passed. An
+-- unchecked or failed entry ends the run, and an atomic is passed over.
+function Candidate(s : Slot) : boolean;
+begin
+  if s = 0 then return false; endif;
+  for k : Slot do
+    if k >= 1 & k <= s then
+      if !stb[k].valid then return false; endif;
+      if stb[k].check != PASSED then return false; endif;
+    endif;
+  endfor;
+  return stb[s].kind = STORE;
+end;
+
+-- an AMO always takes a fill and is kept with whole = false
+function Claims(s : Slot) : boolean;
+begin
+  if !stb[s].valid then return false; endif;
+  if !stb[s].here then return false; endif;
+  if stb[s].phase != UNFILLED then return true; endif;
+  if stb[s].whole then return false; endif;
+  if s = 0 then return HeadOffered(); endif;
+  return Candidate(s);
+end;
+
+-- the registers belong to the two oldest entries that need or hold one
+function Owner(s : Slot) : boolean;
+var count : 0..DEPTH + 1;
+begin
+  if !Claims(s) then return false; endif;
+  count := 0;
+  for k : Slot do
+    if k < s then
+      if Claims(k) then count := count + 1; endif;
+    endif;
+  endfor;
+  return count < 2;
+end;
+
+-- the candidate that requests a FILL: the oldest owner without its fill
 function AheadSlot() : -1..DEPTH;
-var claimed : boolean;
 begin
   if !HeadOffered() | load.valid | HeadRequests() | InitRuns() then
     return -1;
   endif;
-  claimed := NeedsFill(stb[0]);
-  for i : 1..DEPTH do
-    if !stb[i].valid then return -1; endif;
-    if stb[i].kind != STORE | stb[i - 1].sealed then return -1; endif;
-    if NeedsFill(stb[i]) then
-      if !claimed & stb[i].phase = UNFILLED then return i; endif;
-      claimed := true;
+  for s : Slot do
+    if Candidate(s) then
+      if Owner(s) & stb[s].phase = UNFILLED then return s; endif;
     endif;
   endfor;
   return -1;
@@ -222,6 +265,21 @@ begin
   return O_WRITE;
 end;
 
+-- The second entry follows a plain store head that no store merged into,
+-- and is a committed plain store itself. Its half here is offered only while
+-- the head has none left here, and only at an otherwise idle bank.
+function SecondOffered() : boolean;
+begin
+  if !HeadOffered() then return false; endif;
+  if stb[0].kind != STORE | stb[0].merged | stb[0].here then return false; endif;
+  if !stb[1].valid then return false; endif;
+  if stb[1].kind != STORE | !stb[1].committed | stb[1].check != PASSED then
+    return false;
+  endif;
+  if !stb[1].here then return false; endif;
+  return stb[1].phase = RIPE | (stb[1].whole & stb[1].phase = UNFILLED);
+end;
+
 function Youngest() : -1..DEPTH;
 var y : -1..DEPTH;
 begin
@@ -232,46 +290,77 @@ begin
   return y;
 end;
 
--- the youngest entry, when a new store may merge into it
-function MergeTarget() : -1..DEPTH;
-var y : -1..DEPTH;
+function FirstUncommitted() : -1..DEPTH;
 begin
-  y := Youngest();
-  if y = -1 then return -1; endif;
-  if stb[y].kind != STORE | stb[y].sealed then return -1; endif;
-  if y = 0 & !stb[0].here then return -1; endif;
-  return y;
+  for s : Slot do
+    if stb[s].valid then
+      if !stb[s].committed then return s; endif;
+    endif;
+  endfor;
+  return -1;
+end;
+
+-- the youngest committed entry, when the next store may merge into it
+function MergeTarget() : -1..DEPTH;
+var c : -1..DEPTH;
+begin
+  c := FirstUncommitted();
+  if c < 1 then return -1; endif;
+  if stb[c].kind != STORE | stb[c].check != PASSED then return -1; endif;
+  if stb[c - 1].kind != STORE then return -1; endif;
+  if c - 1 = 0 & !stb[0].here then return -1; endif;
+  return c - 1;
 end;
 
 -- widens: the merged bytes and the entry's bytes cover the whole word
-function MergeFits(widens : boolean; r : Row) : boolean;
+function MergeFits(widens : boolean) : boolean;
 var y : Slot;
+var m : Slot;
 begin
   y := MergeTarget();
-  if !stb[y].here then return true; endif;
-  if r != stb[y].row then return false; endif;
-  return widens | !stb[y].whole;
+  m := y + 1;
+  if !stb[m].here then return !widens; endif;
+  if !stb[y].here then return widens = stb[m].whole; endif;
+  if stb[m].row != stb[y].row then return false; endif;
+  if stb[y].whole | stb[m].whole then return widens; endif;
+  return true;
 end;
 
 -- the other halves of the head can be granted while it has none here or
 -- while its half here is requested
 function LeaveAllowed() : boolean;
 begin
-  if !stb[0].valid then return false; endif;
+  if !HeadOffered() then return false; endif;
   if !stb[0].here then return true; endif;
   return stb[0].kind = STORE & HeadRequests();
 end;
 
-function OwnsFill(l : Lane) : boolean;
+function Holders(r : Own) : 0..DEPTH + 1;
+var count : 0..DEPTH + 1;
 begin
-  if l != 0 then
-    if !lane[l].valid then return false; endif;
-    return lane[l].phase != UNFILLED & lane[l].row = fill[l].row;
+  count := 0;
+  for s : Slot do
+    if stb[s].valid then
+      if stb[s].here then
+        if stb[s].phase != UNFILLED & stb[s].reg = r then count := count + 1; endif;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
+function OwnsFill(r : Reg) : boolean;
+begin
+  if r >= 2 then
+    if !lane[r - 1].valid then return false; endif;
+    return lane[r - 1].phase != UNFILLED & lane[r - 1].row = fill[r].row;
   endif;
   for s : Slot do
     if stb[s].valid then
       if stb[s].here then
-        if stb[s].phase != UNFILLED & stb[s].row = fill[0].row then return true; endif;
+        if stb[s].phase != UNFILLED & stb[s].reg = r & stb[s].row = fill[r].row then
+          return true;
+        endif;
       endif;
     endif;
   endfor;
@@ -292,7 +381,7 @@ end;
 
 function ScrubAllowed(full : boolean) : boolean;
 begin
-  return !InitRuns() & !wb.valid & Granted(full) = -1;
+  return !InitRuns() & !wb.valid & Granted(full) = -1 & !SecondOffered();
 end;
 
 
@@ -310,9 +399,9 @@ begin
   endfor;
   undefine fill;
   undefine expect;
-  for l : Lane do
-    fill[l].hold := EMPTY;
-    expect[l].valid := false;
+  for g : Reg do
+    fill[g].hold := EMPTY;
+    expect[g].valid := false;
   endfor;
   undefine wb;
   undefine wbNext;
@@ -335,23 +424,110 @@ end;
 
 
 -- ============================================================================
+-- Fill registers of hart 0
+-- ============================================================================
+
+procedure FreeReg(g : Reg);
+begin
+  undefine fill[g];
+  fill[g].hold := EMPTY;
+  undefine expect[g];
+  expect[g].valid := false;
+end;
+
+-- an entry drops its fill and the register it holds
+procedure Release(s : Slot);
+begin
+  if stb[s].phase != UNFILLED then FreeReg(stb[s].reg); endif;
+  stb[s].phase := UNFILLED;
+  undefine stb[s].reg;
+end;
+
+-- A holder that is no longer one of the two oldest claims gives its
+-- register and its phase up.
+procedure Rebalance();
+begin
+  for s : Slot do
+    if stb[s].valid then
+      if stb[s].here then
+        if stb[s].phase != UNFILLED & !Owner(s) then Release(s); endif;
+      endif;
+    endif;
+  endfor;
+end;
+
+procedure ClearEntry(s : Slot);
+begin
+  undefine stb[s];
+  stb[s].valid := false;
+end;
+
+procedure PopHead();
+begin
+  for s : 0..DEPTH - 1 do stb[s] := stb[s + 1]; endfor;
+  ClearEntry(DEPTH);
+end;
+
+procedure Remove(m : Slot);
+begin
+  for s : Slot do
+    if s >= m & s < DEPTH then stb[s] := stb[s + 1]; endif;
+  endfor;
+  ClearEntry(DEPTH);
+end;
+
+-- the register of an entry's fill, or any for a write that needs none
+function RegOf(s : Slot) : Own;
+begin
+  if stb[s].phase = UNFILLED then return 0; endif;
+  return stb[s].reg;
+end;
+
+function FreeOwn() : -1..1;
+begin
+  for r : Own do
+    if fill[r].hold = EMPTY & Holders(r) = 0 then return r; endif;
+  endfor;
+  return -1;
+end;
+
+
+-- ============================================================================
 -- Bank cycle
 -- ============================================================================
 
-procedure StartFill(l : Lane; r : Row);
+procedure StartFill(g : Reg; r : Row);
 begin
-  if fill[l].hold != EMPTY then error "fill register taken while in use"; endif;
-  fill[l].hold := PENDING;
-  fill[l].row := r;
-  fill[l].ue := Unreadable(r);
-  fill[l].current := current[r];
-  expect[l].valid := true;
-  expect[l].row := r;
-  expect[l].ue := Unreadable(r);
+  if fill[g].hold != EMPTY then error "fill register taken while in use"; endif;
+  fill[g].hold := PENDING;
+  fill[g].row := r;
+  fill[g].ue := Unreadable(r);
+  fill[g].current := current[r];
+  expect[g].valid := true;
+  expect[g].row := r;
+  expect[g].ue := Unreadable(r);
+end;
+
+-- Hart 0 writes a word only after every older store to it, and a store
+-- behind the head only with the head's last half (leave).
+procedure CheckOrder(s : Slot; r : Row; leave : boolean);
+begin
+  for k : Slot do
+    if k < s then
+      if stb[k].valid then
+        if stb[k].here & stb[k].row = r then
+          error "store of hart 0 written ahead of an older store to its word";
+        endif;
+        if stb[k].here | !leave then
+          error "store of hart 0 written before an older store has left";
+        endif;
+      endif;
+    endif;
+  endfor;
 end;
 
 -- the write of a MERGE, AMO or WRITE grant
-procedure WriteGrant(l : Lane; op : BankOp; r : Row; whole : boolean;
+procedure WriteGrant(g : Reg; op : BankOp; r : Row; whole : boolean;
                      var wrote : boolean; var poison : boolean;
                      var value : boolean);
 var expected : boolean;
@@ -363,30 +539,27 @@ begin
     return;
   endif;
 
-  if fill[l].hold != LOADED then error "write grant without its fill"; endif;
-  if fill[l].row != r then error "write grant on the fill of another row"; endif;
-  expected := expect[l].ue;
+  if fill[g].hold != LOADED then error "write grant without its fill"; endif;
+  if fill[g].row != r then error "write grant on the fill of another row"; endif;
+  expected := expect[g].ue;
 
   if op = O_MERGE then
-    poison := fill[l].ue & !whole;
+    poison := fill[g].ue & !whole;
     if poison != (expected & !whole) then
       error "partial write over an uncorrectable word not poisoned, or poisoned otherwise";
     endif;
     wrote := true;
-    value := whole | poison | fill[l].current;
+    value := whole | poison | fill[g].current;
   else
-    if fill[l].ue != expected then
+    if fill[g].ue != expected then
       error "AMO decided on the wrong error state of its word";
     endif;
-    wrote := !fill[l].ue;
+    wrote := !fill[g].ue;
     poison := false;
-    value := fill[l].current;
+    value := fill[g].current;
   endif;
 
-  undefine fill[l];
-  fill[l].hold := EMPTY;
-  undefine expect[l];
-  expect[l].valid := false;
+  FreeReg(g);
 end;
 
 procedure Tally(waiting : boolean; won : boolean; bound : 0..HART_LOST);
@@ -400,22 +573,17 @@ begin
   endif;
 end;
 
-procedure PopHead();
-begin
-  for s : 0..DEPTH - 1 do stb[s] := stb[s + 1]; endfor;
-  undefine stb[DEPTH];
-  stb[DEPTH].valid := false;
-end;
-
 procedure Cycle(full : boolean; leave : boolean; scrub : 0..ROWS; pick : Watch);
 var paused    : boolean;
 var choice    : Choice;
 var ahead     : -1..DEPTH;
 var agent     : -1..2;
+var second    : boolean;
 var headReq   : boolean;
 var loadReq   : boolean;
 var laneReq   : array [Other] of boolean;
 var headOp    : BankOp;
+var secondOp  : BankOp;
 var laneOp    : array [Other] of BankOp;
 var headWon   : boolean;
 var loadWon   : boolean;
@@ -428,8 +596,9 @@ var value     : boolean;
 var renewed   : boolean;
 var read      : boolean;
 var rdRow     : Row;
-var fillLane  : -1..2;
+var fillReg   : -1..3;
 var fillRow   : Row;
+var free      : -1..1;
 var headDone  : boolean;
 begin
   -- requests at the start of the cycle
@@ -440,8 +609,12 @@ begin
   loadReq := load.valid;
   for o : Other do laneReq[o] := LaneRequests(o); endfor;
   if paused then agent := -1; else agent := Granted(full); endif;
+  second := !paused & agent = -1 & SecondOffered();
   if headReq then
     headOp := OpOf(stb[0].kind, stb[0].whole, stb[0].phase);
+  endif;
+  if second then
+    secondOp := OpOf(stb[1].kind, stb[1].whole, stb[1].phase);
   endif;
   for o : Other do
     if laneReq[o] then
@@ -471,7 +644,7 @@ begin
   wrote := false;
   renewed := false;
   read := false;
-  fillLane := -1;
+  fillReg := -1;
 
   -- one use of the macro: initialization, agent, write-back, scrub read
   if paused then
@@ -492,20 +665,28 @@ begin
     elsif choice = C_HEAD then
       headWon := true;
       if headOp = O_FILL then
-        fillLane := 0;
+        free := FreeOwn();
+        if free = -1 then error "no fill register free for the head"; endif;
+        fillReg := free;
         fillRow := stb[0].row;
         stb[0].phase := FILLED;
+        stb[0].reg := free;
       else
         wrRow := stb[0].row;
-        WriteGrant(0, headOp, wrRow, stb[0].whole, wrote, poison, value);
+        CheckOrder(0, wrRow, leave);
+        WriteGrant(RegOf(0), headOp, wrRow, stb[0].whole, wrote, poison, value);
         renewed := wrote;
         headDone := true;
       endif;
     else
       if ahead < 1 then error "fill-ahead without a candidate"; endif;
-      fillLane := 0;
+      if stb[ahead].check != PASSED then error "fill made for an unchecked or failed store"; endif;
+      free := FreeOwn();
+      if free = -1 then error "no fill register free for a candidate"; endif;
+      fillReg := free;
       fillRow := stb[ahead].row;
       stb[ahead].phase := FILLED;
+      stb[ahead].reg := free;
     endif;
 
   elsif agent > 0 then
@@ -516,15 +697,30 @@ begin
       undefine lane[agent];
       lane[agent].valid := false;
     elsif laneOp[agent] = O_FILL then
-      fillLane := agent;
+      fillReg := LaneReg(agent);
       fillRow := lane[agent].row;
       lane[agent].phase := FILLED;
     else
       wrRow := lane[agent].row;
-      WriteGrant(agent, laneOp[agent], wrRow, lane[agent].whole, wrote, poison, value);
+      WriteGrant(LaneReg(agent), laneOp[agent], wrRow, lane[agent].whole, wrote, poison, value);
       renewed := wrote;
       undefine lane[agent];
       lane[agent].valid := false;
+    endif;
+
+  -- The second entry writes only with the head's last half, at its own
+  -- bank in this cycle. Offered without it, the cycle stays idle.
+  elsif second then
+    if leave then
+      wrRow := stb[1].row;
+      CheckOrder(1, wrRow, leave);
+      WriteGrant(RegOf(1), secondOp, wrRow, stb[1].whole, wrote, poison, value);
+      renewed := wrote;
+      stb[1].here := false;
+      undefine stb[1].row;
+      undefine stb[1].whole;
+      undefine stb[1].phase;
+      undefine stb[1].reg;
     endif;
 
   elsif wb.valid then
@@ -541,7 +737,7 @@ begin
     rdRow := scrub;
   endif;
 
-  if fillLane != -1 then
+  if fillReg != -1 then
     read := true;
     rdRow := fillRow;
   endif;
@@ -549,9 +745,9 @@ begin
   -- a write gives its word a new value, and every copy left behind is stale
   if wrote then
     if renewed then
-      for l : Lane do
-        if fill[l].hold != EMPTY then
-          if fill[l].row = wrRow then fill[l].current := false; endif;
+      for g : Reg do
+        if fill[g].hold != EMPTY then
+          if fill[g].row = wrRow then fill[g].current := false; endif;
         endif;
       endfor;
       if wb.valid then
@@ -566,16 +762,16 @@ begin
     current[wrRow] := value;
 
     -- fill registers of the row take the word, also one loading this cycle
-    for l : Lane do
-      if fill[l].hold != EMPTY then
-        if fill[l].row = wrRow then
-          fill[l].current := value;
-          fill[l].ue := poison;
+    for g : Reg do
+      if fill[g].hold != EMPTY then
+        if fill[g].row = wrRow then
+          fill[g].current := value;
+          fill[g].ue := poison;
         endif;
       endif;
-      if expect[l].valid then
-        if expect[l].row = wrRow then
-          expect[l].ue := poison;
+      if expect[g].valid then
+        if expect[g].row = wrRow then
+          expect[g].ue := poison;
         endif;
       endif;
     endfor;
@@ -590,8 +786,8 @@ begin
   endif;
 
   -- reads of the previous cycle load at the end of this one
-  for l : Lane do
-    if fill[l].hold = PENDING then fill[l].hold := LOADED; endif;
+  for g : Reg do
+    if fill[g].hold = PENDING then fill[g].hold := LOADED; endif;
   endfor;
   if wbNext.valid then
     if !wbHeld then wb := wbNext; endif;
@@ -610,7 +806,7 @@ begin
       wbNext.current := current[rdRow];
     endif;
   endif;
-  if fillLane != -1 then StartFill(fillLane, fillRow); endif;
+  if fillReg != -1 then StartFill(fillReg, fillRow); endif;
 
   -- arbitration state
   if agent != -1 then rr := (agent + 1) % 3; endif;
@@ -643,10 +839,12 @@ begin
       undefine stb[0].row;
       undefine stb[0].whole;
       undefine stb[0].phase;
+      undefine stb[0].reg;
     endif;
   elsif leave & stb[0].valid then
     if !stb[0].here then PopHead(); endif;
   endif;
+  Rebalance();
 end;
 
 
@@ -674,20 +872,30 @@ end;
 -- Inputs
 -- ============================================================================
 
--- a committed store or AMO of hart 0, with or without a word at this bank
+-- A store or AMO of hart 0 enters the buffer, with or without a word at
+-- this bank. Only SPECULATION lets it wait for its check and commit.
 ruleset kind : Kind; here : boolean; r : Row; whole : boolean do
-  rule "hart 0 commits"
+  rule "hart 0 allocates"
     kind != READ & !stb[DEPTH].valid
     & (kind = AMO -> !whole)
     & (!here -> (r = 0 & !whole))
+    & (setup = CONTENTION -> r = 0)
+    & (setup = ERRORS -> !stb[DEPTH - 1].valid)
   ==>
   var s : Slot;
   begin
     s := Youngest() + 1;
     stb[s].valid := true;
     stb[s].kind := kind;
+    if setup = SPECULATION then
+      stb[s].check := UNCHECKED;
+      stb[s].committed := false;
+    else
+      stb[s].check := PASSED;
+      stb[s].committed := true;
+    endif;
     stb[s].here := here;
-    stb[s].sealed := false;
+    stb[s].merged := false;
     if here then
       stb[s].row := r;
       stb[s].whole := whole;
@@ -696,39 +904,97 @@ ruleset kind : Kind; here : boolean; r : Row; whole : boolean do
   end;
 end;
 
--- a store merged at its commit into the youngest entry, whose next slot is
--- then a merged slot that ends the run of candidates
-ruleset bytes : boolean; widens : boolean; r : Row do
+function FirstUnchecked() : -1..DEPTH;
+begin
+  for s : Slot do
+    if stb[s].valid then
+      if stb[s].check = UNCHECKED then return s; endif;
+    endif;
+  endfor;
+  return -1;
+end;
+
+-- the BK-stage checks of the oldest unchecked entry
+ruleset passed : boolean do
+  rule "hart 0 check"
+    FirstUnchecked() != -1
+  ==>
+  var c : Slot;
+  begin
+    c := FirstUnchecked();
+    if passed then stb[c].check := PASSED; else stb[c].check := FAILED; endif;
+    Rebalance();
+  end;
+end;
+
+rule "hart 0 commits"
+  FirstUncommitted() != -1
+  & (FirstUncommitted() != -1 -> stb[FirstUncommitted()].check = PASSED)
+==>
+begin
+  stb[FirstUncommitted()].committed := true;
+end;
+
+-- A store merged at its commit into the youngest committed entry, which
+-- covers the same word. A fill of the merged store goes to that entry when
+-- it has none, and is freed otherwise.
+ruleset widens : boolean do
   rule "hart 0 commits a store that merges"
     MergeTarget() != -1
-    & (!bytes -> (!widens & r = 0))
-    & (bytes -> MergeFits(widens, r))
+    & MergeFits(widens)
   ==>
   var y : Slot;
+  var m : Slot;
   begin
     y := MergeTarget();
-    stb[y].sealed := true;
-    if bytes then
-      if stb[y].here then
-        stb[y].whole := widens;
-      else
+    m := y + 1;
+    if stb[m].here then
+      if !stb[y].here then
         stb[y].here := true;
-        stb[y].row := r;
-        stb[y].whole := widens;
-        stb[y].phase := UNFILLED;
+        stb[y].row := stb[m].row;
+        stb[y].phase := stb[m].phase;
+        if stb[m].phase != UNFILLED then stb[y].reg := stb[m].reg; endif;
+      elsif stb[y].phase = UNFILLED & stb[m].phase != UNFILLED then
+        stb[y].phase := stb[m].phase;
+        stb[y].reg := stb[m].reg;
+      else
+        Release(m);
       endif;
+      stb[y].whole := widens;
     endif;
+    stb[y].merged := true;
+    Remove(m);
+    Rebalance();
+  end;
+end;
+
+-- squash of the uncommitted young end, from entry s on
+ruleset s : Slot do
+  rule "hart 0 squash"
+    stb[s].valid & !stb[s].committed
+  ==>
+  begin
+    for k : Slot do
+      if k >= s then
+        if stb[k].valid then
+          if stb[k].here then Release(k); endif;
+          ClearEntry(k);
+        endif;
+      endif;
+    endfor;
+    Rebalance();
   end;
 end;
 
 -- a load of hart 0; none is accepted while an AMO head takes the slot
 ruleset r : Row do
   rule "hart 0 load"
-    r = 0 & !load.valid & !(stb[0].valid & stb[0].kind = AMO)
+    setup != SPECULATION & r = 0 & !load.valid & !(stb[0].valid & stb[0].kind = AMO)
   ==>
   begin
     load.valid := true;
     load.row := r;
+    Rebalance();
   end;
 end;
 
@@ -737,6 +1003,7 @@ ruleset o : Other; kind : Kind; r : Row; whole : boolean do
     !lane[o].valid & r = 0
     & (o = 1 -> (setup = CONTENTION & kind != READ))
     & (o = 2 -> kind != AMO)
+    & ((o = 2 & setup = SPECULATION) -> kind = STORE)
     & (kind = AMO -> !whole)
     & (kind = READ -> whole)
   ==>
@@ -778,20 +1045,33 @@ invariant "stored word holds the value of its last write"
   forall r : Row do Unreadable(r) | current[r] endforall;
 
 invariant "fill register holds the value of its word"
-  forall l : Lane do
-    fill[l].hold = LOADED -> (fill[l].ue | fill[l].current)
+  forall g : Reg do
+    fill[g].hold = LOADED -> (fill[g].ue | fill[g].current)
   endforall;
 
 invariant "fill register flags an uncorrectable word as its write grant must"
-  forall l : Lane do
-    fill[l].hold = LOADED
-      -> (expect[l].valid & expect[l].row = fill[l].row & fill[l].ue = expect[l].ue)
+  forall g : Reg do
+    fill[g].hold = LOADED
+      -> (expect[g].valid & expect[g].row = fill[g].row & fill[g].ue = expect[g].ue)
   endforall;
 
 invariant "write-back register holds the value of its word"
   wb.valid -> wb.current;
 
 invariant "fill register belongs to the access that has its fill"
-  forall l : Lane do
-    fill[l].hold != EMPTY -> OwnsFill(l)
+  forall g : Reg do
+    fill[g].hold != EMPTY -> OwnsFill(g)
+  endforall;
+
+invariant "no fill register of hart 0 held by two entries"
+  forall r : Own do Holders(r) <= 1 endforall;
+
+invariant "every entry holding a fill of hart 0 is one of the two oldest claims"
+  forall s : Slot do
+    (stb[s].valid & stb[s].here & stb[s].phase != UNFILLED) -> Owner(s)
+  endforall;
+
+invariant "no fill held by an entry whose check has not passed"
+  forall s : Slot do
+    (stb[s].valid & stb[s].here & stb[s].phase != UNFILLED) -> stb[s].check = PASSED
   endforall;
