@@ -15,19 +15,22 @@
 -- candidate from its check on, committed or not, and the second entry may
 -- be written with the head's last half when the bank is otherwise idle.
 --
--- The full product of agents, bit errors and bound counters does not finish
--- in the time limit, so the model is cut down as follows. Every start state
--- picks one of two setups. ERRORS has bit errors, scrub reads and
--- initializations, with hart 0 and the DMA port. CONTENTION has hart 0, hart
--- 1 and the DMA port, and times one request at a time against its bound.
--- Only hart 0 reaches row 1; loads, hart 1, the DMA port, bit errors and
--- scrub reads use row 0.
+-- The full product of agents, bit errors, speculation and bound counters
+-- does not finish in the time limit, so the model is cut down as follows.
+-- Every start state picks one of three setups. ERRORS has bit errors, scrub
+-- reads and initializations, with hart 0 and the DMA port, and at most two
+-- entries. CONTENTION has hart 0 on row 0, hart 1 and the DMA port, and
+-- times one request at a time against its bound. SPECULATION has hart 0 with
+-- checks, commits, merges and squashes, and DMA writes, with no loads. In
+-- the first two an entry is checked and committed at allocation. Only hart 0
+-- reaches row 1, and loads, hart 1, the DMA port, bit errors and scrub reads
+-- use row 0.
 --
 -- Left out as well: the other bank of each 64-bit word (a hart-0 entry may
 -- have its word elsewhere, and its other half is granted in any cycle), byte
 -- values (a partial word is one byte lane, and a merge may widen it), merges
--- that add bytes at this bank to a head that had none there, a fourth
--- candidate, merged slots (a merged store leaves the buffer at its commit),
+-- that add bytes at this bank to a head that had none there, a third and a
+-- fourth candidate, merged slots (a merged store leaves the buffer at its commit),
 -- fill-ahead and the second register of hart 1, loads of hart 1, LR, SC and
 -- guards, injection, reset, the scrub interval and row order, and more than
 -- two rows, which makes an initialization two cycles long.
