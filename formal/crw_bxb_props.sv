@@ -613,6 +613,11 @@ module crw_bxb_props (
     p_after_fill:  assert property (half_gnt[i] && (half_fill[i] || fill_of[i])
                                     |-> fill_of[i] && ripe_of[i] && freg_at[half_bank[i]] == half_freg[i]);
     p_fill_only:   assert property (half_fill_gnt[i] |-> !half_gnt[i]);
+    if (i >= 4) begin : g_dma_row
+      p_dma_row:   assert property (fill_of[i] && half_gnt[i]
+                                    |-> fill_row_q[i] == half_row[i] &&
+                                        fill_pair_q[i] == half_bank[i][2:1]);
+    end
   end
 
   for (genvar e = 0; e < 2; e++) begin : g_dma
