@@ -22,6 +22,9 @@ module crw_bxb (
     st_fill,
     st_ripe,
     st_freg,
+    st_wo_freg,
+    st_fwait,
+    st_frel,
     nx_valid,
     nx_dwaddr,
     nx_wdata,
@@ -77,6 +80,7 @@ module crw_bxb (
     bank_wo_func,
     bank_inj,
     bank_hold,
+    bank_frel,
     bank_rdata,
     bank_rue,
     bank_fill_ue
@@ -110,6 +114,9 @@ module crw_bxb (
   input  wire [CRW_NUM_HARTS*2-1:0]                           st_fill;
   input  wire [CRW_NUM_HARTS*2-1:0]                           st_ripe;
   input  wire [CRW_NUM_HARTS*2-1:0]                           st_freg;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           st_wo_freg;
+  input  wire [CRW_NUM_HARTS*2-1:0]                           st_fwait;
+  input  wire [CRW_NUM_HARTS*CRW_NUM_BANKS*2-1:0]             st_frel;
   input  wire [CRW_NUM_HARTS*2-1:0]                           nx_valid;
   input  wire [CRW_NUM_HARTS*CRW_DWADDR_W-1:0]                nx_dwaddr;
   input  wire [CRW_NUM_HARTS*2*CRW_XLEN-1:0]                  nx_wdata;
@@ -173,6 +180,7 @@ module crw_bxb (
   output wire [CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  bank_wo_func;
   output wire [CRW_NUM_BANKS-1:0]                             bank_inj;
   output wire [CRW_NUM_BANKS-1:0]                             bank_hold;
+  output wire [CRW_NUM_BANKS*CRW_NUM_FREGS-1:0]               bank_frel;
   input  wire [CRW_NUM_BANKS*CRW_XLEN-1:0]                    bank_rdata;
   input  wire [CRW_NUM_BANKS-1:0]                             bank_rue;
   input  wire [CRW_NUM_BANKS*CRW_NUM_FREGS-1:0]               bank_fill_ue;
@@ -250,15 +258,22 @@ module crw_bxb (
     end
   endfunction
 
+  // The grant names the register of the FILL, which a new holder at the
+  // head chooses late. The offer names the register a filled half merges
+  // over, which the store buffer keeps in a register, so the UE flag of a
+  // MERGE or AMO is taken from the offer.
   reg [NUM_HALVES*CRW_FREG_W-1:0] half_freg;
+  reg [NUM_HALVES*CRW_FREG_W-1:0] half_wo_freg;
 
   always @* begin : p_half_freg
     integer i;
     for (i = 0; i < NUM_HALVES; i = i + 1) begin
       if (i < CRW_NUM_HARTS * 2) begin
-        half_freg[i*CRW_FREG_W+:CRW_FREG_W] = hart_freg(i[CRW_FREG_W-1:1], st_freg[i]);
+        half_freg[i*CRW_FREG_W+:CRW_FREG_W]    = hart_freg(i[CRW_FREG_W-1:1], st_freg[i]);
+        half_wo_freg[i*CRW_FREG_W+:CRW_FREG_W] = hart_freg(i[CRW_FREG_W-1:1], st_wo_freg[i]);
       end else begin
-        half_freg[i*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
+        half_freg[i*CRW_FREG_W+:CRW_FREG_W]    = CRW_FREG_DMA;
+        half_wo_freg[i*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
       end
     end
   end
@@ -278,6 +293,7 @@ module crw_bxb (
     reg                     fill;
     reg                     amo;
     reg                     ue;
+    reg                     wait_fill;
     reg     [(1<<CRW_FREG_W)-1:0] bank_ue;
     reg     [   PAIR_W-1:0] pair;
     reg     [CRW_BOP_W-1:0] op;
@@ -290,18 +306,20 @@ module crw_bxb (
         write         = st_write[l];
         amo           = st_amo[l];
         whole         = st_sc[l] | (&st_wmask[l*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES]);
+        wait_fill     = st_fwait[l*2+e];
       end else begin
         half_valid[i] = dma_valid[e] & ~dma_hold;
         pair          = dma_dwaddr[PAIR_W-1:0];
         write         = dma_we;
         amo           = 1'b0;
         whole         = &dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
+        wait_fill     = 1'b0;
       end
       fill = write & (amo | ~whole);
       // The unused register indices read as no error.
       bank_ue = {(1 << CRW_FREG_W) {1'b0}};
       bank_ue[CRW_NUM_FREGS-1:0] = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+:CRW_NUM_FREGS];
-      ue   = bank_ue[half_freg[i*CRW_FREG_W+:CRW_FREG_W]];
+      ue   = bank_ue[half_wo_freg[i*CRW_FREG_W+:CRW_FREG_W]];
 
       // A filled half is always written as a MERGE, so that its fill register
       // is freed, also when a later store merged at commit made it whole.
@@ -315,7 +333,9 @@ module crw_bxb (
         op = CRW_BOP_READ;
       end
 
-      half_ready[i]                   = ~fill_done[i] | fill_ripe[i];
+      // The store buffer holds back a head FILL while a register of its
+      // hart at that bank may be released.
+      half_ready[i]                   = fill_done[i] ? fill_ripe[i] : ~(fill & wait_fill);
       half_pair[i*PAIR_W+:PAIR_W]     = pair;
       half_op[i*CRW_BOP_W+:CRW_BOP_W] = op;
       half_fill_ue[i]                 = ue;
@@ -647,7 +667,7 @@ module crw_bxb (
         wo_data[s*CRW_XLEN+:CRW_XLEN] = st_wdata[(h*2+e)*CRW_XLEN+:CRW_XLEN];
         wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
             st_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
-        wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = half_freg[(h*2+e)*CRW_FREG_W+:CRW_FREG_W];
+        wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = half_wo_freg[(h*2+e)*CRW_FREG_W+:CRW_FREG_W];
         s = b * CRW_NUM_WSRC + h * 2 + 1;
         wo_data[s*CRW_XLEN+:CRW_XLEN] = nx_wdata[(h*2+e)*CRW_XLEN+:CRW_XLEN];
         wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
@@ -663,6 +683,23 @@ module crw_bxb (
     end
   end
 
+  // ---------------------------------------------------------------- fill register release
+  // The DMA lane keeps its beat until the writing grant, so its register is
+  // never given up.
+  reg [CRW_NUM_BANKS*CRW_NUM_FREGS-1:0] frel;
+
+  always @* begin : p_release
+    integer b;
+    integer h;
+    frel = {CRW_NUM_BANKS * CRW_NUM_FREGS{1'b0}};
+    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+      for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+        frel[b*CRW_NUM_FREGS+h*2+:2] = st_frel[(h*CRW_NUM_BANKS+b)*2+:2];
+      end
+    end
+  end
+
+  assign bank_frel    = frel;
   assign bank_wo_data = wo_data;
   assign bank_wo_mask = wo_mask;
   assign bank_wo_freg = wo_freg;

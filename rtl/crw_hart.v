@@ -51,6 +51,9 @@ module crw_hart (
     st_fill_is,
     st_ripe_is,
     st_freg_is,
+    st_wo_freg_is,
+    st_fwait_is,
+    st_frel_is,
     st_gnt_is,
     st_fgnt_is,
     st_held_is,
@@ -135,6 +138,9 @@ module crw_hart (
   output wire [CRW_DW_WORDS-1:0]    st_fill_is;
   output wire [CRW_DW_WORDS-1:0]    st_ripe_is;
   output wire [CRW_DW_WORDS-1:0]    st_freg_is;
+  output wire [CRW_DW_WORDS-1:0]    st_wo_freg_is;
+  output wire [CRW_DW_WORDS-1:0]    st_fwait_is;
+  output wire [CRW_NUM_BANKS*2-1:0] st_frel_is;
   input  wire [CRW_DW_WORDS-1:0]    st_gnt_is;
   input  wire [CRW_DW_WORDS-1:0]    st_fgnt_is;
   input  wire                       st_held_is;
@@ -513,6 +519,9 @@ module crw_hart (
       .st_fill_is     (st_fill_is),
       .st_ripe_is     (st_ripe_is),
       .st_freg_is     (st_freg_is),
+      .st_wo_freg_is  (st_wo_freg_is),
+      .st_fwait_is    (st_fwait_is),
+      .st_frel_is     (st_frel_is),
       .st_gnt_is      (st_gnt_is),
       .st_fgnt_is     (st_fgnt_is),
       .st_held_is     (st_held_is),

@@ -58,6 +58,9 @@ module crw_stb (
     st_fill_is,
     st_ripe_is,
     st_freg_is,
+    st_wo_freg_is,
+    st_fwait_is,
+    st_frel_is,
     st_gnt_is,
     st_fgnt_is,
     st_held_is,
@@ -98,6 +101,8 @@ module crw_stb (
   localparam integer HALVES = DEPTH * CRW_DW_WORDS;
   localparam integer WINDOW = (CRW_PF_DEPTH < DEPTH) ? CRW_PF_DEPTH + 1 : DEPTH;
   localparam integer PAIR_W = CRW_BANK_W - 1;
+  localparam integer LANE_FREGS = 2;
+  localparam integer FREL_W = CRW_NUM_BANKS * LANE_FREGS;
 
   localparam [PTR_W-1:0] FULL_COUNT = DEPTH[PTR_W-1:0];
   localparam [PTR_W-1:0] NEAR_FULL = DEPTH_LESS[PTR_W-1:0];
@@ -176,6 +181,9 @@ module crw_stb (
   output wire [CRW_DW_WORDS-1:0]   st_fill_is;
   output wire [CRW_DW_WORDS-1:0]   st_ripe_is;
   output wire [CRW_DW_WORDS-1:0]   st_freg_is;
+  output wire [CRW_DW_WORDS-1:0]   st_wo_freg_is;
+  output wire [CRW_DW_WORDS-1:0]   st_fwait_is;
+  output wire [FREL_W-1:0]         st_frel_is;
   input  wire [CRW_DW_WORDS-1:0]   st_gnt_is;
   input  wire [CRW_DW_WORDS-1:0]   st_fgnt_is;
   input  wire                      st_held_is;
@@ -236,6 +244,15 @@ module crw_stb (
   reg  [  DEPTH*CRW_AMO_FN_W-1:0] func_q;
   reg  [DEPTH*CRW_BYTE_OFF_W-1:0] off_q;
   reg  [       DEPTH*DW_BITS-1:0] data_q;
+
+  // ---------------------------------------------------------------- write offers of the head and second
+  reg  [             DW_BITS-1:0] wo_head_data_q;
+  reg  [            DW_BYTES-1:0] wo_head_mask_q;
+  reg  [        CRW_AMO_FN_W-1:0] wo_head_func_q;
+  reg  [        CRW_DW_WORDS-1:0] wo_head_freg_q;
+  reg  [             DW_BITS-1:0] wo_next_data_q;
+  reg  [            DW_BYTES-1:0] wo_next_mask_q;
+  reg  [        CRW_DW_WORDS-1:0] wo_next_freg_q;
 
   // ---------------------------------------------------------------- next state
   reg  [               PTR_W-1:0] head_ptr_d;
@@ -336,13 +353,16 @@ module crw_stb (
   assign atom_kind = head_kind;
 
   // The lane fields follow the head entry in every cycle, valid or not, so the
-  // crossbar can find a guard hold without looking at st_valid_is.
+  // crossbar can find a guard hold without looking at st_valid_is. Data, mask,
+  // function and write register come from the offer registers, because every
+  // bank merges and encodes them before the grant is known.
   assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & atom_slot_is)}};
   assign st_dwaddr_is = dwaddr_q[head_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
-  assign st_wdata_is = data_q[head_idx*DW_BITS+:DW_BITS];
-  assign st_wmask_is = mask_q[head_idx*DW_BYTES+:DW_BYTES];
+  assign st_wdata_is = wo_head_data_q;
+  assign st_wmask_is = wo_head_mask_q;
   assign st_kind_is = head_kind;
-  assign st_func_is = func_q[head_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+  assign st_func_is = wo_head_func_q;
+  assign st_wo_freg_is = wo_head_freg_q;
 
   // A ready SC or AMO stays off the lane while it is held or waits for its
   // slot. The guards must still count it as a waiting write, or an LR of the
@@ -364,6 +384,9 @@ module crw_stb (
   reg  [HALVES-1:0] shadow;
   reg  [HALVES-1:0] own_now;
   reg  [HALVES-1:0] freg_now;
+  reg  [ DEPTH-1:0] committing;
+  reg  [ DEPTH-1:0] squashed;
+  reg  [ PTR_W-1:0] squash_count;
 
   always @(*) begin : fill_window
     integer             i;
@@ -445,7 +468,6 @@ module crw_stb (
         own_now[slot*CRW_DW_WORDS+e] = need[slot*CRW_DW_WORDS+e] & (older != 2'd2);
       end
     end
-
     // A continuing holder keeps its register. A new one takes the register
     // the other holder at that bank does not keep, the older new one first.
     for (p = 0; p < WINDOW; p = p + 1) begin
@@ -475,12 +497,49 @@ module crw_stb (
     end
   end
 
-  assign st_fill_is = fdone_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  assign st_ripe_is = fripe_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  assign st_freg_is = freg_now[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign st_fill_is  = fdone_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign st_ripe_is  = fripe_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign st_freg_is  = freg_now[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+
+  // ---------------------------------------------------------------- FILL requests
+  // A FILL is requested from registers alone, so that it reaches the bank
+  // arbitration early: a candidate asks with the register it held at the
+  // start of the cycle, and only the head may ask in its first cycle as a
+  // holder, with the register chosen now. A half that gives up its register
+  // in the cycle of its FILL grant releases it in the next cycle, and the
+  // lane asks for no FILL at that bank in that cycle.
+  reg  [FREL_W-1:0] late_release_q;
+  reg  [CRW_DW_WORDS-1:0] head_wait;
+  reg  [CRW_NUM_BANKS-1:0] bank_wait;
+
+  always @(*) begin : fill_hold
+    integer             b;
+    integer             i;
+    integer             e;
+    reg     [IDX_W-1:0] slot;
+    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+      bank_wait[b] = |late_release_q[b*LANE_FREGS+:LANE_FREGS];
+    end
+
+    // A new holder at the head waits while another half at its bank holds a
+    // fill, which it may give up now and leave to the head.
+    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+      head_wait[e] = bank_wait[dwaddr_q[head_idx*CRW_DWADDR_W+:PAIR_W]*CRW_DW_WORDS+e];
+      for (i = 0; i < DEPTH; i = i + 1) begin
+        slot = i[IDX_W-1:0];
+        if (slot != head_idx && fdone_q[i*CRW_DW_WORDS+e] && !fown_q[head_idx*CRW_DW_WORDS+e] &&
+            dwaddr_q[i*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[head_idx*CRW_DWADDR_W+:PAIR_W]) begin
+          head_wait[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign st_fwait_is = head_wait;
 
   // ---------------------------------------------------------------- fill-ahead candidates
-  // Candidate c is the slot head + 1 + c.
+  // Candidate c is the slot head + 1 + c. A candidate squashed in this cycle
+  // asks for no FILL, because its register is released now.
   reg [  PF_HALVES-1:0] pf_valid;
   reg [PF_DWADDR_W-1:0] pf_dwaddr;
   reg [  PF_HALVES-1:0] pf_freg;
@@ -493,9 +552,11 @@ module crw_stb (
       slot = head_idx + c[IDX_W-1:0] + 1'b1;
       pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
       for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & own_now[slot*CRW_DW_WORDS+e]
-                                     & fill_kind[slot*CRW_DW_WORDS+e] & ~fdone_q[slot*CRW_DW_WORDS+e];
-        pf_freg[c*CRW_DW_WORDS+e]  = freg_now[slot*CRW_DW_WORDS+e];
+        pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & fown_q[slot*CRW_DW_WORDS+e]
+                                     & fill_kind[slot*CRW_DW_WORDS+e] & ~fdone_q[slot*CRW_DW_WORDS+e]
+                                     & ~squashed[slot]
+                                     & ~bank_wait[dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]*CRW_DW_WORDS+e];
+        pf_freg[c*CRW_DW_WORDS+e]  = freg_q[slot*CRW_DW_WORDS+e];
       end
     end
   end
@@ -524,10 +585,10 @@ module crw_stb (
 
   assign nx_valid_is  = {CRW_DW_WORDS{pair_ok}} & ~nx_done & nx_ready;
   assign nx_dwaddr_is = dwaddr_q[second_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
-  assign nx_wdata_is  = data_q[second_idx*DW_BITS+:DW_BITS];
-  assign nx_wmask_is  = mask_q[second_idx*DW_BYTES+:DW_BYTES];
+  assign nx_wdata_is  = wo_next_data_q;
+  assign nx_wmask_is  = wo_next_mask_q;
   assign nx_fill_is   = nx_fdone;
-  assign nx_freg_is   = freg_now[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign nx_freg_is   = wo_next_freg_q;
 
   // ---------------------------------------------------------------- head release
   wire [CRW_DW_WORDS-1:0] lane_grant = st_gnt_is & st_valid_is;
@@ -538,31 +599,45 @@ module crw_stb (
   wire                    second_leaves = (|nx_grant) & (&(nx_done | nx_grant));
 
   // Merged slots that directly follow the head or a leaving second leave
-  // with it, so a coalesced run costs no extra cycles at the head.
-  reg  [       DEPTH-1:0] leave_slots;
-  reg  [       PTR_W-1:0] head_step;
+  // with it, so a coalesced run costs no extra cycles at the head. Both runs
+  // are formed from registers and the late grant only picks one.
+  reg  [       DEPTH-1:0] leave_one;
+  reg  [       DEPTH-1:0] leave_two;
+  reg  [       PTR_W-1:0] step_one;
+  reg  [       PTR_W-1:0] step_two;
 
   always @(*) begin : head_run
     integer             k;
     reg     [IDX_W-1:0] slot;
-    reg                 run;
-    leave_slots           = {DEPTH{1'b0}};
-    leave_slots[head_idx] = 1'b1;
-    head_step             = {{PTR_W - 1{1'b0}}, 1'b1};
-    run                   = 1'b1;
+    reg                 run_one;
+    reg                 run_two;
+    leave_one             = {DEPTH{1'b0}};
+    leave_one[head_idx]   = 1'b1;
+    leave_two             = leave_one;
+    leave_two[second_idx] = 1'b1;
+    step_one              = PTR_ONE;
+    step_two              = PTR_TWO;
+    run_one               = 1'b1;
+    run_two               = 1'b1;
     for (k = 1; k < DEPTH; k = k + 1) begin
-      slot = head_idx + k[IDX_W-1:0];
-      if (k == 1 && second_leaves) begin
-        run = 1'b1;
-      end else begin
-        run = run & valid_q[slot] & committed_q[slot] & empty_q[slot];
+      slot    = head_idx + k[IDX_W-1:0];
+      run_one = run_one & valid_q[slot] & committed_q[slot] & empty_q[slot];
+      if (run_one) begin
+        leave_one[slot] = 1'b1;
+        step_one        = step_one + 1'b1;
       end
-      if (run) begin
-        leave_slots[slot] = 1'b1;
-        head_step         = head_step + 1'b1;
+      if (k > 1) begin
+        run_two = run_two & valid_q[slot] & committed_q[slot] & empty_q[slot];
+        if (run_two) begin
+          leave_two[slot] = 1'b1;
+          step_two        = step_two + 1'b1;
+        end
       end
     end
   end
+
+  wire [DEPTH-1:0] leave_slots = second_leaves ? leave_two : leave_one;
+  wire [PTR_W-1:0] head_step = second_leaves ? step_two : step_one;
 
   // ============================================================================
   // Store data, commit and merge
@@ -640,9 +715,6 @@ module crw_stb (
 
   // Tags of uncommitted entries rise in program order, so the entries removed
   // form the young end of the buffer and the tail steps back by their count.
-  reg [DEPTH-1:0] committing;
-  reg [DEPTH-1:0] squashed;
-  reg [PTR_W-1:0] squash_count;
 
   wire alloc_squashed = sq_valid & at_or_after(alloc_tag_is, sq_from);
   wire [PTR_W-1:0] alloc_count = alloc_valid_is ? (alloc_two_is ? PTR_TWO : PTR_ONE) : {PTR_W{1'b0}};
@@ -677,6 +749,7 @@ module crw_stb (
   reg [HALVES-1:0] fill_next_ripe;
   reg [HALVES-1:0] fill_next_own;
   reg [HALVES-1:0] fill_next_reg;
+  reg [HALVES-1:0] fill_handed;
 
   always @(*) begin : fill_phase
     integer             c;
@@ -707,6 +780,7 @@ module crw_stb (
     fill_next_done = (fdone_q | fill_gnt) & fill_next_own;
     fill_next_ripe = fdone_q & fill_next_done;
     fill_next_reg  = freg_now;
+    fill_handed    = {HALVES{1'b0}};
 
     // A store merging at commit hands its fill to the target, which writes
     // the same word. A fill the target already holds is kept and the other
@@ -718,6 +792,7 @@ module crw_stb (
           fill_next_ripe[last_idx_q*CRW_DW_WORDS+e] = fill_next_ripe[cmt_idx*CRW_DW_WORDS+e];
           fill_next_own[last_idx_q*CRW_DW_WORDS+e]  = 1'b1;
           fill_next_reg[last_idx_q*CRW_DW_WORDS+e]  = fill_next_reg[cmt_idx*CRW_DW_WORDS+e];
+          fill_handed[cmt_idx*CRW_DW_WORDS+e]       = 1'b1;
         end
         fill_next_done[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
         fill_next_ripe[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
@@ -725,6 +800,37 @@ module crw_stb (
       end
     end
   end
+
+  // ---------------------------------------------------------------- fill register release
+  // A holder that gives up a filled register without writing it, displaced by
+  // an older half, squashed or left needless by a merge, releases it at its
+  // bank in that cycle. A handed-over fill stays in use by the target. A FILL
+  // granted in the cycle of the give-up is released in the next cycle,
+  // because a release drops only the load of a FILL from the cycle before.
+  reg [FREL_W-1:0] fill_release;
+  reg [FREL_W-1:0] late_release_d;
+
+  always @(*) begin : fill_free
+    integer             i;
+    reg     [ PAIR_W+1:0] r;
+    reg     [IDX_W-1:0] slot;
+    fill_release   = late_release_q;
+    late_release_d = {FREL_W{1'b0}};
+    for (i = 0; i < HALVES; i = i + 1) begin
+      slot = i[IDX_W:1];
+      r    = {dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], i[0], freg_q[i]};
+      if (!write_gnt[i] && !fill_next_own[i] && !fill_handed[i]) begin
+        if (fdone_q[i]) begin
+          fill_release[r] = 1'b1;
+        end
+        if (fill_gnt[i]) begin
+          late_release_d[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign st_frel_is = fill_release;
 
   // ============================================================================
   // Next state
@@ -867,6 +973,53 @@ module crw_stb (
     tail_ptr_d = tail_ptr_q + alloc_count - squash_count;
   end
 
+  // ---------------------------------------------------------------- write offers
+  // The offer registers take the next state of the slots that are head and
+  // second in the next cycle. The three choices are read from the next state
+  // and the grant only selects among them.
+  wire [IDX_W-1:0] head_after_one = head_idx + step_one[IDX_W-1:0];
+  wire [IDX_W-1:0] head_after_two = head_idx + step_two[IDX_W-1:0];
+
+  reg  [DW_BITS-1:0] wo_head_data_d;
+  reg  [DW_BYTES-1:0] wo_head_mask_d;
+  reg  [CRW_AMO_FN_W-1:0] wo_head_func_d;
+  reg  [CRW_DW_WORDS-1:0] wo_head_freg_d;
+  reg  [DW_BITS-1:0] wo_next_data_d;
+  reg  [DW_BYTES-1:0] wo_next_mask_d;
+  reg  [CRW_DW_WORDS-1:0] wo_next_freg_d;
+
+  always @(*) begin : offer_next
+    reg [IDX_W-1:0] slot [0:2];
+    reg [IDX_W-1:0] next [0:2];
+    integer         n;
+    integer         pick;
+    slot[0] = head_idx;
+    slot[1] = head_after_one;
+    slot[2] = head_after_two;
+    pick    = head_leaves ? (second_leaves ? 2 : 1) : 0;
+    for (n = 0; n < 3; n = n + 1) begin
+      next[n] = slot[n] + 1'b1;
+    end
+    wo_head_data_d = data_d[slot[0]*DW_BITS+:DW_BITS];
+    wo_head_mask_d = mask_d[slot[0]*DW_BYTES+:DW_BYTES];
+    wo_head_func_d = func_d[slot[0]*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+    wo_head_freg_d = freg_d[slot[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
+    wo_next_data_d = data_d[next[0]*DW_BITS+:DW_BITS];
+    wo_next_mask_d = mask_d[next[0]*DW_BYTES+:DW_BYTES];
+    wo_next_freg_d = freg_d[next[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
+    for (n = 1; n < 3; n = n + 1) begin
+      if (pick == n) begin
+        wo_head_data_d = data_d[slot[n]*DW_BITS+:DW_BITS];
+        wo_head_mask_d = mask_d[slot[n]*DW_BYTES+:DW_BYTES];
+        wo_head_func_d = func_d[slot[n]*CRW_AMO_FN_W+:CRW_AMO_FN_W];
+        wo_head_freg_d = freg_d[slot[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
+        wo_next_data_d = data_d[next[n]*DW_BITS+:DW_BITS];
+        wo_next_mask_d = mask_d[next[n]*DW_BYTES+:DW_BYTES];
+        wo_next_freg_d = freg_d[next[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- registers
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -893,6 +1046,12 @@ module crw_stb (
       kind_q       <= {DEPTH * CRW_KIND_W{1'b0}};
       func_q       <= {DEPTH * CRW_AMO_FN_W{1'b0}};
       off_q        <= {DEPTH * CRW_BYTE_OFF_W{1'b0}};
+      wo_head_mask_q <= {DW_BYTES{1'b0}};
+      wo_head_func_q <= {CRW_AMO_FN_W{1'b0}};
+      wo_head_freg_q <= {CRW_DW_WORDS{1'b0}};
+      wo_next_mask_q <= {DW_BYTES{1'b0}};
+      wo_next_freg_q <= {CRW_DW_WORDS{1'b0}};
+      late_release_q <= {FREL_W{1'b0}};
     end else begin
       head_ptr_q   <= head_ptr_d;
       cmt_ptr_q    <= cmt_ptr_d;
@@ -917,12 +1076,20 @@ module crw_stb (
       kind_q       <= kind_d;
       func_q       <= func_d;
       off_q        <= off_d;
+      wo_head_mask_q <= wo_head_mask_d;
+      wo_head_func_q <= wo_head_func_d;
+      wo_head_freg_q <= wo_head_freg_d;
+      wo_next_mask_q <= wo_next_mask_d;
+      wo_next_freg_q <= wo_next_freg_d;
+      late_release_q <= late_release_d;
     end
   end
 
   // Store bytes carry no reset because every byte is qualified by its mask.
   always @(posedge clk) begin
-    data_q <= data_d;
+    data_q         <= data_d;
+    wo_head_data_q <= wo_head_data_d;
+    wo_next_data_q <= wo_next_data_d;
   end
 
   // ============================================================================

@@ -278,6 +278,9 @@ module crw_top (
   wire [                          CRW_NUM_HARTS*2-1:0] st_fill;
   wire [                          CRW_NUM_HARTS*2-1:0] st_ripe;
   wire [                          CRW_NUM_HARTS*2-1:0] st_freg;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_wo_freg;
+  wire [                          CRW_NUM_HARTS*2-1:0] st_fwait;
+  wire [            CRW_NUM_HARTS*CRW_NUM_BANKS*2-1:0] st_frel;
   wire [                          CRW_NUM_HARTS*2-1:0] st_fgnt;
 
   // ---------------------------------------------------------------- second entries
@@ -345,6 +348,7 @@ module crw_top (
   wire [ CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] bank_wo_func;
   wire [                            CRW_NUM_BANKS-1:0] bank_inj;
   wire [                            CRW_NUM_BANKS-1:0] bank_hold;
+  wire [              CRW_NUM_BANKS*CRW_NUM_FREGS-1:0] bank_frel;
   wire [                   CRW_NUM_BANKS*CRW_XLEN-1:0] bank_rdata;
   wire [                            CRW_NUM_BANKS-1:0] bank_rue;
   wire [              CRW_NUM_BANKS*CRW_NUM_FREGS-1:0] bank_fill_ue;
@@ -449,6 +453,9 @@ module crw_top (
       .st_fill_is   (st_fill[0*2+:2]),
       .st_ripe_is   (st_ripe[0*2+:2]),
       .st_freg_is   (st_freg[0*2+:2]),
+      .st_wo_freg_is(st_wo_freg[0*2+:2]),
+      .st_fwait_is  (st_fwait[0*2+:2]),
+      .st_frel_is   (st_frel[0*CRW_NUM_BANKS*2+:CRW_NUM_BANKS*2]),
       .st_gnt_is    (st_gnt[0*2+:2]),
       .st_fgnt_is   (st_fgnt[0*2+:2]),
       .st_held_is   (st_held[0]),
@@ -517,6 +524,9 @@ module crw_top (
       .st_fill_is   (st_fill[1*2+:2]),
       .st_ripe_is   (st_ripe[1*2+:2]),
       .st_freg_is   (st_freg[1*2+:2]),
+      .st_wo_freg_is(st_wo_freg[1*2+:2]),
+      .st_fwait_is  (st_fwait[1*2+:2]),
+      .st_frel_is   (st_frel[1*CRW_NUM_BANKS*2+:CRW_NUM_BANKS*2]),
       .st_gnt_is    (st_gnt[1*2+:2]),
       .st_fgnt_is   (st_fgnt[1*2+:2]),
       .st_held_is   (st_held[1]),
@@ -556,6 +566,9 @@ module crw_top (
       .st_fill     (st_fill),
       .st_ripe     (st_ripe),
       .st_freg     (st_freg),
+      .st_wo_freg  (st_wo_freg),
+      .st_fwait    (st_fwait),
+      .st_frel     (st_frel),
       .nx_valid    (nx_valid),
       .nx_dwaddr   (nx_dwaddr),
       .nx_wdata    (nx_wdata),
@@ -612,6 +625,7 @@ module crw_top (
       .bank_wo_func(bank_wo_func),
       .bank_inj    (bank_inj),
       .bank_hold   (bank_hold),
+      .bank_frel   (bank_frel),
       .bank_rdata  (bank_rdata),
       .bank_rue    (bank_rue),
       .bank_fill_ue(bank_fill_ue)
@@ -639,6 +653,7 @@ module crw_top (
           .inj_flip    (inj_flip),
           .inj_double  (inj_double),
           .hold        (bank_hold[bank]),
+          .frel        (bank_frel[bank*CRW_NUM_FREGS+:CRW_NUM_FREGS]),
           .rdata       (bank_rdata[bank*CRW_XLEN+:CRW_XLEN]),
           .rue         (bank_rue[bank]),
           .fill_ue     (bank_fill_ue[bank*CRW_NUM_FREGS+:CRW_NUM_FREGS]),
