@@ -20,6 +20,8 @@ module crw_bxb_chk #(
     input logic [3:0]   st_fill,
     input logic [3:0]   st_ripe,
     input logic [3:0]   st_freg,
+    input logic [3:0]   st_wo_freg,
+    input logic [3:0]   st_fwait,
     input logic [3:0]   st_fgnt,
     input logic [3:0]   nx_valid,
     input logic [27:0]  nx_dwaddr,
@@ -66,6 +68,7 @@ module crw_bxb_chk #(
     input logic [23:0]  bank_freg,
     input logic [39:0]  bank_wsel,
     input logic [7:0]   bank_hold,
+    input logic [39:0]  bank_frel,
     input logic [39:0]  bank_fill_ue,
     input logic [1:0]   rr_ptr_q [0:7],
     input logic [1:0]   dma_fill_q,
@@ -157,7 +160,7 @@ module crw_bxb_chk #(
                             (st_kind[l*2+:2] == KIND_STORE && st_wmask[l*8+e*4+:4] != 4'hf);
         half_write[i]     = st_gnt[i];
         half_failed_sc[i] = st_kind[l*2+:2] == KIND_SC && !sc_ok[l];
-        half_offer[i]     = half_valid[i] && (!st_fill[i] || st_ripe[i]);
+        half_offer[i]     = half_valid[i] && (st_fill[i] ? st_ripe[i] : !(half_partial[i] && st_fwait[i]));
       end else begin
         half_valid[i]     = dma_valid[e] && !dma_held;
         half_bank[i]      = {dma_dwaddr[1:0], 1'(e)};
@@ -185,7 +188,7 @@ module crw_bxb_chk #(
           taken = half_bank[i] == 3'(b);
           half_fill[i] = taken;
         end else if (l < 2'd2) begin
-          if (half_valid[i] && half_bank[i] == 3'(b) && half_partial[i] && !st_fill[i]) begin
+          if (half_valid[i] && half_bank[i] == 3'(b) && half_partial[i] && !st_fill[i] && !st_fwait[i]) begin
             half_fill[i] = 1'b1;
             taken = 1'b1;
           end
@@ -385,6 +388,7 @@ module crw_bxb_chk #(
   // Fill registers of every bank: the row of the last FILL into each and the
   // cycles since, emptied by the MERGE or AMO that uses it.
   logic       reg_valid_q [0:7][0:4];
+  logic       reg_fill    [0:7][0:4];
   logic [1:0] reg_age_q   [0:7][0:4];
   logic [11:0] reg_row_q  [0:7][0:4];
 
@@ -436,11 +440,12 @@ module crw_bxb_chk #(
           end
         end
         for (int r = 0; r < 5; r++) begin
-          if (bank_req[b] && bop[b] == OP_FILL && freg[b] == 3'(r)) begin
+          if (reg_fill[b][r]) begin
             reg_valid_q[b][r] <= 1'b1;
             reg_age_q[b][r]   <= 2'd1;
             reg_row_q[b][r]   <= bank_row[b*12+:12];
-          end else if (bank_req[b] && bop[b] inside {OP_MERGE, OP_AMO} && freg[b] == 3'(r)) begin
+          end else if ((bank_req[b] && bop[b] inside {OP_MERGE, OP_AMO} && freg[b] == 3'(r))
+                       || bank_frel[b*5+r]) begin
             reg_valid_q[b][r] <= 1'b0;
           end else if (reg_age_q[b][r] != 2'd3) begin
             reg_age_q[b][r]   <= reg_age_q[b][r] + 2'd1;
@@ -477,9 +482,31 @@ module crw_bxb_chk #(
     end
   end
 
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      for (int r = 0; r < 5; r++) begin
+        reg_fill[b][r] = bank_req[b] && bop[b] == OP_FILL && freg[b] == 3'(r);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- two phases of a half
   generate
     for (genvar b = 0; b < 8; b++) begin : g_reg
+      // A FILL goes into a register that no holder keeps with a fill, and a
+      // release names a register that its hart holds with a FILL granted,
+      // never in the cycle of a FILL into it. The DMA lane keeps its register.
+      a_fill_into_free: assert property (
+          bank_req[b] && bop[b] == OP_FILL && freg[b] < 3'd5 |-> !reg_valid_q[b][freg[b]]);
+      a_frel_dma:       assert property (!bank_frel[b*5+4]);
+
+      for (genvar r = 0; r < 4; r++) begin : g_release
+        a_frel_held:    assert property (bank_frel[b*5+r] |-> reg_valid_q[b][r]);
+        a_frel_no_fill: assert property (bank_frel[b*5+r] |-> !reg_fill[b][r]);
+        c_frel:         cover property (bank_frel[b*5+r]);
+        c_frel_refill:  cover property (bank_frel[b*5+r] ##1 reg_fill[b][r]);
+      end
+
       // A MERGE or AMO writes over a register that holds its own row, loaded
       // by a FILL two or more cycles before.
       a_merge_own_row: assert property (
@@ -516,6 +543,12 @@ module crw_bxb_chk #(
             && bop[half_bank[i]] inside {OP_FILL, OP_MERGE, OP_AMO}
             |-> freg[half_bank[i]] == {2'(L), st_freg[i]});
         a_fill_reported: assert property (half_fill[i] == st_fgnt[i]);
+        // The write offer merges over the register of the grant, and a
+        // half told to wait is given no FILL.
+        a_wo_freg:       assert property (
+            half_write[i] && bank_req[half_bank[i]] && bop[half_bank[i]] inside {OP_MERGE, OP_AMO}
+            |-> st_wo_freg[i] == st_freg[i]);
+        a_fwait_no_fill: assert property (st_fwait[i] |-> !st_fgnt[i]);
       end else begin : g_dma
         a_pending_stable: assert property (
             pending_q[i-4] |-> dma_dwaddr == $past(dma_dwaddr) && dma_we);
@@ -884,10 +917,13 @@ bind crw_bxb crw_bxb_chk #(
     .bank_freg   (bank_freg),
     .bank_wsel   (bank_wsel),
     .bank_hold   (bank_hold),
+    .bank_frel   (bank_frel),
     .bank_fill_ue(bank_fill_ue),
     .st_fill     (st_fill),
     .st_ripe     (st_ripe),
     .st_freg     (st_freg),
+    .st_wo_freg  (st_wo_freg),
+    .st_fwait    (st_fwait),
     .st_fgnt     (st_fgnt),
     .nx_valid    (nx_valid),
     .nx_dwaddr   (nx_dwaddr),

@@ -44,11 +44,18 @@ module crw_stb_chk (
     st_full,
     st_fill_is,
     st_ripe_is,
+    st_freg_is,
+    st_wo_freg_is,
+    st_fwait_is,
+    st_frel_is,
     st_gnt_is,
     st_fgnt_is,
     st_held_is,
     nx_valid_is,
     nx_dwaddr_is,
+    nx_wdata_is,
+    nx_wmask_is,
+    nx_freg_is,
     nx_gnt_is,
     pf_valid_is,
     pf_dwaddr_is,
@@ -64,6 +71,8 @@ module crw_stb_chk (
     done_q,
     dwaddr_q,
     mask_q,
+    data_q,
+    func_q,
     tag_q,
     kind_q,
     chk_q,
@@ -74,7 +83,11 @@ module crw_stb_chk (
     own_now,
     freg_now,
     squashed,
-    merge
+    merge,
+    fill_gnt,
+    write_gnt,
+    fill_next_own,
+    fill_handed
 );
 
   `include "crw_geometry.vh"
@@ -129,11 +142,18 @@ module crw_stb_chk (
   input logic                              st_full;
   input logic [1:0]                        st_fill_is;
   input logic [1:0]                        st_ripe_is;
+  input logic [1:0]                        st_freg_is;
+  input logic [1:0]                        st_wo_freg_is;
+  input logic [1:0]                        st_fwait_is;
+  input logic [2*CRW_NUM_BANKS-1:0]        st_frel_is;
   input logic [1:0]                        st_gnt_is;
   input logic [1:0]                        st_fgnt_is;
   input logic                              st_held_is;
   input logic [1:0]                        nx_valid_is;
   input logic [CRW_DWADDR_W-1:0]           nx_dwaddr_is;
+  input logic [2*CRW_XLEN-1:0]             nx_wdata_is;
+  input logic [CRW_DW_BYTES-1:0]           nx_wmask_is;
+  input logic [1:0]                        nx_freg_is;
   input logic [1:0]                        nx_gnt_is;
   input logic [PF*2-1:0]                   pf_valid_is;
   input logic [PF*CRW_DWADDR_W-1:0]        pf_dwaddr_is;
@@ -151,6 +171,8 @@ module crw_stb_chk (
   input logic [2*DEPTH-1:0]                done_q;
   input logic [DEPTH*CRW_DWADDR_W-1:0]     dwaddr_q;
   input logic [DEPTH*CRW_DW_BYTES-1:0]     mask_q;
+  input logic [DEPTH*2*CRW_XLEN-1:0]       data_q;
+  input logic [DEPTH*CRW_AMO_FN_W-1:0]     func_q;
   input logic [DEPTH*CRW_TAG_W-1:0]        tag_q;
   input logic [DEPTH*CRW_KIND_W-1:0]       kind_q;
   input logic [DEPTH-1:0]                  chk_q;
@@ -162,6 +184,10 @@ module crw_stb_chk (
   input logic [2*DEPTH-1:0]                freg_now;
   input logic [DEPTH-1:0]                  squashed;
   input logic                              merge;
+  input logic [2*DEPTH-1:0]                fill_gnt;
+  input logic [2*DEPTH-1:0]                write_gnt;
+  input logic [2*DEPTH-1:0]                fill_next_own;
+  input logic [2*DEPTH-1:0]                fill_handed;
 
   `include "crw_chk_reset.svh"
 
@@ -461,8 +487,9 @@ module crw_stb_chk (
   // ---------------------------------------------------------------- fill-ahead candidates
   // Candidate c is the slot head + 1 + c. It may ask for a FILL only for a
   // partial half, once its whole op passed the BK-stage checks, while it is
-  // not dead, holds a fill register and has no fill yet, and only when every
-  // slot from head + 1 up to it is a merged slot or such a plain store.
+  // not dead or squashed, has held a fill register since the cycle before
+  // and has no fill yet, and only when every slot from head + 1 up to it is
+  // a merged slot or such a plain store.
   logic [IDX_W-1:0] pf_slot [PF];
   logic [PF-1:0]    pf_run;
   logic [PF-1:0]    pf_any;
@@ -492,11 +519,11 @@ module crw_stb_chk (
       a_pf_legal: assert property (
           pf_valid_is[c*2+e]
           |-> pf_run[c] && pf_partial[c][e] && !done_q[pf_slot[c]*2+e]
-           && !fdone_q[pf_slot[c]*2+e] && own_now[pf_slot[c]*2+e])
+           && !fdone_q[pf_slot[c]*2+e] && fown_q[pf_slot[c]*2+e] && !squashed[pf_slot[c]])
         else $error("candidate %0d half %0d asks for a fill it may not take", c, e);
 
       a_pf_register: assert property (
-          pf_valid_is[c*2+e] |-> pf_freg_is[c*2+e] == freg_now[pf_slot[c]*2+e])
+          pf_valid_is[c*2+e] |-> pf_freg_is[c*2+e] == freg_q[pf_slot[c]*2+e])
         else $error("candidate %0d half %0d names another register than its own", c, e);
 
       a_pf_gnt: assert property (
@@ -610,6 +637,45 @@ module crw_stb_chk (
       nx_grant != 2'b00 && (nx_grant | done_q[second_idx*2+:2]) != 2'b11
       |=> stb_head_ptr == PTR_W'($past(stb_head_ptr) + 1) && (st_valid_is & $past(nx_grant)) == '0)
     else $error("second entry with a half left did not become the head with that half done");
+  // ---------------------------------------------------------------- write offers
+  // The offer registers hold the fields of the slots at the head and after
+  // it, bytes compared under their mask.
+  function automatic logic [2*CRW_XLEN-1:0] byte_bits(input logic [CRW_DW_BYTES-1:0] mask);
+    for (int b = 0; b < CRW_DW_BYTES; b++) byte_bits[b*8+:8] = {8{mask[b]}};
+  endfunction
+
+  a_offer_head: assert property (
+      st_wmask_is == mask_q[head_idx*CRW_DW_BYTES+:CRW_DW_BYTES]
+      && st_func_is == func_q[head_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W]
+      && st_wo_freg_is == freg_q[head_idx*2+:2]
+      && ((st_wdata_is ^ data_q[head_idx*2*CRW_XLEN+:2*CRW_XLEN]) & byte_bits(st_wmask_is)) == '0)
+    else $error("head write offer differs from the head slot");
+
+  a_offer_second: assert property (
+      nx_wmask_is == mask_q[second_idx*CRW_DW_BYTES+:CRW_DW_BYTES]
+      && nx_freg_is == freg_q[second_idx*2+:2]
+      && ((nx_wdata_is ^ data_q[second_idx*2*CRW_XLEN+:2*CRW_XLEN]) & byte_bits(nx_wmask_is)) == '0)
+    else $error("second write offer differs from the slot after the head");
+
+  // A filled head half merges over the register it is granted with.
+  a_offer_freg: assert property (
+      (st_fill_is & (st_wo_freg_is ^ st_freg_is)) == '0)
+    else $error("filled head half offers another register than its own");
+
+  // A half given up in the cycle of its FILL grant releases the register in
+  // the next cycle, since a release drops only the load of a FILL from the
+  // cycle before.
+  logic [2*DEPTH-1:0] gave_up_filling;
+  assign gave_up_filling = fill_gnt & ~fill_next_own & ~write_gnt & ~fill_handed;
+
+  for (genvar i = 0; i < 2 * DEPTH; i++) begin : g_late
+    a_fill_released_late: assert property (
+        gave_up_filling[i]
+        |=> st_frel_is[{$past(dwaddr_q[(i/2)*CRW_DWADDR_W+:CRW_BANK_W-1]), 1'(i % 2), $past(freg_q[i])}])
+      else $error("half %0d gave up its register in the cycle of its FILL and did not release it", i);
+    c_fill_released_late: cover property (gave_up_filling[i]);
+  end
+
   // ---------------------------------------------------------------- forwarding
   a_fwd_range: assert property (
       fwd_valid_bk
