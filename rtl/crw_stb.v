@@ -253,6 +253,9 @@ module crw_stb (
   reg  [             DW_BITS-1:0] wo_next_data_q;
   reg  [            DW_BYTES-1:0] wo_next_mask_q;
   reg  [        CRW_DW_WORDS-1:0] wo_next_freg_q;
+  reg  [        CRW_DWADDR_W-1:0] lane_head_dwaddr_q;
+  reg  [          CRW_KIND_W-1:0] lane_head_kind_q;
+  reg  [        CRW_DWADDR_W-1:0] lane_next_dwaddr_q;
 
   // ---------------------------------------------------------------- next state
   reg  [               PTR_W-1:0] head_ptr_d;
@@ -340,7 +343,7 @@ module crw_stb (
   // Head entry and store lane
   // ============================================================================
 
-  wire [CRW_KIND_W-1:0] head_kind = kind_q[head_idx*CRW_KIND_W+:CRW_KIND_W];
+  wire [CRW_KIND_W-1:0] head_kind = lane_head_kind_q;
   wire [CRW_DW_WORDS-1:0] head_done = done_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
   wire head_live = valid_q[head_idx] & committed_q[head_idx] & ~dead_q[head_idx];
   wire head_empty = head_live & empty_q[head_idx];
@@ -353,11 +356,12 @@ module crw_stb (
   assign atom_kind = head_kind;
 
   // The lane fields follow the head entry in every cycle, valid or not, so the
-  // crossbar can find a guard hold without looking at st_valid_is. Data, mask,
-  // function and write register come from the offer registers, because every
-  // bank merges and encodes them before the grant is known.
+  // crossbar can find a guard hold without looking at st_valid_is. Address,
+  // kind and the write offer come from copies of the head slot, because the
+  // banks arbitrate on them and merge and encode the offer before the grant
+  // is known.
   assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & atom_slot_is)}};
-  assign st_dwaddr_is = dwaddr_q[head_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
+  assign st_dwaddr_is = lane_head_dwaddr_q;
   assign st_wdata_is = wo_head_data_q;
   assign st_wmask_is = wo_head_mask_q;
   assign st_kind_is = head_kind;
@@ -387,6 +391,7 @@ module crw_stb (
   reg  [ DEPTH-1:0] committing;
   reg  [ DEPTH-1:0] squashed;
   reg  [ PTR_W-1:0] squash_count;
+  reg  [ DEPTH-1:0] squash_kept;
 
   always @(*) begin : fill_window
     integer             i;
@@ -468,6 +473,7 @@ module crw_stb (
         own_now[slot*CRW_DW_WORDS+e] = need[slot*CRW_DW_WORDS+e] & (older != 2'd2);
       end
     end
+
     // A continuing holder keeps its register. A new one takes the register
     // the other holder at that bank does not keep, the older new one first.
     for (p = 0; p < WINDOW; p = p + 1) begin
@@ -502,29 +508,40 @@ module crw_stb (
   assign st_freg_is  = freg_now[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
 
   // ---------------------------------------------------------------- FILL requests
-  // A FILL is requested from registers alone, so that it reaches the bank
-  // arbitration early: a candidate asks with the register it held at the
-  // start of the cycle, and only the head may ask in its first cycle as a
-  // holder, with the register chosen now. A half that gives up its register
-  // in the cycle of its FILL grant releases it in the next cycle, and the
-  // lane asks for no FILL at that bank in that cycle.
-  reg  [FREL_W-1:0] late_release_q;
+  // A FILL is requested from registers and the squash inputs only, so that it
+  // reaches the bank arbitration early. A candidate asks from the cycle after
+  // it took its register, with that register, and only while no older half
+  // at its bank that holds no register could take it from the candidate in
+  // this cycle. The head asks with the register chosen now, but in its first
+  // cycle as a holder not while another half at its bank holds a fill, which
+  // it could give up to the head in this cycle.
+  reg  [HALVES-1:0] fill_threat;
   reg  [CRW_DW_WORDS-1:0] head_wait;
-  reg  [CRW_NUM_BANKS-1:0] bank_wait;
 
   always @(*) begin : fill_hold
-    integer             b;
+    integer             p;
+    integer             q;
     integer             i;
     integer             e;
     reg     [IDX_W-1:0] slot;
-    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-      bank_wait[b] = |late_release_q[b*LANE_FREGS+:LANE_FREGS];
+    reg     [IDX_W-1:0] other;
+    fill_threat = {HALVES{1'b0}};
+    for (p = 1; p < WINDOW; p = p + 1) begin
+      slot = head_idx + p[IDX_W-1:0];
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        for (q = 0; q < p; q = q + 1) begin
+          other = head_idx + q[IDX_W-1:0];
+          if (valid_q[other] && fill_kind[other*CRW_DW_WORDS+e] && !done_q[other*CRW_DW_WORDS+e] &&
+              !fown_q[other*CRW_DW_WORDS+e] &&
+              dwaddr_q[other*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]) begin
+            fill_threat[slot*CRW_DW_WORDS+e] = 1'b1;
+          end
+        end
+      end
     end
 
-    // A new holder at the head waits while another half at its bank holds a
-    // fill, which it may give up now and leave to the head.
     for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-      head_wait[e] = bank_wait[dwaddr_q[head_idx*CRW_DWADDR_W+:PAIR_W]*CRW_DW_WORDS+e];
+      head_wait[e] = 1'b0;
       for (i = 0; i < DEPTH; i = i + 1) begin
         slot = i[IDX_W-1:0];
         if (slot != head_idx && fdone_q[i*CRW_DW_WORDS+e] && !fown_q[head_idx*CRW_DW_WORDS+e] &&
@@ -539,7 +556,7 @@ module crw_stb (
 
   // ---------------------------------------------------------------- fill-ahead candidates
   // Candidate c is the slot head + 1 + c. A candidate squashed in this cycle
-  // asks for no FILL, because its register is released now.
+  // asks for no FILL, because it gives its register up now.
   reg [  PF_HALVES-1:0] pf_valid;
   reg [PF_DWADDR_W-1:0] pf_dwaddr;
   reg [  PF_HALVES-1:0] pf_freg;
@@ -554,8 +571,7 @@ module crw_stb (
       for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
         pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & fown_q[slot*CRW_DW_WORDS+e]
                                      & fill_kind[slot*CRW_DW_WORDS+e] & ~fdone_q[slot*CRW_DW_WORDS+e]
-                                     & ~squashed[slot]
-                                     & ~bank_wait[dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]*CRW_DW_WORDS+e];
+                                     & ~fill_threat[slot*CRW_DW_WORDS+e] & ~squash_kept[slot];
         pf_freg[c*CRW_DW_WORDS+e]  = freg_q[slot*CRW_DW_WORDS+e];
       end
     end
@@ -584,7 +600,7 @@ module crw_stb (
                                      | (~nx_fdone & ~fill_kind[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS]);
 
   assign nx_valid_is  = {CRW_DW_WORDS{pair_ok}} & ~nx_done & nx_ready;
-  assign nx_dwaddr_is = dwaddr_q[second_idx*CRW_DWADDR_W+:CRW_DWADDR_W];
+  assign nx_dwaddr_is = lane_next_dwaddr_q;
   assign nx_wdata_is  = wo_next_data_q;
   assign nx_wmask_is  = wo_next_mask_q;
   assign nx_fill_is   = nx_fdone;
@@ -735,6 +751,25 @@ module crw_stb (
     end
   end
 
+  // The same squash without the check result of this cycle, for the FILL
+  // requests and the releases. A slot that holds a register has passed its
+  // check or is committed, so the two agree for every holder, and the
+  // requests do not wait for the PMP check.
+  wire cmt_first_kept  = cmt_valid & valid_q[cmt_idx] & ~committed_q[cmt_idx] & ~dead_q[cmt_idx]
+                         & (tag_q[cmt_idx*CRW_TAG_W+:CRW_TAG_W] == cmt_tag);
+  wire cmt_second_kept = cmt_first_kept & valid_q[cmt_next_idx] & ~committed_q[cmt_next_idx]
+                         & (tag_q[cmt_next_idx*CRW_TAG_W+:CRW_TAG_W] == cmt_tag);
+
+  always @(*) begin : squash_holders
+    integer i;
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      squash_kept[i] = sq_valid & valid_q[i] & ~committed_q[i]
+                       & ~((i[IDX_W-1:0] == cmt_idx) & cmt_first_kept)
+                       & ~((i[IDX_W-1:0] == cmt_next_idx) & cmt_second_kept)
+                       & at_or_after(tag_q[i*CRW_TAG_W+:CRW_TAG_W], sq_from);
+    end
+  end
+
   // ============================================================================
   // Fill phases
   // ============================================================================
@@ -749,7 +784,6 @@ module crw_stb (
   reg [HALVES-1:0] fill_next_ripe;
   reg [HALVES-1:0] fill_next_own;
   reg [HALVES-1:0] fill_next_reg;
-  reg [HALVES-1:0] fill_handed;
 
   always @(*) begin : fill_phase
     integer             c;
@@ -780,7 +814,6 @@ module crw_stb (
     fill_next_done = (fdone_q | fill_gnt) & fill_next_own;
     fill_next_ripe = fdone_q & fill_next_done;
     fill_next_reg  = freg_now;
-    fill_handed    = {HALVES{1'b0}};
 
     // A store merging at commit hands its fill to the target, which writes
     // the same word. A fill the target already holds is kept and the other
@@ -792,7 +825,6 @@ module crw_stb (
           fill_next_ripe[last_idx_q*CRW_DW_WORDS+e] = fill_next_ripe[cmt_idx*CRW_DW_WORDS+e];
           fill_next_own[last_idx_q*CRW_DW_WORDS+e]  = 1'b1;
           fill_next_reg[last_idx_q*CRW_DW_WORDS+e]  = fill_next_reg[cmt_idx*CRW_DW_WORDS+e];
-          fill_handed[cmt_idx*CRW_DW_WORDS+e]       = 1'b1;
         end
         fill_next_done[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
         fill_next_ripe[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
@@ -802,30 +834,22 @@ module crw_stb (
   end
 
   // ---------------------------------------------------------------- fill register release
-  // A holder that gives up a filled register without writing it, displaced by
-  // an older half, squashed or left needless by a merge, releases it at its
-  // bank in that cycle. A handed-over fill stays in use by the target. A FILL
-  // granted in the cycle of the give-up is released in the next cycle,
-  // because a release drops only the load of a FILL from the cycle before.
+  // A holder with a FILL granted that loses its register to an older half or
+  // is squashed releases the register at its bank in that cycle. A merge
+  // that leaves a fill needless always finds the merging half displaced by
+  // the target, which needs the same word, so the release does not wait for
+  // the merge and the grants. No half is granted a FILL in a cycle in which
+  // it gives up its register.
   reg [FREL_W-1:0] fill_release;
-  reg [FREL_W-1:0] late_release_d;
 
   always @(*) begin : fill_free
     integer             i;
-    reg     [ PAIR_W+1:0] r;
     reg     [IDX_W-1:0] slot;
-    fill_release   = late_release_q;
-    late_release_d = {FREL_W{1'b0}};
+    fill_release = {FREL_W{1'b0}};
     for (i = 0; i < HALVES; i = i + 1) begin
       slot = i[IDX_W:1];
-      r    = {dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], i[0], freg_q[i]};
-      if (!write_gnt[i] && !fill_next_own[i] && !fill_handed[i]) begin
-        if (fdone_q[i]) begin
-          fill_release[r] = 1'b1;
-        end
-        if (fill_gnt[i]) begin
-          late_release_d[r] = 1'b1;
-        end
+      if (fdone_q[i] && (!own_now[i] || squash_kept[slot])) begin
+        fill_release[{dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], i[0], freg_q[i]}] = 1'b1;
       end
     end
   end
@@ -976,7 +1000,31 @@ module crw_stb (
   // ---------------------------------------------------------------- write offers
   // The offer registers take the next state of the slots that are head and
   // second in the next cycle. The three choices are read from the next state
-  // and the grant only selects among them.
+  // and the grant only selects among them. The register index is taken from
+  // the state at the start of the cycle, or from the merging store for a
+  // handed-over fill. It differs from the next index only for a half that
+  // takes a new register now, whose fill is not usable before the cycle
+  // after next, when the offer has caught up. The hand-over is taken from a
+  // merge condition without the grants and the check result of the cycle,
+  // because a wrong guess only touches a half without a usable fill.
+  wire merge_early = cmt_first_kept & last_valid_q
+      & (kind_q[cmt_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
+      & (kind_q[last_idx_q*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
+      & (dwaddr_q[cmt_idx*CRW_DWADDR_W+:CRW_DWADDR_W]
+         == dwaddr_q[last_idx_q*CRW_DWADDR_W+:CRW_DWADDR_W]);
+
+  reg [HALVES-1:0] offer_reg;
+
+  always @(*) begin : offer_register
+    integer e;
+    offer_reg = freg_q;
+    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+      if (merge_early && fdone_q[cmt_idx*CRW_DW_WORDS+e] && !fdone_q[last_idx_q*CRW_DW_WORDS+e]) begin
+        offer_reg[last_idx_q*CRW_DW_WORDS+e] = freg_q[cmt_idx*CRW_DW_WORDS+e];
+      end
+    end
+  end
+
   wire [IDX_W-1:0] head_after_one = head_idx + step_one[IDX_W-1:0];
   wire [IDX_W-1:0] head_after_two = head_idx + step_two[IDX_W-1:0];
 
@@ -987,6 +1035,9 @@ module crw_stb (
   reg  [DW_BITS-1:0] wo_next_data_d;
   reg  [DW_BYTES-1:0] wo_next_mask_d;
   reg  [CRW_DW_WORDS-1:0] wo_next_freg_d;
+  reg  [CRW_DWADDR_W-1:0] lane_head_dwaddr_d;
+  reg  [CRW_KIND_W-1:0] lane_head_kind_d;
+  reg  [CRW_DWADDR_W-1:0] lane_next_dwaddr_d;
 
   always @(*) begin : offer_next
     reg [IDX_W-1:0] slot [0:2];
@@ -1003,19 +1054,25 @@ module crw_stb (
     wo_head_data_d = data_d[slot[0]*DW_BITS+:DW_BITS];
     wo_head_mask_d = mask_d[slot[0]*DW_BYTES+:DW_BYTES];
     wo_head_func_d = func_d[slot[0]*CRW_AMO_FN_W+:CRW_AMO_FN_W];
-    wo_head_freg_d = freg_d[slot[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
+    wo_head_freg_d = offer_reg[slot[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
     wo_next_data_d = data_d[next[0]*DW_BITS+:DW_BITS];
     wo_next_mask_d = mask_d[next[0]*DW_BYTES+:DW_BYTES];
-    wo_next_freg_d = freg_d[next[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
+    wo_next_freg_d = offer_reg[next[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_head_dwaddr_d = dwaddr_d[slot[0]*CRW_DWADDR_W+:CRW_DWADDR_W];
+    lane_head_kind_d   = kind_d[slot[0]*CRW_KIND_W+:CRW_KIND_W];
+    lane_next_dwaddr_d = dwaddr_d[next[0]*CRW_DWADDR_W+:CRW_DWADDR_W];
     for (n = 1; n < 3; n = n + 1) begin
       if (pick == n) begin
         wo_head_data_d = data_d[slot[n]*DW_BITS+:DW_BITS];
         wo_head_mask_d = mask_d[slot[n]*DW_BYTES+:DW_BYTES];
         wo_head_func_d = func_d[slot[n]*CRW_AMO_FN_W+:CRW_AMO_FN_W];
-        wo_head_freg_d = freg_d[slot[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
+        wo_head_freg_d = offer_reg[slot[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
         wo_next_data_d = data_d[next[n]*DW_BITS+:DW_BITS];
         wo_next_mask_d = mask_d[next[n]*DW_BYTES+:DW_BYTES];
-        wo_next_freg_d = freg_d[next[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
+        wo_next_freg_d = offer_reg[next[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
+        lane_head_dwaddr_d = dwaddr_d[slot[n]*CRW_DWADDR_W+:CRW_DWADDR_W];
+        lane_head_kind_d   = kind_d[slot[n]*CRW_KIND_W+:CRW_KIND_W];
+        lane_next_dwaddr_d = dwaddr_d[next[n]*CRW_DWADDR_W+:CRW_DWADDR_W];
       end
     end
   end
@@ -1051,7 +1108,9 @@ module crw_stb (
       wo_head_freg_q <= {CRW_DW_WORDS{1'b0}};
       wo_next_mask_q <= {DW_BYTES{1'b0}};
       wo_next_freg_q <= {CRW_DW_WORDS{1'b0}};
-      late_release_q <= {FREL_W{1'b0}};
+      lane_head_dwaddr_q <= {CRW_DWADDR_W{1'b0}};
+      lane_head_kind_q   <= {CRW_KIND_W{1'b0}};
+      lane_next_dwaddr_q <= {CRW_DWADDR_W{1'b0}};
     end else begin
       head_ptr_q   <= head_ptr_d;
       cmt_ptr_q    <= cmt_ptr_d;
@@ -1081,7 +1140,9 @@ module crw_stb (
       wo_head_freg_q <= wo_head_freg_d;
       wo_next_mask_q <= wo_next_mask_d;
       wo_next_freg_q <= wo_next_freg_d;
-      late_release_q <= late_release_d;
+      lane_head_dwaddr_q <= lane_head_dwaddr_d;
+      lane_head_kind_q   <= lane_head_kind_d;
+      lane_next_dwaddr_q <= lane_next_dwaddr_d;
     end
   end
 
