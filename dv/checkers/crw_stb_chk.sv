@@ -86,8 +86,7 @@ module crw_stb_chk (
     merge,
     fill_gnt,
     write_gnt,
-    fill_next_own,
-    fill_handed
+    fill_next_own
 );
 
   `include "crw_geometry.vh"
@@ -187,7 +186,6 @@ module crw_stb_chk (
   input logic [2*DEPTH-1:0]                fill_gnt;
   input logic [2*DEPTH-1:0]                write_gnt;
   input logic [2*DEPTH-1:0]                fill_next_own;
-  input logic [2*DEPTH-1:0]                fill_handed;
 
   `include "crw_chk_reset.svh"
 
@@ -487,9 +485,9 @@ module crw_stb_chk (
   // ---------------------------------------------------------------- fill-ahead candidates
   // Candidate c is the slot head + 1 + c. It may ask for a FILL only for a
   // partial half, once its whole op passed the BK-stage checks, while it is
-  // not dead or squashed, has held a fill register since the cycle before
-  // and has no fill yet, and only when every slot from head + 1 up to it is
-  // a merged slot or such a plain store.
+  // not dead or squashed, has held a fill register since the cycle before,
+  // still holds it and has no fill yet, and only when every slot from
+  // head + 1 up to it is a merged slot or such a plain store.
   logic [IDX_W-1:0] pf_slot [PF];
   logic [PF-1:0]    pf_run;
   logic [PF-1:0]    pf_any;
@@ -519,11 +517,13 @@ module crw_stb_chk (
       a_pf_legal: assert property (
           pf_valid_is[c*2+e]
           |-> pf_run[c] && pf_partial[c][e] && !done_q[pf_slot[c]*2+e]
-           && !fdone_q[pf_slot[c]*2+e] && fown_q[pf_slot[c]*2+e] && !squashed[pf_slot[c]])
+           && !fdone_q[pf_slot[c]*2+e] && fown_q[pf_slot[c]*2+e] && own_now[pf_slot[c]*2+e]
+           && !squashed[pf_slot[c]])
         else $error("candidate %0d half %0d asks for a fill it may not take", c, e);
 
       a_pf_register: assert property (
-          pf_valid_is[c*2+e] |-> pf_freg_is[c*2+e] == freg_q[pf_slot[c]*2+e])
+          pf_valid_is[c*2+e]
+          |-> pf_freg_is[c*2+e] == freg_q[pf_slot[c]*2+e] && pf_freg_is[c*2+e] == freg_now[pf_slot[c]*2+e])
         else $error("candidate %0d half %0d names another register than its own", c, e);
 
       a_pf_gnt: assert property (
@@ -639,42 +639,63 @@ module crw_stb_chk (
     else $error("second entry with a half left did not become the head with that half done");
   // ---------------------------------------------------------------- write offers
   // The offer registers hold the fields of the slots at the head and after
-  // it, bytes compared under their mask.
+  // it, bytes compared under their mask. Bytes whose store data has not
+  // arrived are unknown in both and compare as such.
   function automatic logic [2*CRW_XLEN-1:0] byte_bits(input logic [CRW_DW_BYTES-1:0] mask);
     for (int b = 0; b < CRW_DW_BYTES; b++) byte_bits[b*8+:8] = {8{mask[b]}};
   endfunction
 
+  // The register index of the offer may lag for a half that took a new
+  // register in the cycle before, which has no usable fill yet.
   a_offer_head: assert property (
       st_wmask_is == mask_q[head_idx*CRW_DW_BYTES+:CRW_DW_BYTES]
       && st_func_is == func_q[head_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W]
-      && st_wo_freg_is == freg_q[head_idx*2+:2]
-      && ((st_wdata_is ^ data_q[head_idx*2*CRW_XLEN+:2*CRW_XLEN]) & byte_bits(st_wmask_is)) == '0)
+      && (fripe_q[head_idx*2+:2] & (st_wo_freg_is ^ freg_q[head_idx*2+:2])) == '0
+      && (st_wdata_is & byte_bits(st_wmask_is))
+         === (data_q[head_idx*2*CRW_XLEN+:2*CRW_XLEN] & byte_bits(st_wmask_is)))
     else $error("head write offer differs from the head slot");
 
   a_offer_second: assert property (
       nx_wmask_is == mask_q[second_idx*CRW_DW_BYTES+:CRW_DW_BYTES]
-      && nx_freg_is == freg_q[second_idx*2+:2]
-      && ((nx_wdata_is ^ data_q[second_idx*2*CRW_XLEN+:2*CRW_XLEN]) & byte_bits(nx_wmask_is)) == '0)
+      && (fripe_q[second_idx*2+:2] & (nx_freg_is ^ freg_q[second_idx*2+:2])) == '0
+      && (nx_wdata_is & byte_bits(nx_wmask_is))
+         === (data_q[second_idx*2*CRW_XLEN+:2*CRW_XLEN] & byte_bits(nx_wmask_is)))
     else $error("second write offer differs from the slot after the head");
 
-  // A filled head half merges over the register it is granted with.
+  // A usable head fill merges over the register it is granted with.
   a_offer_freg: assert property (
-      (st_fill_is & (st_wo_freg_is ^ st_freg_is)) == '0)
+      (st_ripe_is & (st_wo_freg_is ^ st_freg_is)) == '0)
     else $error("filled head half offers another register than its own");
 
-  // A half given up in the cycle of its FILL grant releases the register in
-  // the next cycle, since a release drops only the load of a FILL from the
-  // cycle before.
-  logic [2*DEPTH-1:0] gave_up_filling;
-  assign gave_up_filling = fill_gnt & ~fill_next_own & ~write_gnt & ~fill_handed;
+  // No half is granted a FILL in the cycle it gives up its register, since
+  // a release drops only the load of a FILL from the cycle before. Every
+  // filled register given up without its write is released in that cycle,
+  // at the bank and index of the holder, and no other.
+  logic [2*DEPTH-1:0]         kept;
+  logic [2*DEPTH-1:0]         handed;
+  logic [2*DEPTH-1:0]         given_up;
+  logic [2*CRW_NUM_BANKS-1:0] release_ref;
 
-  for (genvar i = 0; i < 2 * DEPTH; i++) begin : g_late
-    a_fill_released_late: assert property (
-        gave_up_filling[i]
-        |=> st_frel_is[{$past(dwaddr_q[(i/2)*CRW_DWADDR_W+:CRW_BANK_W-1]), 1'(i % 2), $past(freg_q[i])}])
-      else $error("half %0d gave up its register in the cycle of its FILL and did not release it", i);
-    c_fill_released_late: cover property (gave_up_filling[i]);
+  always_comb begin
+    for (int i = 0; i < 2 * DEPTH; i++)
+      kept[i] = (fdone_q[i] || fill_gnt[i]) && own_now[i] && !write_gnt[i] && !squashed[i/2];
+    handed = '0;
+    for (int e = 0; e < 2; e++)
+      handed[cmt_idx*2+e] = merge && kept[cmt_idx*2+e] && !kept[last_idx_q*2+e];
+    given_up    = ~fill_next_own & ~write_gnt & ~handed;
+    release_ref = '0;
+    for (int i = 0; i < 2 * DEPTH; i++)
+      if (fdone_q[i] && given_up[i])
+        release_ref[{dwaddr_q[(i/2)*CRW_DWADDR_W+:CRW_BANK_W-1], 1'(i % 2), freg_q[i]}] = 1'b1;
   end
+
+  a_fill_kept: assert property ((fill_gnt & given_up) == '0)
+    else $error("FILL granted to a half that gives up its register");
+
+  a_release: assert property (st_frel_is == release_ref)
+    else $error("release %b, registers given up %b", st_frel_is, release_ref);
+
+  c_release: cover property (st_frel_is != '0);
 
   // ---------------------------------------------------------------- forwarding
   a_fwd_range: assert property (
