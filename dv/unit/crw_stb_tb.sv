@@ -81,6 +81,9 @@ module crw_stb_tb;
   logic [1:0]  st_fill_is;
   logic [1:0]  st_ripe_is;
   logic [1:0]  st_freg_is;
+  logic [1:0]  st_wo_freg_is;
+  logic [1:0]  st_fwait_is;
+  logic [15:0] st_frel_is;
   logic [1:0]  st_gnt_is;
   logic [1:0]  st_fgnt_is;
   logic        st_held_is;
@@ -152,6 +155,9 @@ module crw_stb_tb;
       .st_fill_is     (st_fill_is),
       .st_ripe_is     (st_ripe_is),
       .st_freg_is     (st_freg_is),
+      .st_wo_freg_is  (st_wo_freg_is),
+      .st_fwait_is    (st_fwait_is),
+      .st_frel_is     (st_frel_is),
       .st_gnt_is      (st_gnt_is),
       .st_fgnt_is     (st_fgnt_is),
       .st_held_is     (st_held_is),
@@ -188,6 +194,7 @@ module crw_stb_tb;
     bit        chk;
     bit [1:0]  fdone;
     bit [1:0]  fripe;
+    bit [1:0]  fown;
     bit [1:0]  freg;
   } entry_t;
 
@@ -421,21 +428,60 @@ module crw_stb_tb;
   // register each owner is given in this cycle
   bit [1:0] m_reg_now[8];
 
+  // A candidate that holds its register waits while an older half of its
+  // bank without a register could take it in this cycle.
+  function automatic bit [1:0] threatened(int n);
+    int p = (m_head + n) & 7;
+    threatened = 0;
+    for (int k = 0; k < n; k++) begin
+      int     q = (m_head + k) & 7;
+      entry_t o = m_ent[q];
+      for (int h = 0; h < 2; h++)
+        if (in_use(m_head + k) && o.valid && !o.empty && fill_kind(o)[h] && !o.done[h] && !o.fown[h] &&
+            o.dwaddr[1:0] == m_ent[p].dwaddr[1:0])
+          threatened[h] = 1;
+    end
+  endfunction
+
+  // The head asks for no FILL in its first cycle as a holder while another
+  // half of its bank holds a fill.
+  function automatic bit [1:0] head_waits();
+    entry_t hd = m_ent[m_head&7];
+    head_waits = 0;
+    for (int h = 0; h < 2; h++)
+      if (!hd.fown[h])
+        for (int i = 0; i < 8; i++)
+          if (i != (m_head & 7) && m_ent[i].fdone[h] && m_ent[i].dwaddr[1:0] == hd.dwaddr[1:0])
+            head_waits[h] = 1;
+  endfunction
+
+  // squashed in this cycle: uncommitted, at or after the squash tag and not
+  // committed in the same cycle
+  function automatic bit squashed_now(int p);
+    entry_t e = m_ent[p];
+    if (!sq_valid || !e.valid || e.committed || !at_or_after(e.tag, sq_from)) return 0;
+    return !(cmt_valid && e.tag == cmt_tag && !e.dead);
+  endfunction
+
   task automatic check_candidates();
     bit [1:0] need_of[8];
     plan_owners(m_owner, need_of);
     for (int c = 0; c < PF; c++) begin
       int       p = (m_head + 1 + c) & 7;
       entry_t   e = m_ent[p];
-      bit [1:0] want = m_owner[p] & fill_kind(e) & ~e.fdone;
-      if (!in_use(m_head + 1 + c)) want = 0;
+      bit [1:0] want = e.fown & fill_kind(e) & ~e.fdone & ~threatened(1 + c);
+      if (!in_use(m_head + 1 + c) || squashed_now(p)) want = 0;
       if (pf_valid_is[c*2+:2] !== want) begin
-        fail($sformatf("pf_valid_is[%0d]=%b, expected %b (head %0d, entry %0d)", c,
-                       pf_valid_is[c*2+:2], want, m_head, p));
+        fail($sformatf("pf_valid_is[%0d]=%b, expected %b (head %0d, entry %0d, held %b, fill %b, older %b)", c,
+                       pf_valid_is[c*2+:2], want, m_head, p, e.fown, e.fdone, threatened(1 + c)));
       end else if (want != 0 && pf_dwaddr_is[c*14+:14] !== e.dwaddr) begin
         fail($sformatf("candidate %0d dwaddr=%h, expected %h", c, pf_dwaddr_is[c*14+:14], e.dwaddr));
       end
       for (int h = 0; h < 2; h++) m_reg_now[p][h] = pf_freg_is[c*2+h];
+      if (in_use(m_head + 1 + c) && (m_owner[p] & ~e.fown & fill_kind(e) & ~e.fdone) != 0)
+        pf_cases["first cycle as a holder"]++;
+      if (in_use(m_head + 1 + c) && (e.fown & fill_kind(e) & ~e.fdone & threatened(1 + c)) != 0)
+        pf_cases["waits for an older half without a register"]++;
       if (want != 0) begin
         pf_cases[$sformatf("candidate %0d", c)]++;
         if (want == 2'b11) pf_cases["both halves"]++;
@@ -451,12 +497,13 @@ module crw_stb_tb;
     for (int n = 0; n <= PF && n < 8; n++) begin
       int p = (m_head + n) & 7;
       for (int h = 0; h < 2; h++) begin
-        if (!m_owner[p][h]) continue;
+        // A candidate names its register from the cycle after it took it.
+        if (!m_owner[p][h] || (n > 0 && !m_ent[p].fown[h])) continue;
         if (m_ent[p].fdone[h] && m_reg_now[p][h] !== m_ent[p].freg[h])
           fail($sformatf("entry %0d half %0d changed its fill register while holding a fill", p, h));
         for (int k = 0; k < n; k++) begin
           int q = (m_head + k) & 7;
-          if (m_owner[q][h] && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
+          if (m_owner[q][h] && (k == 0 || m_ent[q].fown[h]) && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
               m_reg_now[q][h] === m_reg_now[p][h])
             fail($sformatf("entries %0d and %0d share fill register %0d at one bank", q, p, m_reg_now[p][h]));
         end
@@ -543,6 +590,16 @@ module crw_stb_tb;
       if (l.valid == 2'b11) lane_cases["both halves"]++;
     end
 
+    // FILL hold and write register of the head
+    if (st_fwait_is !== head_waits())
+      fail($sformatf("st_fwait_is=%b, expected %b (head %0d)", st_fwait_is, head_waits(), m_head));
+    else if (st_valid_is != 0 && (st_fwait_is & fill_kind(m_ent[m_head&7]) & ~m_ent[m_head&7].fdone) != 0)
+      pf_cases["head waits for its FILL"]++;
+    for (int h = 0; h < 2; h++)
+      if (m_ent[m_head&7].fripe[h] && st_wo_freg_is[h] !== m_ent[m_head&7].freg[h])
+        fail($sformatf("head half %0d offers register %0d, holds %0d", h, st_wo_freg_is[h],
+                       m_ent[m_head&7].freg[h]));
+
     // fill phase of the head and the second entry
     if (occ != 0 && (st_valid_is != 0) &&
         ((st_fill_is & st_valid_is) !== (m_ent[m_head&7].fdone & st_valid_is) ||
@@ -597,8 +654,21 @@ module crw_stb_tb;
   // Fill phases after the grants of this cycle: a fill granted now is held
   // from the next cycle and ripe from the one after; a half that is written
   // or loses its register drops its phase.
+  // Registers given up in this cycle with a FILL granted before it are
+  // released in this cycle. None may be given up in the cycle of its FILL.
+  bit [15:0] m_rel_now;
+  bit [1:0]  m_prev_fdone[8];
+  bit [1:0]  m_fg[8];
+
+  function automatic void give_up(int i, int h, bit [1:0] reg_index);
+    bit [3:0] r = {m_ent[i].dwaddr[1:0], 1'(h), reg_index[h]};
+    if (m_prev_fdone[i][h]) m_rel_now[r] = 1;
+    if (m_fg[i][h]) fail($sformatf("entry %0d half %0d gave up its register in the cycle of its FILL", i, h));
+  endfunction
+
   task automatic update_fills(lane_t l, bit [1:0] nx);
     bit [1:0] fg[8];
+    m_rel_now = 0;
     for (int i = 0; i < 8; i++) fg[i] = 0;
     fg[m_head&7] = st_fgnt_is & l.valid;
     for (int c = 0; c < PF; c++) fg[(m_head+1+c)&7] |= pf_gnt_is[c*2+:2] & pf_valid_is[c*2+:2];
@@ -608,11 +678,15 @@ module crw_stb_tb;
       if (i == (m_head & 7)) written = st_gnt_is & l.valid;
       if (i == ((m_head + 1) & 7)) written |= nx;
       keep = m_owner[i] & ~written;
+      m_prev_fdone[i] = m_ent[i].fdone;
+      m_fg[i]         = fg[i];
       for (int h = 0; h < 2; h++) begin
         if (m_ent[i].fdone[h] && !keep[h] && !written[h] && m_ent[i].valid) pf_cases["register given up"]++;
         if (fg[i][h] && !m_ent[i].committed && i != (m_head & 7)) pf_cases["filled before commit"]++;
         if (fg[i][h]) m_ent[i].freg[h] = m_reg_now[i][h];
+        if (!keep[h] && !written[h] && m_ent[i].valid) give_up(i, h, m_ent[i].freg);
       end
+      m_ent[i].fown  = keep;
       m_ent[i].fripe = m_ent[i].fdone & keep;
       m_ent[i].fdone = (m_ent[i].fdone | fg[i]) & keep;
       m_ent[i].fripe &= m_ent[i].fdone;
@@ -710,6 +784,7 @@ module crw_stb_tb;
         e.chk        = 0;
         e.fdone      = 0;
         e.fripe      = 0;
+        e.fown       = 0;
         e.freg       = 0;
         m_ent[m_tail&7] = e;
         m_tail = (m_tail + 1) & 15;
@@ -772,14 +847,18 @@ module crw_stb_tb;
               if (m_ent[p&7].fdone[h] && !t.fdone[h]) begin
                 t.fdone[h] = 1;
                 t.fripe[h] = m_ent[p&7].fripe[h];
+                t.fown[h]  = 1;
                 t.freg[h]  = m_ent[p&7].freg[h];
                 pf_cases["fill handed over"]++;
+              end else if (m_ent[p&7].fdone[h]) begin
+                give_up(p & 7, h, m_ent[p&7].freg);
               end
             end
             m_ent[target&7]  = t;
             m_ent[p&7].empty = 1;
             m_ent[p&7].fdone = 0;
             m_ent[p&7].fripe = 0;
+            m_ent[p&7].fown  = 0;
             merges++;
           end
         end
@@ -795,13 +874,19 @@ module crw_stb_tb;
       while (m_tail != p) begin
         m_tail = (m_tail - 1) & 15;
         if (m_owner[m_tail&7] != 0) pf_cases["squashed holder"]++;
+        for (int h = 0; h < 2; h++) give_up(m_tail & 7, h, m_ent[m_tail&7].freg);
         m_ent[m_tail&7].valid = 0;
         m_ent[m_tail&7].fdone = 0;
         m_ent[m_tail&7].fripe = 0;
+        m_ent[m_tail&7].fown  = 0;
         m_events[m_tail&7] = 1;
         m_cause[m_tail&7]  = "squash";
       end
     end
+
+    // releases of the registers given up
+    if (st_frel_is !== m_rel_now) fail($sformatf("st_frel_is=%b, expected %b", st_frel_is, m_rel_now));
+    if (m_rel_now != 0) pf_cases["register released"]++;
   endtask
 
   // ================================================================ hart-side stimulus
@@ -1036,9 +1121,10 @@ module crw_stb_tb;
       bit [1:0] nx_want;
       bit [7:0] pf_g = 0;
       bit [1:0] nx_g = 0;
+      bit [1:0] hw = head_waits();
       for (int e = 0; e < 2; e++) begin
         if (!l.valid[e] || held || $urandom_range(99) >= gnt_pct) continue;
-        if (fk[e] && !hd.fdone[e]) fgnt[e] = 1;
+        if (fk[e] && !hd.fdone[e]) fgnt[e] = !hw[e];
         else if (!hd.fdone[e] || hd.fripe[e]) wgnt[e] = 1;
         if (fgnt[e] || wgnt[e]) busy[{hd.dwaddr[1:0], 1'(e)}] = 1;
       end
@@ -1063,8 +1149,8 @@ module crw_stb_tb;
         entry_t e = m_ent[p];
         for (int h = 0; h < 2; h++) begin
           bit [2:0] b = {e.dwaddr[1:0], 1'(h)};
-          if (in_use(m_head + 1 + c) && owner[p][h] && fill_kind(e)[h] && !e.fdone[h] && !busy[b] &&
-              $urandom_range(99) < gnt_pct) begin
+          if (in_use(m_head + 1 + c) && e.fown[h] && fill_kind(e)[h] && !e.fdone[h] && !busy[b] &&
+              !sq && !threatened(1 + c)[h] && $urandom_range(99) < gnt_pct) begin
             pf_g[c*2+h] = 1;
             busy[b]     = 1;
           end
@@ -1097,7 +1183,12 @@ module crw_stb_tb;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_ni = 1'b1;
-    foreach (m_ent[i]) m_ent[i].valid = 0;
+    foreach (m_ent[i]) begin
+      m_ent[i].valid = 0;
+      m_ent[i].fdone = 0;
+      m_ent[i].fripe = 0;
+      m_ent[i].fown  = 0;
+    end
     m_head         = 0;
     m_tail         = 0;
     event_due      = 0;
@@ -1172,7 +1263,7 @@ module crw_stb_tb;
         !fwd_cases.exists("wait") || !lane_cases.exists("atomic") || !lane_cases.exists("held atomic") ||
         !pf_cases.exists("candidate 3") || !pf_cases.exists("uncommitted") ||
         !pf_cases.exists("behind an atomic") || !pf_cases.exists("filled before commit") ||
-        !pf_cases.exists("fill handed over") || !pf_cases.exists("register given up") ||
+        !pf_cases.exists("fill handed over") || !pf_cases.exists("register released") ||
         !pf_cases.exists("squashed holder") || !pf_cases.exists("waits for an older half of its word") ||
         !lane_cases.exists("pair") || !lane_cases.exists("pair, second stays"))
       fail("a required case was never exercised");
