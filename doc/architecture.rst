@@ -246,7 +246,10 @@ three groups of signals, listed in the table below.
    ============================ ========= ==================================================
    ``st_valid`` and head fields to xbar   head halves, address, data, mask, kind, function
    ``st_fill``, ``st_ripe``     to xbar   per head half: fill held, fill usable for a write
-   ``st_freg``                  to xbar   per head half: fill register of the hart (0 or 1)
+   ``st_freg``                  to xbar   per head half: fill register of the grant (0 or 1)
+   ``st_wo_freg``               to xbar   per head half: fill register the offer merges over
+   ``st_fwait``                 to xbar   per head half: no FILL in this cycle
+   ``st_frel``                  to xbar   per bank and register of the hart: release
    ``st_gnt``, ``st_fgnt``      to stb    per head half: writing or READ grant, FILL grant
    ``nx_valid``                 to xbar   per half of the second entry: offered for a write
    ``nx_dwaddr``                to xbar   64-bit word address of the second entry
@@ -276,12 +279,35 @@ gives up its register and its phase, and fills again once it is among the
 two oldest. A candidate half of a word that an older half in the window
 still needs asks for no register, because it usually merges into the older
 entry at commit, which then writes both with one fill. A candidate half
-requests a FILL while it holds a register, has a partial mask and has no
-fill yet. The crossbar offers the oldest such candidate of a hart at a bank
+requests a FILL while it has held a register since the cycle before, has a
+partial mask, has no fill yet and is not squashed in the cycle, and while no
+older half of its bank that holds no register needs a fill (such a half
+could take the register in this cycle). Its request and register
+(``pf_freg``) therefore come from registers of the store buffer and the
+squash inputs, and a candidate fills from the cycle after it takes a
+register. The crossbar offers the oldest such candidate of a hart at a bank
 when no load or head half of the hart requests that bank, so the FILL of a
 candidate is the lowest request of its hart there. In the round robin it is
 an ordinary grant of the hart. It is not gated by a guard, because it writes
 nothing and the fill register takes every later write to its word.
+
+The head may fill in the cycle in which it takes a register, with the
+register chosen in that cycle (``st_freg``). That register can be one that
+a younger holder gives up in the same cycle, so in its first cycle as a
+holder the store buffer holds back the FILL of a head half (``st_fwait``)
+while another half of the hart at that bank holds a fill.
+
+A holder that gives up a register with a FILL granted, because an older
+half takes it, because its entry is squashed or because a merge leaves its
+fill needless, releases the register at its bank in the cycle of the
+give-up (``st_frel``, passed on as ``bank_frel``, section 5.2). A merge
+leaves a fill needless only when the entry merged into needs the same word,
+which displaces the merging half, so the release is formed from the
+ownership and the squash of the cycle and does not wait for the grants. A
+fill handed to an older entry by a merge is not released, because that
+entry writes it. The request rules above keep every FILL away from a half
+that gives up its register in the same cycle and from a register released
+in that cycle, so every FILL finds its register empty with no load pending.
 
 The second entry is the entry after the head when both are committed plain
 stores that are neither dead nor merged slots, so an atomic at the head
@@ -315,8 +341,17 @@ buffer and from the request lines of its bank, so the only late term is the
 head's grant at another bank, and the AND above is the only cross-bank path.
 Because it is known late whether a bank with an offered second stays idle,
 such a bank makes no scrub read and no write-back in that cycle
-(``bank_hold``). The codewords of all offered writes are formed in the banks
-from registers while the arbitration runs (section 5.1).
+(``bank_hold``).
+
+The write offers of the head and the second (data, mask, AMO function and
+the register a filled half merges over) are driven straight from offer
+registers of the store buffer (section 6.4), and the crossbar only places
+them at every bank. The address and kind of the head and the address of
+the second come from copies of the same kind, so the bank requests do not
+wait for the head pointer. The banks form the codewords of all offered writes from
+them while the arbitration runs (section 5.1). The UE flag that decides
+poison and injection for a MERGE or AMO of the head is taken from the
+register of the offer, which equals that of the grant for a filled half.
 
 A second half never enters the round robin, never sets the own-turn or
 give-way flags and never delays a load, because it is written only at a bank
@@ -686,9 +721,43 @@ The fill phase and the register of every half are kept per slot and not per
 position after the head, because merged slots and pair departures move the
 positions by more than one. A FILL granted in t sets the phase, the fill is
 usable from t + 2, and the writing grant clears it. A half that loses its
-register drops its phase. A squashed candidate gives its register back in
-the squash cycle. A holder keeps its register index, and a new holder takes
-the register that the other holder at that bank does not keep.
+register drops its phase and releases the register when a FILL was granted
+into it (section 4). A squashed candidate gives its register back in the
+squash cycle. A holder keeps its register index, and a new holder takes
+the register that the other holder at that bank does not keep. A candidate
+requests its FILL from the state of the cycle before, a holding bit and an
+index per half, so the request does not wait for the choice of the holders.
+
+The store buffer keeps the write offers of the head and of the entry after
+it in offer registers, which it loads at every clock edge from the next
+state of the two slots that are the head and the second after that edge.
+The register index of a half is taken from the state before the edge, so
+for a half that takes a new register in the cycle it lags by one cycle,
+in which that half has no usable fill.
+The three possible next heads (the head stays, the head leaves, the head
+and the second leave, each with the merged slots behind them) are formed
+from registers, and the grants of the cycle only select among them. The
+offer registers are listed below.
+
+.. table:: Offer registers of the store buffer
+
+   ================== ======= =====================================================
+   Register           Width   Content
+   ================== ======= =====================================================
+   wo_head_data_q     64      Data of the head slot, both halves
+   wo_head_mask_q     8       Byte mask of the head slot
+   wo_head_func_q     4       AMO function of the head slot
+   wo_head_freg_q     2       Fill register index of each head half
+   wo_next_data_q     64      Data of the slot after the head
+   wo_next_mask_q     8       Byte mask of the slot after the head
+   wo_next_freg_q     2       Fill register index of each half of that slot
+   lane_head_dwaddr_q 14      64-bit word address of the head slot
+   lane_head_kind_q   2       Kind of the head slot
+   lane_next_dwaddr_q 14      64-bit word address of the slot after the head
+   ================== ======= =====================================================
+
+The store-buffer checker compares the offer registers with the head and
+second slots in every cycle, the register index only for a usable fill.
 
 A committed atomic at the head takes an IS slot and performs on the store lane.
 An AMO keeps the slot from its FILL to its AMO grant, and the entry of an
