@@ -49,6 +49,8 @@ module crw_stb_props (
     input logic [55:0] pf_dwaddr_is,
     input logic [7:0]  pf_freg_is,
     input logic        pass_valid_bk,
+    input logic [2:0]  pass_idx_bk,
+    input logic        pass_two_bk,
     input logic [3:0]  cmt_ptr_q,
     input logic [7:0]  valid_q,
     input logic [7:0]  committed_q,
@@ -178,8 +180,8 @@ module crw_stb_props (
       end
       slot_dead_q <= slot_dead_q | (killing & slot_valid_q & ~slot_cmt_q);
       if (pass_valid_bk) begin
-        slot_pass_q[kill_idx_bk] <= 1'b1;
-        if (kill_two_bk) slot_pass_q[kill_idx_bk+3'd1] <= 1'b1;
+        slot_pass_q[pass_idx_bk] <= 1'b1;
+        if (pass_two_bk) slot_pass_q[pass_idx_bk+3'd1] <= 1'b1;
       end
 
       // bytes drained by the store lane, the head's and the second's
@@ -656,6 +658,8 @@ bind crw_stb crw_stb_props u_stb_props (
     .pf_dwaddr_is   (pf_dwaddr_is),
     .pf_freg_is     (pf_freg_is),
     .pass_valid_bk  (pass_valid_bk),
+    .pass_idx_bk    (pass_idx_bk),
+    .pass_two_bk    (pass_two_bk),
     .cmt_ptr_q      (cmt_ptr_q),
     .valid_q        (valid_q),
     .committed_q    (committed_q),
