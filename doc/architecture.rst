@@ -1157,9 +1157,9 @@ the fill and writing grants, the fill registers, the write-back register,
 scrub reads, initialization and bit errors. Hart 0 has a load and a store
 buffer of three entries, the head and two entries behind it, with the two
 fill registers of its lane at the bank. Hart 1 and the DMA port each have one
-access at a time and one register. A value is abstracted to freshness: every
-write of an agent or of an initialization gives its word a new value, and
-each copy of a word carries one bit that says whether it still holds the
+access at a time and one register. Values are abstracted to freshness.
+Every write of an agent or of an initialization gives its word a new value,
+and each copy of a word carries one bit that says whether it still holds the
 value of the last write.
 
 An entry of hart 0 is allocated unchecked and uncommitted, and it may then
@@ -1170,7 +1170,9 @@ at the bank that needs or holds a fill own the two registers, and a holder
 that is no longer one of them gives its register and phase up. A store that
 merges at its commit hands its fill to the entry it merges into, or frees it
 when that entry has a fill of its own, and a squashed entry frees its
-register.
+register. The model lets a candidate behind an atomic that is not the head
+fill, and it does not hold back a younger store to a word that an older
+entry still needs, so it allows more fills than the store buffer makes.
 
 The second entry follows a plain store head into which no store has merged,
 and is a committed plain store itself. Its word at the bank is written only
@@ -1224,8 +1226,7 @@ give-up is therefore not checked by this model.
 The model leaves out the other bank of each 64-bit word (a hart-0 entry may
 have its word elsewhere, and its other half is granted in any cycle), byte
 values, a third and fourth candidate, merged slots (a merged store leaves
-the buffer at its commit, and the model allows more merges into a target
-than the store buffer orders), fill-ahead and the second register of hart 1,
+the buffer at its commit), fill-ahead and the second register of hart 1,
 loads of hart 1, LR, SC and guards, injection, reset, the scrub interval and
 row order, and every row but two. Only hart 0 reaches the second row. Bit
 errors, speculation and the timing of requests never meet in one state.
