@@ -11,8 +11,8 @@ throughput_widths, both for item 13. They are named in
 ``dv/tests/known_issues.list``, so that ``make test`` reports them without
 failing.
 
-None of the items is a data corruption or a hang of the design. Item 13 is a
-missed target. Each reason begins with the class of its item. A verification
+None of the items is a data corruption or a hang of the design. Items 13 and
+25 are missed targets. Each reason begins with the class of its item. A verification
 gap is a case that the tests or checkers do not see or do not reach, and a
 proof bound is a proof that holds only to a depth or under assumptions. A
 sign-off gap is a check of the netlist or the layout that was not made in
@@ -121,6 +121,22 @@ full.
    24   The equivalence check of make pnr writes its reference from the   Sign-off gap. An edit of the RTL between synthesis and the check
         RTL at the time of the check                                      makes the check fail, never pass. The release runs are made on a
                                                                           clean clone
+   25   Synthesis misses the clock of 15.6 ns: worst slack -3.33 ns in    Missed target. Two attempts were made after the write offers came
+        the path report of make synth, best of four runs -2.99 ns. The    from registers (-2.99 ns): FILL requests from held registers and
+        worst paths run from the head pointer of a store buffer through   releases without the grants (-3.53 ns), then copies of the head's
+        the bank requests, the arbitration and the grant into the fill    address and kind (-3.33 ns). The path from the lane registers to
+        registers of the banks                                            the check-bit macro input went from -2.40 ns to -0.01 ns. The
+                                                                          netlist keeps no net names, so the share of the second entry's
+                                                                          grant at another bank is not known
+   26   A fill-ahead candidate fills from the cycle after it takes its    Deviation from section 5.6 of the interface specification, which
+        register, so from C3 of its store at the earliest, and not while  allows a fill from C2. The request is formed from registers so
+        an older half of its bank without a register needs a fill         that it reaches the bank arbitration early. With every store
+                                                                          partial the throughput fell from 0.891 and 0.900 to 0.854 and
+                                                                          0.862 accesses per cycle per hart (throughput_widths, make test)
+   27   The store-buffer unit testbench does not reach a holder with a    Verification gap. Under the request rules of item 26 this needs a
+        fill that loses its register to an older half (seeds 1 to 4), and merge that makes an older half partial at the holder's bank.
+        its required case is now any release                              Releases of squashed holders are reached, and the crossbar
+                                                                          checker checks every release at the top level
    ==== ================================================================= =================================================================
 
 
