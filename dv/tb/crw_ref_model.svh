@@ -1645,3 +1645,289 @@ class crw_ref_model;
     end
   endfunction
 endclass
+
+// ---------------------------------------------------------------- drain plan of one hart
+// Fill and write grants of a run of plain stores of one hart at banks that
+// no other agent and no load of the hart requests, cycle by cycle by the
+// rules of bank arbitration, pair write and fill-ahead (interface
+// specification, section 5.6). Each part of a store within one 64-bit word
+// takes a store-buffer entry.
+class crw_drain_word;
+  bit [31:0] addr;
+  int        bank;
+  bit [3:0]  mask;
+  longint    ready;
+  longint    fill  = -1;
+  longint    write = -1;
+  bit        second;
+endclass
+
+class crw_drain_entry;
+  int            store;
+  bit [28:0]     dword;
+  longint        commit;
+  longint        held_to;
+  bit            empty;
+  crw_drain_word words[$];
+
+  function int left();
+    int n = 0;
+    foreach (words[k]) if (words[k].write < 0) n++;
+    return n;
+  endfunction
+
+  function bit written();
+    foreach (words[k]) if (words[k].write >= 0) return 1;
+    return 0;
+  endfunction
+endclass
+
+class crw_drain_store;
+  bit [31:0]     addr;
+  int            size;
+  longint        issue;
+  longint        commit;
+  longint        held_to = -1;
+  crw_drain_word words[$];
+
+  function longint last_write();
+    longint m = -1;
+    foreach (words[k]) begin
+      if (words[k].write < 0) return -1;
+      if (words[k].write > m) m = words[k].write;
+    end
+    return m;
+  endfunction
+endclass
+
+class crw_drain_plan;
+  localparam int WINDOW    = 4;
+  localparam int REGISTERS = 2;
+  localparam int LIMIT     = 2000;
+
+  crw_drain_store stores[$];
+  crw_drain_entry entries[$];
+
+  // Cycles in which another agent requests a bank, which keeps a second
+  // off that bank
+  bit             busy[longint][int];
+
+  // Every fill grant, also a second fill of one word
+  longint         fill_at[$];
+  bit [31:0]      fill_addr[$];
+  int             seconds;
+  bit             finished;
+
+  function int add(bit [31:0] addr, int size, longint issue, longint commit, longint held_to = -1);
+    crw_drain_store s = new();
+    s.addr    = addr;
+    s.size    = size;
+    s.issue   = issue;
+    s.commit  = commit;
+    s.held_to = held_to;
+    for (int i = 0; i < size; i++) begin
+      bit [31:0] a = addr + i;
+      bit [31:0] w = {a[31:2], 2'b00};
+      int        k = -1;
+      foreach (s.words[j]) if (s.words[j].addr == w) k = j;
+      if (k < 0) begin
+        crw_drain_word x = new();
+        x.addr  = w;
+        x.bank  = w[4:2];
+        x.ready = issue + 2;
+        s.words.push_back(x);
+        k = s.words.size() - 1;
+      end
+      s.words[k].mask[a[1:0]] = 1'b1;
+    end
+    stores.push_back(s);
+    return stores.size() - 1;
+  endfunction
+
+  function crw_drain_word word(int i, bit [31:0] w);
+    crw_drain_store s = stores[i];
+    foreach (s.words[k]) if (s.words[k].addr == w) return s.words[k];
+    return null;
+  endfunction
+
+  // Entries of a store at its acceptance, one per 64-bit word, lower first
+  function void accept(int i);
+    crw_drain_store s = stores[i];
+    crw_drain_entry e;
+    foreach (s.words[k]) begin
+      crw_drain_word x = s.words[k];
+      if (e == null || e.dword != x.addr[31:3]) begin
+        e = new();
+        e.store   = i;
+        e.dword   = x.addr[31:3];
+        e.commit  = s.commit;
+        e.held_to = s.held_to;
+        entries.push_back(e);
+      end
+      e.words.push_back(x);
+    end
+  endfunction
+
+  // A word whose 32-bit word an older entry of the window still needs a
+  // fill for takes no register
+  function bit shares(int i, crw_drain_word x);
+    for (int j = 1; j < i && j < entries.size(); j++) begin
+      crw_drain_entry e = entries[j];
+      if (e.empty) continue;
+      foreach (e.words[k]) begin
+        crw_drain_word y = e.words[k];
+        if (y.addr == x.addr && y.mask != 4'hf && y.fill < 0 && y.write < 0) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function bit needs_register(int i, crw_drain_word x);
+    if (x.write >= 0) return 0;
+    if (x.fill >= 0) return 1;
+    return x.mask != 4'hf && !(i >= 1 && i <= WINDOW && shares(i, x));
+  endfunction
+
+  // Entry i is one of the two oldest that need or hold a fill at the bank
+  function bit owns(int i, int bank);
+    int n = 0;
+    foreach (entries[j]) begin
+      crw_drain_entry e = entries[j];
+      bit             need = 0;
+      if (e.empty) continue;
+      foreach (e.words[k]) if (e.words[k].bank == bank && needs_register(j, e.words[k])) need = 1;
+      if (!need) continue;
+      if (j == i) return n < REGISTERS;
+      n++;
+    end
+    return 0;
+  endfunction
+
+  function void grant_fill(crw_drain_word x, longint t);
+    x.fill = t;
+    fill_at.push_back(t);
+    fill_addr.push_back(x.addr);
+  endfunction
+
+  // A store committed in t merges its lower part into the write of the
+  // store before it when both lie in one 64-bit word and no word of that
+  // write is granted yet. The merged entry stays in place, empty.
+  function void merge_at(int i);
+    crw_drain_store s = stores[i];
+    crw_drain_entry into;
+    crw_drain_entry from;
+    int             p = -1;
+    int             q = -1;
+    foreach (entries[j]) if (p < 0 && !entries[j].empty && entries[j].store == i) p = j;
+    if (p < 1) return;
+    for (int j = p - 1; j >= 0 && q < 0; j--) if (!entries[j].empty) q = j;
+    if (q < 0 || entries[q].dword != entries[p].dword || entries[q].written()) return;
+    into = entries[q];
+    from = entries[p];
+    foreach (from.words[k]) begin
+      crw_drain_word x    = from.words[k];
+      crw_drain_word same = null;
+      foreach (into.words[m]) if (into.words[m].addr == x.addr) same = into.words[m];
+      if (same == null) into.words.push_back(x);
+      else begin
+        same.mask |= x.mask;
+        if (same.fill < 0) same.fill = x.fill;
+        foreach (s.words[m]) if (s.words[m] == x) s.words[m] = same;
+      end
+    end
+    if (from.commit > into.commit) into.commit = from.commit;
+    if (from.held_to > into.held_to) into.held_to = from.held_to;
+    from.words.delete();
+    from.empty = 1;
+  endfunction
+
+  function void run();
+    longint first = CRW_NEVER;
+    longint done_at = -1;
+    int     accepted = 0;
+    foreach (stores[i]) if (stores[i].issue < first) first = stores[i].issue;
+    finished = 0;
+    for (longint t = first; t < first + LIMIT; t++) begin
+      crw_drain_entry head;
+      crw_drain_entry second;
+      bit             oldest[int];
+      bit             filling[int];
+      bit             ends = 0;
+      int             left;
+
+      oldest.delete();
+      filling.delete();
+      foreach (stores[i]) if (stores[i].issue == t) begin
+        accept(i);
+        accepted++;
+      end
+      if (entries.size() == 0) begin
+        if (accepted == stores.size()) begin
+          finished = 1;
+          break;
+        end
+        continue;
+      end
+
+      // registers given up to older holders
+      foreach (entries[i]) begin
+        crw_drain_entry e = entries[i];
+        foreach (e.words[k])
+          if (e.words[k].fill >= 0 && e.words[k].write < 0 && !owns(i, e.words[k].bank)) e.words[k].fill = -1;
+      end
+
+      // oldest write
+      head = entries[0];
+      left = head.left();
+      if (head.commit >= 0 && t > head.commit && t > done_at && t > head.held_to)
+        foreach (head.words[k]) begin
+          crw_drain_word x = head.words[k];
+          if (x.write >= 0) continue;
+          if (x.fill >= 0 ? t >= x.fill + 2 : x.mask == 4'hf) begin
+            x.write = t;
+            oldest[x.bank] = 1;
+            ends = left == 1;
+          end else if (x.fill < 0) begin
+            grant_fill(x, t);
+            oldest[x.bank] = 1;
+          end
+        end
+
+      // fills ahead, older entries first
+      for (int i = 1; i < entries.size() && i <= WINDOW; i++) begin
+        crw_drain_entry e = entries[i];
+        if (e.empty) continue;
+        foreach (e.words[k]) begin
+          crw_drain_word x = e.words[k];
+          if (x.mask == 4'hf || x.fill >= 0 || x.write >= 0 || t < x.ready) continue;
+          if (oldest.exists(x.bank) || filling.exists(x.bank) || shares(i, x) || !owns(i, x.bank)) continue;
+          grant_fill(x, t);
+          filling[x.bank] = 1;
+        end
+      end
+
+      // the second with the last word of the oldest
+      second = (ends && entries.size() > 1) ? entries[1] : null;
+      if (second != null && !second.empty && second.commit >= 0 && second.commit < t && t > second.held_to)
+        foreach (second.words[k]) begin
+          crw_drain_word x = second.words[k];
+          if (x.write >= 0 || oldest.exists(x.bank) || filling.exists(x.bank)) continue;
+          if (busy.exists(t) && busy[t].exists(x.bank)) continue;
+          if (x.mask != 4'hf && !(x.fill >= 0 && x.fill <= t - 2)) continue;
+          x.write  = t;
+          x.second = 1;
+          seconds++;
+        end
+
+      // merges at the commits of this cycle
+      foreach (stores[i]) if (stores[i].commit == t && stores[i].issue <= t) merge_at(i);
+
+      // completed writes leave with the empty places behind them
+      while (entries.size() > 0 && !entries[0].empty && entries[0].left() == 0) begin
+        done_at = t;
+        void'(entries.pop_front());
+        while (entries.size() > 0 && entries[0].empty) void'(entries.pop_front());
+      end
+    end
+  endfunction
+endclass

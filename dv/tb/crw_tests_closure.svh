@@ -442,9 +442,11 @@ class crw_ahead_store;
   bit [31:0] value;
   bit        planted;
   int        slack;
+  longint    issue;
   longint    commit;
   longint    fill;
   longint    write;
+  bit        second;
 endclass
 
 // Hart 0 writes a head store S0 and one to three stores behind it, each in
@@ -453,34 +455,30 @@ endclass
 // the last write grant. In the guard rounds hart 1 holds S0 with an LR on
 // its granule until its SC ends the guard in E. Every partial word holds a
 // planted CE, and hart 0 reads ecccnt in every cycle, so each fill grant F
-// is seen as a count in F + 3. The fill and write cycles are worked out
-// from the rules of fill-ahead and write timing at free banks, from the
-// commit cycles of the stores:
-//
-// * the head is offered from the cycle after its commit and after the
-//   previous write, and from E + 1 when held, and a held head counts as
-//   offered for the candidates;
-// * a head with a partial word takes its fill in its first offer unless the
-//   fill was made ahead, and its write from the second cycle after the fill;
-// * the two stores behind the head take their fills ahead in each cycle in
-//   which the head is offered, every store up to them was committed in an
-//   earlier cycle, the head does not use that bank in the cycle and no
-//   earlier store has an unwritten partial word at that bank.
+// is seen as a count in F + 3. The fill and write cycles come from the
+// drain plan of the reference model, which applies the write timing, pair
+// write and fill-ahead rules at free banks to the acceptance and commit
+// cycles of the stores, with the head held up to E in the guard rounds.
+// A store behind the head takes its fill from its C2, with or without its
+// commit and the head's offer, and the store after the head can be written
+// with the head's last word.
 //
 // In the busy rounds hart 1 loads other rows of the second store's bank in
-// every cycle after its LR, and hart 0 loads one of them in the cycle in
-// which the second store is committed. Hart 0's load wins the bank by the
-// round robin, so hart 1 has the turn in the next cycle and the fill made
-// ahead comes a cycle late. The rule allows it two grants to the others, so
-// a fill or write at that bank, and the FENCE, may come up to two cycles
+// every cycle after its LR, and hart 0 loads one of them in C2 of the
+// second store, the first cycle of its fill. Hart 0's load wins the bank by
+// the round robin, so hart 1 has the turn in the next cycle and the fill
+// comes two cycles late. The rule allows it two grants to the others, so a
+// fill or write at that bank, and the FENCE, may come up to two cycles
 // later than at a free bank.
 //
 // In every second round without a guard the cycles are also worked out
-// before the stores are pushed, from the commit cycles the agent will give
-// them, and hart 1 loads the last store's word so that the loads are
-// granted in W - 1 and W + 1 around its write W. The first must return the
-// old value and the second the new one. That word holds no planted CE, so
-// the loads count no error.
+// before the stores are pushed, from the cycles the agent will give them,
+// and hart 1 loads the last store's word so that the loads are granted in
+// W - 1 and W + 1 around its write W. The first must return the old value
+// and the second the new one. That word holds no planted CE, so the loads
+// count no error. A load of another agent keeps a second off its bank and
+// takes the bank from a write of hart 0, so no load is placed when the
+// plan has another grant at that bank in W - 1 or W + 1.
 class crw_test_fill_ahead_write_cycle extends crw_test_closure;
   localparam int VARIANTS    = 11;
   localparam int PER_VARIANT = 4;
@@ -495,7 +493,9 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
                                     "held partial head and two, second store's bank busy"};
   int    variant_rounds[VARIANTS];
   int    ahead_writes;
+  int    ahead_seconds;
   int    probes;
+  int    probes_dropped;
   int    contended;
 
   function new(crw_env env);
@@ -503,46 +503,26 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
   endfunction
 
   function void plan(crw_ahead_store s[$], longint held_to);
-    int     head = 0;
-    longint prev = -1;
-    longint cycle;
-    longint from;
-    int     busy;
-    bit     ok;
+    crw_drain_plan p = new();
+    foreach (s[i]) void'(p.add(s[i].op.addr, crw_size(s[i].op.op), s[i].issue, s[i].commit, (i == 0) ? held_to : -1));
+    p.run();
     foreach (s[i]) begin
-      s[i].fill  = -1;
-      s[i].write = -1;
+      crw_drain_word x = p.word(i, s[i].word);
+      s[i].fill  = x.fill;
+      s[i].write  = p.finished ? x.write : -1;
+      s[i].second = x.second;
     end
-    cycle = s[0].commit + 1;
-    while (head < s.size() && cycle < s[0].commit + 1000) begin
-      from = s[head].commit + 1;
-      if (prev + 1 > from) from = prev + 1;
-      busy = -1;
-      if (cycle >= from && !(head == 0 && cycle <= held_to)) begin
-        if (s[head].partial && s[head].fill < 0) begin
-          s[head].fill = cycle;
-          busy = s[head].bank;
-        end else if (!s[head].partial || cycle >= s[head].fill + 2) begin
-          s[head].write = cycle;
-          busy = s[head].bank;
-        end
-      end
-      if (cycle >= from) begin
-        for (int j = head + 1; j <= head + 2 && j < s.size(); j++) begin
-          ok = 1;
-          for (int k = head + 1; k <= j; k++) if (s[k].commit >= cycle) ok = 0;
-          if (!ok) break;
-          if (!s[j].partial || s[j].fill >= 0 || s[j].bank == busy) continue;
-          for (int k = head; k < j; k++) if (s[k].partial && s[k].write < 0 && s[k].bank == s[j].bank) ok = 0;
-          if (ok) s[j].fill = cycle;
-        end
-      end
-      if (s[head].write == cycle) begin
-        prev = cycle;
-        head++;
-      end
-      cycle++;
+  endfunction
+
+  // No other grant of the plan at the last store's bank next to its write
+  function bit probe_fits(crw_ahead_store s[$]);
+    int     last = s.size() - 1;
+    longint w    = s[last].write;
+    for (int i = 0; i < last; i++) begin
+      if (s[i].bank != s[last].bank) continue;
+      if (s[i].fill inside {w - 1, w + 1} || s[i].write inside {w - 1, w + 1}) return 0;
     end
+    return 1;
   endfunction
 
   // Banks of one round: the head's granule is kept free of the others in
@@ -642,14 +622,18 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
     // after its response and commit delay, in program order.
     start = crw_log::now;
     foreach (s[i]) begin
+      s[i].issue  = start + 1 + i;
       s[i].commit = start + 1 + i + 2 + ((s[i].op.commit_delay > 0) ? s[i].op.commit_delay : 0) + 1;
       if (i > 0 && s[i].commit <= s[i - 1].commit) s[i].commit = s[i - 1].commit + 1;
       predicted.push_back(s[i].commit);
     end
     plan(s, -1);
+    if (probe && !probe_fits(s)) begin
+      probe = 0;
+      probes_dropped++;
+    end
     foreach (s[i]) h[0].push(s[i].op);
     if (busy) begin
-      h[0].push(nop());
       h[0].push(ld(CRW_OP_LW, word_at(s[1].bank, ROW0 + 8 * VARIANTS * PER_VARIANT)));
     end
     h[0].push(fe);
@@ -694,6 +678,7 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
         check_op({what, $sformatf(": S%0d committed in the cycle the probe was placed for", i)}, s[i].op,
                  s[i].op.t_commit == predicted[i], $sformatf("cycle %0d", predicted[i]),
                  $sformatf("cycle %0d", s[i].op.t_commit));
+      s[i].issue  = s[i].op.t_issue;
       s[i].commit = s[i].op.t_commit;
     end
     plan(s, held_to);
@@ -732,6 +717,7 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
 
     foreach (s[i]) begin
       if (i > 0 && s[i].partial && s[i].fill >= 0 && s[i].fill < s[i - 1].write) ahead_writes++;
+      if (s[i].second) ahead_seconds++;
       expect_clean({what, $sformatf(": word of S%0d", i)}, s[i].word, s[i].value);
       env.bd_check_word(s[i].word);
       known[s[i].word] = s[i].value;
@@ -769,6 +755,8 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
     expect_true(contended > 0, "no busy round had a fill or a write delayed by the other hart", 1, 0, "one or more",
                 "none");
     crw_log::note($sformatf("%0d stores had their fill before the write of the store ahead of them", ahead_writes));
+    crw_log::note($sformatf("%0d stores written as a second, %0d probe rounds without loads", ahead_seconds,
+                            probes_dropped));
     crw_log::note($sformatf("%0d of %0d busy rounds had a fill or a write later than at a free bank", contended,
                             variant_rounds[10]));
   endtask

@@ -1192,259 +1192,112 @@ endclass
 // ---------------------------------------------------------------- pair write cycle
 // Hart 0 writes two or three stores to idle banks, committed in consecutive
 // cycles, and a FENCE W, which is accepted in the cycle after the last write
-// grant. The cycles come from the write and fill rules at free banks, with
-// A the oldest store committed in cA:
-//
-// * A is offered from cA + 1, a whole word is written then, a partial word
-//   takes its fill in cA + 1 and its write in cA + 3;
-// * a partial word of a later store takes its fill ahead in the first cycle
-//   in which the oldest write is offered and does not request that bank;
-// * the store after the oldest write is written word by word with the last
-//   word of that write, at another bank, when it was committed before that
-//   cycle and a partial word had its fill two or more cycles before;
-// * every other word goes when its write is the oldest, from the cycle
-//   after its commit and two cycles after its fill;
-// * a store in the 64-bit word of the write before it, committed before any
-//   word of that write is granted, merges into it.
-//
-// The cycle of each write is read from the RAM at every edge, and a CE
-// planted in partial words shows each fill in ecccnt three cycles later.
-// The rounds cover a partial oldest with a whole or partial second, a second
-// over two words, a second at the oldest's bank, two whole stores, a third
-// store behind a pair and the seconds of both harts at one bank.
-class crw_planned_store;
-  crw_op    op;
-  int       banks[$];
-  bit [3:0] masks[$];
-  bit       partial[$];
-  bit       planted[$];
-  longint   fill[$];
-  longint   word_write[$];
-  longint   write;
-endclass
-
-class crw_plan_word;
-  int       bank;
-  bit [3:0] mask;
-  longint   fill = -1;
-  longint   written = -1;
-endclass
-
-// One write of the plan: a store and the later stores merged into it
-class crw_plan_write;
-  int           first;
-  int           members[$];
-  longint       commit;
-  crw_plan_word words[$];
-
-  function bit complete();
-    foreach (words[k]) if (words[k].written < 0) return 0;
-    return 1;
-  endfunction
-
-  function longint last();
-    longint m = -1;
-    foreach (words[k]) begin
-      if (words[k].written < 0) return CRW_NEVER;
-      if (words[k].written > m) m = words[k].written;
-    end
-    return m;
-  endfunction
-endclass
-
+// grant. The write and fill cycle of every word is planned from the
+// acceptance and commit cycles by the drain plan of the reference model and
+// read back from the RAM at every edge and, for fills, from ecccnt, which
+// counts a CE planted in a partial word three cycles after its fill. The
+// rounds cover a partial oldest with a whole or partial second, a second at
+// the oldest's bank, a second over two words or over a 64-bit boundary, two
+// whole stores, a third store behind a pair and the seconds of both harts at
+// one bank.
 class crw_test_pair_timing extends crw_test_pair;
-  localparam int VARIANTS = 6;
+  localparam int VARIANTS = 7;
 
   string variant_name[VARIANTS] = '{"partial oldest, whole second", "partial oldest, partial second",
                                     "second at the oldest's bank", "second over two words",
-                                    "two whole stores", "third store behind a pair"};
+                                    "two whole stores", "third store behind a pair",
+                                    "second over a 64-bit boundary"};
   int     paired;
+  int     crossed;
 
   function new(crw_env env);
     super.new(env);
   endfunction
 
-  function bit [31:0] word_of(crw_planned_store p, int k);
-    return {p.op.addr[31:5], 3'(p.banks[k]), 2'b00};
+  function crw_drain_plan plan_of(crw_op s[$]);
+    crw_drain_plan p = new();
+    foreach (s[i]) void'(p.add(s[i].addr, crw_size(s[i].op), s[i].t_issue, s[i].t_commit));
+    p.run();
+    return p;
   endfunction
 
-  task automatic watch(crw_planned_store s[$]);
+  // Words of the stores, each once, and the value each one ends with
+  function void words_of(crw_op s[$], ref bit [31:0] words[$]);
+    crw_drain_plan p = new();
+    foreach (s[i]) void'(p.add(s[i].addr, crw_size(s[i].op), 0, 0));
+    foreach (p.stores[i]) foreach (p.stores[i].words[k]) begin
+      bit [31:0] w = p.stores[i].words[k].addr;
+      if (!(w inside {words})) words.push_back(w);
+    end
+  endfunction
+
+  task automatic watch(crw_op s[$]);
     bit [31:0] words[$];
     bit [31:0] values[$];
-    foreach (s[i]) foreach (s[i].banks[k]) begin
-      words.push_back(word_of(s[i], k));
-      values.push_back(written_value(word_of(s[i], k), s[i].op));
+    words_of(s, words);
+    foreach (words[k]) begin
+      bit [31:0] v = known[words[k]];
+      foreach (s[i]) begin
+        for (int j = 0; j < crw_size(s[i].op); j++) begin
+          bit [31:0] a = s[i].addr + j;
+          if ({a[31:2], 2'b00} == words[k]) v[8*a[1:0] +: 8] = s[i].sdata[8*j +: 8];
+        end
+      end
+      values.push_back(v);
     end
     watch_words(words, values);
   endtask
 
+  function longint last_write(crw_drain_plan p);
+    longint m = -1;
+    foreach (p.stores[i]) if (p.stores[i].last_write() > m) m = p.stores[i].last_write();
+    return m;
+  endfunction
+
+  function string plan_text(crw_op s[$], crw_drain_plan p);
+    string text = "";
+    foreach (p.stores[i]) foreach (p.stores[i].words[k]) begin
+      crw_drain_word x = p.stores[i].words[k];
+      text = {text, $sformatf(" S%0d %s 0x%04h C0 %0d commit %0d bank %0d fill %0d planned %0d written %0d%s;", i,
+                              s[i].name(), x.addr[15:0], s[i].t_issue, s[i].t_commit, x.bank, x.fill, x.write,
+                              written_at.exists(x.addr) ? written_at[x.addr] : -1, x.second ? " (second)" : "")};
+    end
+    return text;
+  endfunction
+
   // Every word written in its planned cycle, and the FENCE W in the cycle
-  // after the last write grant
-  function void judge(string what, int hart, crw_planned_store s[$], crw_op fe);
-    longint last = -1;
-    foreach (s[i]) foreach (s[i].banks[k]) begin
-      bit [31:0] w = word_of(s[i], k);
-      longint    seen = written_at.exists(w) ? written_at[w] : -1;
-      if (seen > last) last = seen;
-      check_op({what, $sformatf(": write of S%0d of hart %0d at bank %0d", i, hart, s[i].banks[k])}, s[i].op,
-               seen == s[i].word_write[k], $sformatf("cycle %0d (commit %0d)", s[i].word_write[k], s[i].op.t_commit),
+  // after the last write grant of the plan
+  function void judge(string what, int hart, crw_op s[$], crw_drain_plan p, crw_op fe);
+    longint last = last_write(p);
+    if (!p.finished)
+      crw_log::fail({what, ": drain plan"}, hart, s[0].tag, s[0].name(), s[0].addr, "every store planned",
+                    $sformatf("not finished within %0d cycles", crw_drain_plan::LIMIT));
+    foreach (p.stores[i]) foreach (p.stores[i].words[k]) begin
+      crw_drain_word x    = p.stores[i].words[k];
+      longint        seen = written_at.exists(x.addr) ? written_at[x.addr] : -1;
+      check_op({what, $sformatf(": write of S%0d of hart %0d at bank %0d", i, hart, x.bank)}, s[i],
+               seen == x.write, $sformatf("cycle %0d (commit %0d)", x.write, s[i].t_commit),
                (seen < 0) ? "not written" : $sformatf("cycle %0d", seen));
     end
-    begin
-      string text = "";
-      foreach (s[i]) foreach (s[i].banks[k])
-        text = {text, $sformatf(" S%0d bank %0d commit %0d fill %0d planned %0d written %0d;", i, s[i].banks[k],
-                                s[i].op.t_commit, s[i].fill[k], s[i].word_write[k],
-                                written_at.exists(word_of(s[i], k)) ? written_at[word_of(s[i], k)] : -1)};
-      crw_log::note($sformatf("%s: hart %0d%s FENCE %0d", what, hart, text, fe.t_issue));
-    end
-    check_op({what, $sformatf(": FENCE W of hart %0d not in the cycle after its last write", hart)}, fe,
+    check_op({what, $sformatf(": FENCE W of hart %0d in the cycle after the last write of the plan", hart)}, fe,
              last >= 0 && fe.t_issue == last + 1, $sformatf("cycle %0d", last + 1), $sformatf("cycle %0d", fe.t_issue));
-  endfunction
-
-  function crw_planned_store planned(bit [4:0] op, bit [31:0] addr);
-    crw_planned_store p = new();
-    bit [3:0]  m;
-    bit [31:0] lanes;
-    p.op = fresh_store(op, addr);
-    for (int i = 0; i < crw_size(op); i++) begin
-      bit [31:0] a = addr + i;
-      int        b = a[4:2];
-      bit        seen = 0;
-      foreach (p.banks[k]) if (p.banks[k] == b) seen = 1;
-      if (!seen) p.banks.push_back(b);
-    end
-    foreach (p.banks[k]) begin
-      bit [3:0] m = 0;
-      for (int i = 0; i < crw_size(op); i++) begin
-        bit [31:0] a = addr + i;
-        if (a[4:2] == p.banks[k]) m[a[1:0]] = 1'b1;
-      end
-      p.masks.push_back(m);
-      p.partial.push_back(m != 4'hf);
-      p.planted.push_back(0);
-      p.fill.push_back(-1);
-      p.word_write.push_back(-1);
-    end
-    return p;
-  endfunction
-
-  // Write cycles of the stores from their commits, cycle by cycle by the
-  // rules above, for one hart at idle banks. A store in the 64-bit word of
-  // the write before it, committed before any word of that write is
-  // granted, merges into it, and a merged word keeps the fill it has.
-  function void plan(crw_planned_store s[$]);
-    crw_plan_write writes[$];
-    longint        c_a  = s[0].op.t_commit;
-    int            done = 0;
-
-    foreach (s[i]) begin
-      crw_plan_write w = new();
-      w.first = i;
-      w.commit = s[i].op.t_commit;
-      foreach (s[i].banks[k]) begin
-        crw_plan_word x = new();
-        x.bank = s[i].banks[k];
-        x.mask = s[i].masks[k];
-        w.words.push_back(x);
-        s[i].fill[k] = -1;
-      end
-      writes.push_back(w);
-    end
-
-    for (longint t = c_a + 1; t < c_a + 100 && done < writes.size(); t++) begin
-      crw_plan_write old  = writes[done];
-      bit            req[int];
-      bit            offered = t > old.commit && (done == 0 || t > writes[done - 1].last());
-      bit            ends = offered;
-
-      // oldest: fill, then write two cycles later, whole words at once
-      if (offered) begin
-        foreach (old.words[k]) begin
-          crw_plan_word x = old.words[k];
-          if (x.written >= 0) continue;
-          req[x.bank] = 1;
-          if (x.mask != 4'hf && x.fill < 0) x.fill = t;
-          else if (x.mask == 4'hf || t >= x.fill + 2) x.written = t;
-          if (x.written < 0) ends = 0;
-        end
-      end
-
-      // the second with the oldest's last words
-      if (ends && done + 1 < writes.size() && writes[done + 1].commit < t)
-        foreach (writes[done + 1].words[k]) begin
-          crw_plan_word x = writes[done + 1].words[k];
-          if (x.written < 0 && !req.exists(x.bank) && (x.mask == 4'hf || (x.fill >= 0 && x.fill <= t - 2))) begin
-            x.written = t;
-            req[x.bank] = 1;
-          end
-        end
-
-      // fills ahead of the later stores, older first, one per bank
-      if (offered)
-        for (int j = done + 1; j < writes.size() && j <= done + 4; j++)
-          foreach (writes[j].words[k]) begin
-            crw_plan_word x = writes[j].words[k];
-            if (x.mask == 4'hf || x.fill >= 0 || req.exists(x.bank) || s[writes[j].first].op.t_issue + 2 > t) continue;
-            x.fill = t;
-            req[x.bank] = 1;
-          end
-
-      // merges at the commits of this cycle
-      for (int j = done + 1; j < writes.size(); j++) begin
-        crw_plan_write into = writes[j - 1];
-        crw_plan_write w    = writes[j];
-        bit            any  = 0;
-        if (w.commit != t || s[w.first].op.addr[31:3] != s[into.first].op.addr[31:3]) continue;
-        foreach (into.words[k]) if (into.words[k].written >= 0) any = 1;
-        if (any) continue;
-        foreach (w.words[k]) begin
-          int same = -1;
-          foreach (into.words[m]) if (into.words[m].bank == w.words[k].bank) same = m;
-          if (same < 0) into.words.push_back(w.words[k]);
-          else begin
-            into.words[same].mask |= w.words[k].mask;
-            if (into.words[same].fill < 0) into.words[same].fill = w.words[k].fill;
-          end
-        end
-        into.members.push_back(w.first);
-        into.commit = t;
-        writes.delete(j);
-        j--;
-      end
-
-      while (done < writes.size() && writes[done].complete()) done++;
-    end
-
-    // cycles of every word of every store
-    foreach (writes[j]) begin
-      int members[$] = {writes[j].first, writes[j].members};
-      foreach (members[m]) begin
-        int i = members[m];
-        foreach (s[i].banks[k])
-          foreach (writes[j].words[x])
-            if (writes[j].words[x].bank == s[i].banks[k]) begin
-              s[i].word_write[k] = writes[j].words[x].written;
-              s[i].fill[k]       = writes[j].words[x].fill;
-            end
-      end
-    end
-    foreach (s[i]) s[i].write = s[i].word_write.max()[0];
+    crw_log::note($sformatf("%s: hart %0d%s FENCE %0d", what, hart, plan_text(s, p), fe.t_issue));
   endfunction
 
   task automatic round(int n, int v);
-    string            what  = $sformatf("round %0d: %s", n, variant_name[v]);
-    int               pool[$];
-    int               a;
-    int               b;
-    int               c;
-    bit [31:0]        words[$];
-    crw_planned_store s[$];
-    crw_op            fe    = fence(4'b0001, 4'b0001);
-    longint           expected;
-    string            text  = "";
-    crw_csr_trace     cnt_tr = new();
-    int               fails;
+    string         what = $sformatf("round %0d: %s", n, variant_name[v]);
+    int            mode = (n / VARIANTS) % 3;
+    int            pool[$];
+    int            a;
+    int            b;
+    int            c;
+    bit [31:0]     words[$];
+    bit            planted[bit [31:0]];
+    crw_op         s[$];
+    crw_op         fe   = fence(4'b0001, 4'b0001);
+    crw_drain_plan p;
+    crw_csr_trace  cnt_tr = new();
+    int            fails;
 
     for (int k = 0; k < BANKS; k++) pool.push_back(k);
     pool.shuffle();
@@ -1452,36 +1305,40 @@ class crw_test_pair_timing extends crw_test_pair;
     b = pool[1];
     c = pool[2];
     case (v)
-      0: s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, b))};
-      1: s = '{planned(CRW_OP_SH, pair_word(n, a) + 2 * (n % 2)), planned(CRW_OP_SB, pair_word(n, b) + 3 - n % 4)};
-      2: s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, a, 1))};
+      0: s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, b))};
+      1: s = '{fresh_store(CRW_OP_SH, pair_word(n, a) + 2 * (n % 2)), fresh_store(CRW_OP_SB, pair_word(n, b) + 3 - n % 4)};
+      2: s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, a, 1))};
       3: begin
         int even = 2 * $urandom_range(0, 3);
         if (a / 2 == even / 2) a = (a + 2) % BANKS;
-        s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, even) + 1 + n % 3)};
+        s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, even) + 1 + n % 3)};
       end
-      4: s = '{planned(CRW_OP_SW, pair_word(n, a)), planned(CRW_OP_SW, pair_word(n, b))};
-      default: s = '{planned(CRW_OP_SB, pair_word(n, a) + n % 4), planned(CRW_OP_SW, pair_word(n, b)),
-                     planned(CRW_OP_SW, pair_word(n, c))};
+      4: s = '{fresh_store(CRW_OP_SW, pair_word(n, a)), fresh_store(CRW_OP_SW, pair_word(n, b))};
+      5: s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, b)),
+               fresh_store(CRW_OP_SW, pair_word(n, c))};
+      default: begin
+        int odd = 2 * $urandom_range(0, 3) + 1;
+        while (a == odd || a == (odd + 1) % BANKS) a = (a + 3) % BANKS;
+        s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, odd) + 1 + n % 3)};
+      end
     endcase
-    foreach (s[i]) foreach (s[i].banks[k]) begin
-      bit [31:0] w = {s[i].op.addr[31:5], 3'(s[i].banks[k]), 2'b00};
-      bit        seen = 0;
-      foreach (words[j]) if (words[j] == w) seen = 1;
-      if (!seen) words.push_back(w);
-    end
+    words_of(s, words);
     settle_words(words);
     quiet_cycles(4);
 
-    // A CE in partial words shows each fill in ecccnt three cycles later. The
-    // rounds plant in every partial word, in the oldest store's only or in
-    // the later stores' only, so an early fill can be told apart.
-    foreach (s[i]) foreach (s[i].banks[k]) begin
-      bit [38:0] cw;
-      int        mode = (n / VARIANTS) % 3;
-      if (!s[i].partial[k] || (mode == 1 && i > 0) || (mode == 2 && i == 0)) continue;
-      plant(word_of(s[i], k), $urandom_range(0, 38), -1, cw);
-      s[i].planted[k] = 1;
+    // A CE in partial words shows each fill in ecccnt three cycles later.
+    // The rounds plant in every partial word, in the oldest store's only or
+    // in the later stores' only, so an early fill can be told apart.
+    begin
+      crw_drain_plan shape = new();
+      foreach (s[i]) void'(shape.add(s[i].addr, crw_size(s[i].op), 0, 0));
+      foreach (shape.stores[i]) foreach (shape.stores[i].words[k]) begin
+        crw_drain_word x = shape.stores[i].words[k];
+        bit [38:0]     cw;
+        if (x.mask == 4'hf || (mode == 1 && i > 0) || (mode == 2 && i == 0)) continue;
+        plant(x.addr, $urandom_range(0, 38), -1, cw);
+        planted[x.addr] = 1;
+      end
     end
     clear_errors(0);
     fork poll(1, CRW_CSR_ECCCNT, cnt_tr); join_none
@@ -1490,7 +1347,7 @@ class crw_test_pair_timing extends crw_test_pair;
     written_at.delete();
     watching = 1;
     fork watch(s); join_none
-    foreach (s[i]) h[0].push(s[i].op);
+    foreach (s[i]) h[0].push(s[i]);
     h[0].push(fe);
     h[0].wait_done(fe);
     quiet_all();
@@ -1498,54 +1355,47 @@ class crw_test_pair_timing extends crw_test_pair;
     step_to(crw_log::now + 4);
     stop_poll(cnt_tr);
 
-    plan(s);
-    expected = -1;
-    foreach (s[i]) if (s[i].write + 1 > expected) expected = s[i].write + 1;
+    p = plan_of(s);
     fails = 0;
     for (longint q = cnt_tr.first; q < cnt_tr.last; q++) begin
       int want = 0;
       if (!cnt_tr.has(q)) continue;
-      foreach (s[i]) foreach (s[i].banks[k]) if (s[i].planted[k] && s[i].fill[k] <= q - 3) want++;
+      foreach (p.fill_at[f]) if (planted.exists(p.fill_addr[f]) && p.fill_at[f] <= q - 3) want++;
       crw_log::checks++;
       if (cnt_tr.value[q][15:0] != want && fails++ == 0)
         crw_log::fail({what, $sformatf(": fills counted by ecccnt against the planned fill cycles, CEs in %s",
-                                       ((n / VARIANTS) % 3 == 0) ? "every partial word" :
-                                       (((n / VARIANTS) % 3 == 1) ? "the oldest store" : "the later stores"))},
-                      0, s[0].op.tag, "csrr",
-                      s[0].op.addr, $sformatf("%0d CEs by the request of cycle %0d", want, q),
+                                       (mode == 0) ? "every partial word" :
+                                       ((mode == 1) ? "the oldest store" : "the later stores"))},
+                      0, s[0].tag, "csrr", s[0].addr, $sformatf("%0d CEs by the request of cycle %0d", want, q),
                       $sformatf("%0d", cnt_tr.value[q][15:0]));
     end
-    if (s.size() > 1 && s[1].write == s[0].write) paired++;
-    foreach (s[i]) begin
-      text = {text, $sformatf(" S%0d %s 0x%04h commit %0d write %0d;", i, s[i].op.name(), s[i].op.addr[15:0],
-                              s[i].op.t_commit, s[i].write)};
-      apply(s[i].op);
-    end
-    judge(what, 0, s, fe);
-    check_op({what, ": FENCE W accepted in the cycle after the last write of the plan"}, fe, fe.t_issue == expected,
-             $sformatf("cycle %0d (%s)", expected, text), $sformatf("cycle %0d", fe.t_issue));
+    if (p.seconds > 0) paired++;
+    if (v == 6 && p.stores[1].words.size() == 2 && p.stores[1].words[0].write != p.stores[1].words[1].write) crossed++;
+    judge(what, 0, s, p, fe);
+    foreach (s[i]) apply(s[i]);
     check_final(what, words);
-    crw_log::note($sformatf("%s:%s FENCE %0d", what, text, fe.t_issue));
   endtask
 
   // Seconds of both harts at one bank in the same cycle. The words are
   // written last by hart 0 before the round, so hart 1 has the highest
   // priority at that bank, and a pair write leaves the order unchanged.
-  // Hart 1's second goes with its oldest, and hart 0's goes in the next
-  // cycle as its oldest.
+  // Hart 1's plan therefore stands alone, and hart 0's second stays off the
+  // bank in every cycle in which hart 1 requests it.
   task automatic both_round(int n);
-    string            what = $sformatf("round %0d: seconds of both harts at one bank", n);
-    int               pool[$];
-    crw_planned_store s[2][$];
-    crw_op            fe[2];
-    bit [31:0]        words[$];
-    longint           expected[2];
+    string         what = $sformatf("round %0d: seconds of both harts at one bank", n);
+    int            pool[$];
+    crw_op         s[2][$];
+    crw_op         fe[2];
+    crw_drain_plan p[2];
+    bit [31:0]     words[$];
+    longint        grant[longint][int];
+
     for (int k = 0; k < BANKS; k++) pool.push_back(k);
     do pool.shuffle(); while (pool[2] / 2 == pool[0] / 2 || pool[2] / 2 == pool[1] / 2);
     for (int k = 0; k < 2; k++) begin
       fe[k] = fence(4'b0001, 4'b0001);
-      s[k].push_back(planned(CRW_OP_SB, pair_word(n, pool[k]) + $urandom_range(0, 3)));
-      s[k].push_back(planned(CRW_OP_SW, pair_word(n, pool[2], k)));
+      s[k].push_back(fresh_store(CRW_OP_SB, pair_word(n, pool[k]) + $urandom_range(0, 3)));
+      s[k].push_back(fresh_store(CRW_OP_SW, pair_word(n, pool[2], k)));
       words.push_back(pair_word(n, pool[k]));
     end
     words.push_back(pair_word(n, pool[2], 0));
@@ -1557,7 +1407,7 @@ class crw_test_pair_timing extends crw_test_pair;
     watching = 1;
     fork watch({s[0], s[1]}); join_none
     for (int k = 0; k < 2; k++) begin
-      foreach (s[k][i]) h[k].push(s[k][i].op);
+      foreach (s[k][i]) h[k].push(s[k][i]);
       h[k].push(fe[k]);
     end
     for (int k = 0; k < 2; k++) h[k].wait_done(fe[k]);
@@ -1565,23 +1415,41 @@ class crw_test_pair_timing extends crw_test_pair;
     watching = 0;
     step_to(crw_log::now + 1);
 
-    for (int k = 0; k < 2; k++) plan(s[k]);
-    if (s[0][1].write == s[0][0].write && s[1][1].write == s[1][0].write && s[0][0].write == s[1][0].write) begin
-      s[0][1].write         = s[0][0].write + 1;
-      s[0][1].word_write[0] = s[0][1].write;
+    p[1] = plan_of(s[1]);
+    p[0] = new();
+    foreach (s[0][i]) void'(p[0].add(s[0][i].addr, crw_size(s[0][i].op), s[0][i].t_issue, s[0][i].t_commit));
+    foreach (p[1].stores[i]) foreach (p[1].stores[i].words[k]) begin
+      crw_drain_word x = p[1].stores[i].words[k];
+      if (x.write >= 0) p[0].busy[x.write][x.bank] = 1;
+      if (x.fill >= 0) p[0].busy[x.fill][x.bank] = 1;
     end
-    else count_case("seconds of both harts not planned for one cycle");
+    p[0].run();
+
+    // The plans hold for idle banks only, so two grants planned at one bank
+    // and cycle mean the arbitration between the harts decides them.
+    for (int k = 0; k < 2; k++)
+      foreach (p[k].stores[i]) foreach (p[k].stores[i].words[j]) begin
+        crw_drain_word x = p[k].stores[i].words[j];
+        longint        at[$] = '{x.fill, x.write};
+        foreach (at[m]) begin
+          if (at[m] < 0) continue;
+          crw_log::checks++;
+          if (grant.exists(at[m]) && grant[at[m]].exists(x.bank) && grant[at[m]][x.bank] != k)
+            crw_log::fail({what, ": both harts planned at one bank in one cycle"}, k, s[k][i].tag, s[k][i].name(),
+                          x.addr, "plans apart", $sformatf("bank %0d in cycle %0d", x.bank, at[m]));
+          grant[at[m]][x.bank] = k;
+        end
+      end
+    if (!p[1].stores[1].words[0].second || p[0].stores[0].last_write() != p[1].stores[1].words[0].write)
+      count_case("seconds of both harts not planned for one cycle");
+
     for (int k = 0; k < 2; k++) begin
-      judge(what, k, s[k], fe[k]);
-      expected[k] = s[k][1].write + 1;
-      check_op({what, $sformatf(": FENCE W of hart %0d", k)}, fe[k], fe[k].t_issue == expected[k],
-               $sformatf("cycle %0d (commits %0d and %0d)", expected[k], s[k][0].op.t_commit, s[k][1].op.t_commit),
-               $sformatf("cycle %0d", fe[k].t_issue));
-      foreach (s[k][i]) apply(s[k][i].op);
+      judge(what, k, s[k], p[k], fe[k]);
+      foreach (s[k][i]) apply(s[k][i]);
     end
     crw_log::note($sformatf("%s: bank %0d, hart 0 commits %0d %0d FENCE %0d, hart 1 commits %0d %0d FENCE %0d", what,
-                            pool[2], s[0][0].op.t_commit, s[0][1].op.t_commit, fe[0].t_issue, s[1][0].op.t_commit,
-                            s[1][1].op.t_commit, fe[1].t_issue));
+                            pool[2], s[0][0].t_commit, s[0][1].t_commit, fe[0].t_issue, s[1][0].t_commit,
+                            s[1][1].t_commit, fe[1].t_issue));
     check_final(what, words);
   endtask
 
@@ -1591,6 +1459,8 @@ class crw_test_pair_timing extends crw_test_pair;
     h[1].same_cycle_pct = 100;
     for (int n = 0; n < 4 * VARIANTS; n++) round(n, n % VARIANTS);
     for (int n = 4 * VARIANTS; n < 5 * VARIANTS; n++) both_round(n);
+    expect_true(paired > 0, "no round planned with a pair write", 0, 0, "one or more", "none");
+    expect_true(crossed > 0, "no store over a 64-bit boundary written in two cycles", 0, 0, "one or more", "none");
     crw_log::note($sformatf("%0d rounds planned with a pair write", paired));
     if (cases.exists("seconds of both harts not planned for one cycle"))
       crw_log::note($sformatf("%0d rounds of both harts without seconds in one cycle",
