@@ -372,7 +372,8 @@ The top-level tests are listed below with the seed they run at.
    fill_ahead_write_cycle  702   Partial stores with fills made ahead at free banks, held heads,
                                  shared banks, a late commit and a busy bank: fill grants seen
                                  through the error counter, the write cycle through loads of the
-                                 other hart and FENCE W against a planner of the rules (5.6)
+                                 other hart and FENCE W against the drain plan of the reference
+                                 model, with fills from C2 and pair writes (5.6)
    lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
                                  and without a store of the other hart accepted during it (10.8)
    pair_merge              800   A word store held by an LR guard or waiting at a busy bank, a
@@ -424,9 +425,10 @@ The top-level tests are listed below with the seed they run at.
                                  accepted in the third (9)
    pair_reset              819   The same at another seed
    pair_timing             820   Write and fill cycles of two or three stores at idle banks,
-                                 with merges, and of the seconds of both harts at one bank,
-                                 against a planner of the pair and fill-ahead rules, seen in
-                                 the RAM, in ecccnt over planted CEs and through FENCE W (5.6)
+                                 with merges and a store over a 64-bit boundary, and of the
+                                 seconds of both harts at one bank, against the drain plan of
+                                 the reference model, seen in the RAM, in ecccnt over planted
+                                 CEs and through FENCE W (5.6)
    pair_timing             821   The same at another seed
    ======================= ===== ===============================================================
 
@@ -1372,12 +1374,12 @@ section 3.14 the following has no top-level test that aims at it:
 6. Known failures
 =================
 
-The tests ``throughput_widths`` and ``throughput`` fail, because their mixes
-of stores only miss the throughput target of section 7 of the interface
-specification (0.705 / 0.704 and 0.620 / 0.635 in ``throughput_widths``,
-0.697 / 0.715 in ``throughput``, against 0.85). This is a known issue of the
-design. Both tests are named in ``dv/tests/known_issues.list`` and in the
-known-issues document, and ``make test`` then reports them without failing.
+No top-level test is listed in ``dv/tests/known_issues.list`` at present.
+The tests ``throughput`` and ``throughput_widths`` were listed there while
+their mixes of stores only missed the throughput target of section 7 of the
+interface specification. On the design with the pair write and fill-ahead
+both pass at their listed seeds with every checker and simulation property
+bound, and they were taken out of the list.
 Both tests, and ``latency``, ``latency_amo`` and ``latency_ecc``, fail when a
 figure misses its target.
 
