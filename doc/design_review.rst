@@ -325,3 +325,89 @@ form.
        in the design. The miss is in the known-issues list.
      - Test ``throughput_widths``
 
+
+3. Review of the pair drain and of Smepmp
+=========================================
+
+The plan of the wider drain (pair write, fill-ahead from the BK stage and two
+fill registers per hart lane and bank) and of Smepmp with 32 PMP entries was
+reviewed as the earlier plans were. The five findings below were shown with
+a failing case and fixed in the plan before the design work, and the fixes
+are part of the microarchitecture document and the interface specification.
+No fault was found in the Smepmp rules or CSR numbers. The findings are
+listed below with the test or run that covers them.
+
+.. list-table:: Findings on the pair drain
+   :header-rows: 1
+   :widths: 6 40 12 26 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - P-1
+     - The head H is a ``sw`` to bank 4 that waits. Committed E is
+       ``sb 0x8104`` (bank 1). Uncommitted N = ``sb 0x8100`` and
+       C = ``sb 0x8120`` fill both bank-0 registers from allocation. N
+       commits and merges into E, which now needs a bank-0 fill while N, an
+       empty slot, still holds a register and never writes. C loses its
+       register with its phase still filled and merges over the word of
+       0x8100, or two such words strand both registers and the next partial
+       store at bank 0 never fills. A phase array that moves one place per
+       departure also breaks on merged slots and pair departures.
+     - Data corruption or hang
+     - Fill phases and register ownership are kept per store-buffer slot. A
+       merging store hands its fill to the store it merges into, a register
+       no longer needed is released to the bank, and when an older
+       operation needs a register the youngest holder gives it up.
+     - Tests ``pair_merge`` (this case) and ``pair_int8`` (byte stores over
+       two words of every bank); store-buffer checker of unique ownership
+       and of a MERGE over its own row; bank check that a FILL goes only
+       into a free register; the bank fill model (``make model``)
+   * - P-2
+     - The head's last half at bank 2 loses to hart 1's load in t while the
+       second entry S at idle bank 5 is offered, and only its macro enable
+       is gated. S is marked done and leaves the forwarding view, hart 1's
+       fill register takes its data, the write-back register is emptied and
+       hart 1's reservation is broken. Seconds of both harts at bank 5 could
+       both be written in one macro cycle.
+     - Data corruption
+     - One effective grant, the bank's offer AND the grant of the head's
+       last half, drives every consumer: macro enable, done bits,
+       forwarding, fill follow, write-back, write reports, reservations,
+       guard and injection. Seconds of both harts at one bank are picked by
+       the round-robin order, one per cycle. No scrub read or write-back at
+       a bank where a second is offered.
+     - Test ``pair_lost_half`` (this case) and ``pair_banks``; crossbar
+       checker and proof of one macro access per bank and cycle and of a
+       second written only with its head; the cross-bank paths in
+       ``make synth`` and ``make pnr``
+   * - P-3
+     - The C0 encode path kept +1.36 ns in synthesis and +0.61 ns in layout
+       in release 1.1. An encoder behind the grant of a pair projects a
+       negative layout slack.
+     - Timing
+     - The codeword of every offered write, merges and AMO results
+       included, is formed from registers in parallel with the arbitration,
+       and the grant drives only the codeword select and the enables.
+     - Path reports of the C0 write path and the cross-bank grant paths in
+       ``make synth`` and ``make pnr``
+   * - P-4
+     - A proof built on fills granted only at idle banks would leave out
+       real traces, because a candidate fill is an ordinary grant of its
+       hart and can beat the other hart's load.
+     - Missed target or unsound proof
+     - Candidate fills stay ordinary hart requests in the round robin and
+       are modeled in the fairness proofs. The idle-bank property applies
+       to second entries only.
+     - The crossbar proof tasks of ``make formal``
+   * - P-5
+     - A U-mode ``sw`` to 0x81FE with PMP allowing 0x81FC and denying
+       0x8200 fills 0x81FC ahead before the store is marked dead, so a CE
+       there loads a write-back, counts an error and can raise
+       ``ecc_irq`` for a faulting store.
+     - Minor
+     - A store becomes a fill-ahead candidate only once its whole operation
+       has passed the BK-stage checks, and never while it is dead.
+     - Test ``pair_fault_fill``
