@@ -9,6 +9,9 @@ rtl/crw_bxb.v
 rtl/crw_ecc.v
 rtl/crw_axs_agen.v
 rtl/crw_axs.v
+rtl/crw_mpu_pick.v
+rtl/crw_mpu_match.v
+rtl/crw_mpu_rules.v
 rtl/crw_mpu.v
 rtl/crw_wb.v
 rtl/crw_stb_fwd.v

@@ -1,5 +1,8 @@
 +incdir+rtl/include
 +incdir+dv/checkers
+rtl/crw_mpu_pick.v
+rtl/crw_mpu_match.v
+rtl/crw_mpu_rules.v
 rtl/crw_mpu.v
 dv/unit/crw_mpu_tb.sv
 dv/checkers/crw_mpu_chk.sv

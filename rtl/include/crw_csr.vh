@@ -1,19 +1,22 @@
 // ============================================================================
-// crw_csr.vh : PMP and ECC CSR numbers, pmpcfg fields
+// crw_csr.vh : PMP, mseccfg and ECC CSR numbers and fields
 // ============================================================================
 
 localparam integer              CRW_CSR_ADDR_W    = 12;
 
+// ---------------------------------------------------------------- PMP CSR numbers
+// pmpcfg3 and pmpaddr15 close the first 16 entries.
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG0   = 12'h3a0;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG3   = 12'h3a3;
+localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG7   = 12'h3a7;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR0  = 12'h3b0;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR15 = 12'h3bf;
-localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG7   = 12'h3a7;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR31 = 12'h3cf;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_MSECCFG   = 12'h747;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_MSECCFGH  = 12'h757;
 
 // ---------------------------------------------------------------- mseccfg fields
+localparam integer              CRW_MSECCFG_W     = 3;
 localparam integer              CRW_MSECCFG_MML   = 0;
 localparam integer              CRW_MSECCFG_MMWP  = 1;
 localparam integer              CRW_MSECCFG_RLB   = 2;

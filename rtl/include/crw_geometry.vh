@@ -39,8 +39,8 @@ localparam integer        CRW_STB_PTR_W    = 4;
 localparam integer        CRW_PF_DEPTH     = 2;
 
 // ---------------------------------------------------------------- PMP
-localparam integer        CRW_PMP_ENTRIES  = 16;
-localparam integer        CRW_PMP_IDX_W    = 4;
+localparam integer        CRW_PMP_ENTRIES  = 32;
+localparam integer        CRW_PMP_IDX_W    = 5;
 
 // ---------------------------------------------------------------- atomics
 localparam integer        CRW_GUARD_CYCLES = 64;

@@ -1,0 +1,179 @@
+// ============================================================================
+// crw_mpu_rules.v : PMP region bounds and permissions per entry
+// ============================================================================
+
+module crw_mpu_rules (
+    clk,
+    rst_ni,
+    reload,
+    cfg,
+    pmpaddr,
+    mseccfg,
+    rule_base,
+    rule_top,
+    rule_perm,
+    m_default
+);
+
+  `include "crw_geometry.vh"
+  `include "crw_csr.vh"
+
+  // ---------------------------------------------------------------- local constants
+  localparam integer NUM_ENTRIES = CRW_PMP_ENTRIES;
+  localparam integer CFG_W = 8;
+  localparam integer SEC_W = CRW_MSECCFG_W;
+
+  // Region bounds are kept as word addresses clipped to the TCM window. Every
+  // word at or above the window top is denied anyway, so a 16-bit compare
+  // gives the same answer as the full 32-bit one for every word that matters.
+  localparam integer WORD_AW = CRW_TCM_AW - 2;
+  localparam integer BOUND_W = WORD_AW + 1;
+  localparam [BOUND_W-1:0] WINDOW_TOP = {1'b1, {WORD_AW{1'b0}}};
+  localparam [CRW_XLEN:0] WINDOW_WORD = {{(CRW_XLEN + 1 - BOUND_W) {1'b0}}, WINDOW_TOP};
+
+  // permission bits of an entry
+  localparam integer PERM_W = 4;
+  localparam integer PERM_M_R = 0;
+  localparam integer PERM_M_W = 1;
+  localparam integer PERM_U_R = 2;
+  localparam integer PERM_U_W = 3;
+
+  // verilog_format: off
+  input  wire                            clk;
+  input  wire                            rst_ni;
+  input  wire                            reload;
+  input  wire [NUM_ENTRIES*CFG_W-1:0]    cfg;
+  input  wire [NUM_ENTRIES*CRW_XLEN-1:0] pmpaddr;
+  input  wire [SEC_W-1:0]                mseccfg;
+  output reg  [NUM_ENTRIES*BOUND_W-1:0]  rule_base;
+  output reg  [NUM_ENTRIES*BOUND_W-1:0]  rule_top;
+  output reg  [NUM_ENTRIES*PERM_W-1:0]   rule_perm;
+  output reg                             m_default;
+  // verilog_format: on
+
+  genvar e;
+
+  wire mml = mseccfg[CRW_MSECCFG_MML];
+
+  wire [NUM_ENTRIES*BOUND_W-1:0] base_d;
+  wire [NUM_ENTRIES*BOUND_W-1:0] top_d;
+  wire [ NUM_ENTRIES*PERM_W-1:0] perm_d;
+
+  generate
+    for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_entry
+      wire [   CFG_W-1:0] entry_cfg = cfg[e*CFG_W+:CFG_W];
+      wire [CRW_XLEN-1:0] entry_addr = pmpaddr[e*CRW_XLEN+:CRW_XLEN];
+
+      // ------------------------------------------------------------ region bounds
+      wire [CRW_XLEN-1:0] below;
+      wire [CRW_XLEN-1:0] napot_span;
+      reg  [  CRW_XLEN:0] base_word;
+      reg  [  CRW_XLEN:0] top_word;
+
+      if (e == 0) begin : g_first
+        assign below = {CRW_XLEN{1'b0}};
+      end else begin : g_next
+        assign below = pmpaddr[(e-1)*CRW_XLEN+:CRW_XLEN];
+      end
+
+      assign napot_span = entry_addr ^ (entry_addr + 1'b1);
+
+      always @(*) begin
+        case (entry_cfg[CRW_PMPCFG_A_HI:CRW_PMPCFG_A_LO])
+          CRW_PMP_TOR: begin
+            base_word = {1'b0, below};
+            top_word  = {1'b0, entry_addr};
+          end
+          CRW_PMP_NA4: begin
+            base_word = {1'b0, entry_addr};
+            top_word  = {1'b0, entry_addr} + 1'b1;
+          end
+          CRW_PMP_NAPOT: begin
+            base_word = {1'b0, entry_addr & ~napot_span};
+            top_word  = {1'b0, entry_addr | napot_span} + 1'b1;
+          end
+          // an OFF entry gets an empty range
+          default: begin
+            base_word = WINDOW_WORD;
+            top_word  = {(CRW_XLEN + 1) {1'b0}};
+          end
+        endcase
+      end
+
+      assign base_d[e*BOUND_W+:BOUND_W] = (base_word >= WINDOW_WORD) ? WINDOW_TOP
+                                                                      : base_word[BOUND_W-1:0];
+      assign top_d[e*BOUND_W+:BOUND_W]  = (top_word >= WINDOW_WORD) ? WINDOW_TOP
+                                                                     : top_word[BOUND_W-1:0];
+
+      // ------------------------------------------------------------ permissions
+      // Without MML a clear L leaves M unchecked. Under MML, L selects an
+      // M-mode or a U-mode rule, and R=0,W=1 and LRWX=1111 are shared.
+      wire l = entry_cfg[CRW_PMPCFG_L];
+      wire r = entry_cfg[CRW_PMPCFG_R];
+      wire w = entry_cfg[CRW_PMPCFG_W];
+      wire x = entry_cfg[CRW_PMPCFG_X];
+
+      reg  [PERM_W-1:0] perm;
+
+      always @(*) begin
+        perm = {PERM_W{1'b0}};
+        if (!mml) begin
+          perm[PERM_M_R] = r || !l;
+          perm[PERM_M_W] = w || !l;
+          perm[PERM_U_R] = r;
+          perm[PERM_U_W] = w;
+        end else if (!r && w && !l) begin
+          // shared data, U writes only with X
+          perm[PERM_M_R] = 1'b1;
+          perm[PERM_M_W] = 1'b1;
+          perm[PERM_U_R] = 1'b1;
+          perm[PERM_U_W] = x;
+        end else if (!r && w) begin
+          // shared code, M reads only with X
+          perm[PERM_M_R] = x;
+        end else if (l && r && w && x) begin
+          // shared read-only data
+          perm[PERM_M_R] = 1'b1;
+          perm[PERM_U_R] = 1'b1;
+        end else if (l) begin
+          perm[PERM_M_R] = r;
+          perm[PERM_M_W] = w;
+        end else begin
+          perm[PERM_U_R] = r;
+          perm[PERM_U_W] = w;
+        end
+      end
+
+      assign perm_d[e*PERM_W+:PERM_W] = perm;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------- rule flops
+  // Rules are computed from the stored registers and loaded one cycle after
+  // a CSR write, which keeps the CSR input path off the bound adders. A
+  // request accepted in the cycle after the write is checked in the cycle
+  // after that, so it already sees the new rules.
+  reg load_q;
+
+  always @(posedge clk or negedge rst_ni) begin : p_rules
+    integer i;
+    if (!rst_ni) begin
+      load_q    <= 1'b0;
+      m_default <= 1'b1;
+      for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
+        rule_base[i*BOUND_W+:BOUND_W] <= WINDOW_TOP;
+        rule_top[i*BOUND_W+:BOUND_W]  <= {BOUND_W{1'b0}};
+        rule_perm[i*PERM_W+:PERM_W]   <= {{2{1'b0}}, {2{1'b1}}};
+      end
+    end else begin
+      load_q <= reload;
+      if (load_q) begin
+        rule_base <= base_d;
+        rule_top  <= top_d;
+        rule_perm <= perm_d;
+        m_default <= !mseccfg[CRW_MSECCFG_MMWP];
+      end
+    end
+  end
+
+endmodule
