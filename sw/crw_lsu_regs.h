@@ -1,12 +1,12 @@
 /* ============================================================================
- * crw_lsu_regs.h : PMP and ECC CSR numbers and fields
+ * crw_lsu_regs.h : PMP, mseccfg and ECC CSR numbers and fields
  * ============================================================================ */
 
 #ifndef CRW_LSU_REGS_H
 #define CRW_LSU_REGS_H
 
 /* ---------------------------------------------------------------- geometry */
-#define CRW_PMP_ENTRIES          16u
+#define CRW_PMP_ENTRIES          32u
 #define CRW_PMP_GRAIN_BYTES      4u
 #define CRW_TCM_BASE             0x00000000u
 #define CRW_TCM_SIZE             0x00020000u
@@ -16,6 +16,10 @@
 #define CRW_CSR_PMPCFG1          0x3A1u
 #define CRW_CSR_PMPCFG2          0x3A2u
 #define CRW_CSR_PMPCFG3          0x3A3u
+#define CRW_CSR_PMPCFG4          0x3A4u
+#define CRW_CSR_PMPCFG5          0x3A5u
+#define CRW_CSR_PMPCFG6          0x3A6u
+#define CRW_CSR_PMPCFG7          0x3A7u
 
 #define CRW_CSR_PMPADDR0         0x3B0u
 #define CRW_CSR_PMPADDR1         0x3B1u
@@ -33,6 +37,25 @@
 #define CRW_CSR_PMPADDR13        0x3BDu
 #define CRW_CSR_PMPADDR14        0x3BEu
 #define CRW_CSR_PMPADDR15        0x3BFu
+#define CRW_CSR_PMPADDR16        0x3C0u
+#define CRW_CSR_PMPADDR17        0x3C1u
+#define CRW_CSR_PMPADDR18        0x3C2u
+#define CRW_CSR_PMPADDR19        0x3C3u
+#define CRW_CSR_PMPADDR20        0x3C4u
+#define CRW_CSR_PMPADDR21        0x3C5u
+#define CRW_CSR_PMPADDR22        0x3C6u
+#define CRW_CSR_PMPADDR23        0x3C7u
+#define CRW_CSR_PMPADDR24        0x3C8u
+#define CRW_CSR_PMPADDR25        0x3C9u
+#define CRW_CSR_PMPADDR26        0x3CAu
+#define CRW_CSR_PMPADDR27        0x3CBu
+#define CRW_CSR_PMPADDR28        0x3CCu
+#define CRW_CSR_PMPADDR29        0x3CDu
+#define CRW_CSR_PMPADDR30        0x3CEu
+#define CRW_CSR_PMPADDR31        0x3CFu
+
+#define CRW_CSR_MSECCFG          0x747u
+#define CRW_CSR_MSECCFGH         0x757u
 
 /* Entry n has its pmpaddr at CRW_CSR_PMPADDR(n) and its pmpcfg byte in byte
  * CRW_PMPCFG_BYTE(n) of CRW_CSR_PMPCFG(n). */
@@ -72,13 +95,30 @@
 #define CRW_PMPADDR_NAPOT(base, size) (((base) >> 2) | (((size) >> 3) - 1u))
 
 /* ---------------------------------------------------------------- WARL behaviour */
-/* A pmpcfg byte written with R=0 and W=1 is stored with W cleared (R=0, W=0).
- * Bits 6:5 of every pmpcfg byte read as zero. X is stored but has no effect,
- * because the block checks data accesses only. A locked entry ignores writes
- * to its pmpcfg byte and pmpaddr, and a locked TOR entry also ignores writes
- * to the pmpaddr of the entry below. A CSR number outside the registers above
- * is refused with an error and changes nothing. */
+/* While MML is clear, a pmpcfg byte written with R=0 and W=1 is stored with
+ * W cleared (R=0, W=0). Under MML it is stored as written and marks a shared
+ * region. Bits 6:5 of every pmpcfg byte read as zero. X is stored and matters
+ * only through the shared-region encodings, because the block checks data
+ * accesses only. Unless RLB is set, a locked entry ignores writes to its
+ * pmpcfg byte and pmpaddr, and a locked TOR entry also ignores writes to the
+ * pmpaddr of the entry below. With MML set and RLB clear, a pmpcfg byte with
+ * LRWX = 1001, 1010, 1011 or 1101 is not written, while the other bytes of
+ * the same write are. A CSR number outside the registers above is refused
+ * with an error and changes nothing. */
 #define CRW_PMPCFG_RESERVED_MASK 0x60u
+
+/* ---------------------------------------------------------------- mseccfg */
+/* MML and MMWP can be set but not cleared before reset. RLB can be written
+ * while it is set or while no entry is locked, otherwise a write leaves it
+ * clear. Every other bit of mseccfg and all of mseccfgh read as zero and
+ * ignore writes. */
+#define CRW_MSECCFG_MML          0u
+#define CRW_MSECCFG_MMWP         1u
+#define CRW_MSECCFG_RLB          2u
+
+#define CRW_MSECCFG_MML_MASK     (1u << CRW_MSECCFG_MML)
+#define CRW_MSECCFG_MMWP_MASK    (1u << CRW_MSECCFG_MMWP)
+#define CRW_MSECCFG_RLB_MASK     (1u << CRW_MSECCFG_RLB)
 
 /* ---------------------------------------------------------------- ECC CSR numbers */
 /* Both harts reach the same ECC registers, except eccinj, of which each hart
