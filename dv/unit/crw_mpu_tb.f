@@ -1,8 +1,10 @@
 +incdir+rtl/include
 +incdir+dv/checkers
++incdir+formal
 rtl/crw_mpu_pick.v
 rtl/crw_mpu_match.v
 rtl/crw_mpu_rules.v
 rtl/crw_mpu.v
 dv/unit/crw_mpu_tb.sv
 dv/checkers/crw_mpu_chk.sv
+formal/crw_mpu_props.sv

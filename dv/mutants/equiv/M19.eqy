@@ -5,11 +5,13 @@
 # decision nets are left unmatched and proved from the match vector.
 
 [gold]
-read_verilog -sv -I rtl/include rtl/crw_mpu.v
+read_verilog -sv -I rtl/include rtl/crw_mpu_pick.v rtl/crw_mpu_match.v
+read_verilog -sv -I rtl/include rtl/crw_mpu_rules.v rtl/crw_mpu.v
 prep -top crw_mpu
 
 [gate]
-read_verilog -sv -I @GATE@/rtl/include @GATE@/rtl/crw_mpu.v
+read_verilog -sv -I @GATE@/rtl/include @GATE@/rtl/crw_mpu_pick.v @GATE@/rtl/crw_mpu_match.v
+read_verilog -sv -I @GATE@/rtl/include @GATE@/rtl/crw_mpu_rules.v @GATE@/rtl/crw_mpu.v
 prep -top crw_mpu
 
 [strategy sat]
