@@ -697,14 +697,72 @@ crw_ord, which happens at its grant.
 11. PMP
 =======
 
-crw_mpu implements 16 entries per hart with a grain of 4 bytes, so NA4 is
-available. Each region is kept as a pair of word bounds, computed from the
-stored registers and loaded one cycle after a CSR write, which keeps the CSR
-input path off the bound adders. A request accepted in the cycle after the
-write is checked one cycle later still and sees the new regions. Both words
-of a split access are matched against every entry in the same BK stage, and
-the lowest-numbered match of each word decides by the rules of section 6 of
-the interface specification.
+crw_mpu implements 32 entries per hart with a grain of 4 bytes, so NA4 is
+available, and the mseccfg register of the Smepmp extension. It holds the
+CSR registers and the CSR response, and its sub-modules are listed below.
+
+.. table:: PMP sub-modules
+
+   ================ =============================================================
+   Module           Content
+   ================ =============================================================
+   crw_mpu_rules    Word bounds and data permissions of every entry, loaded one
+                    cycle after a CSR write
+   crw_mpu_match    BK-stage compare of both words, permission pick, TCM window
+   crw_mpu_pick     Lowest-index priority tree over 16 entries with a one-bit
+                    result
+   ================ =============================================================
+
+11.1 Registers and writes
+-------------------------
+
+The configuration bytes are kept in one 256-bit register in entry order, so
+pmpcfg n is bits 32n+31 to 32n and a read is a plain word select. The
+pmpaddr registers and the three mseccfg bits are kept as written. A write
+takes effect at the end of its request cycle and is decided from the
+registers before it, byte by byte for pmpcfg, by the rules of section 6.3 of
+the interface specification. The response is registered and carries the
+value from before the write.
+
+11.2 Rules
+----------
+
+Each entry has a rule register, whose fields are listed below. The rules are
+computed from the stored registers and loaded one cycle after every CSR
+write, including a write of mseccfg, which keeps the CSR input path off the
+bound adders and the permission logic. A request accepted in the cycle of a
+write is checked in the next cycle with the rules from before the write. A
+request accepted in the cycle after the write is checked one cycle later
+still and sees the new rules. The permission of an M-mode access that
+matches no entry (MMWP clear) is loaded with the rules.
+
+.. table:: Rule of one entry
+
+   ======== ===== ===============================================================
+   Field    Bits  Content
+   ======== ===== ===============================================================
+   base     16    First word of the region, clipped to the TCM window
+   top      16    Word after the region, clipped to the TCM window
+   perm     4     Read and write permission in M mode and in U mode
+   ======== ===== ===============================================================
+
+Every word at or above the window top is denied anyway, so a 16-bit compare
+of clipped bounds gives the same answer as the full one for every word that
+matters. An OFF entry gets an empty range. The permission bits follow the
+tables of section 6.2 of the interface specification under the mseccfg
+value of the load.
+
+11.3 Check
+----------
+
+Both words of a split access are compared with all 32 rules in the same BK
+stage. Beside the compare, the permission of every entry is reduced to one
+bit for the privilege and the access kind of the check. Each word then takes
+its lowest matching entry from two 16-entry priority trees, for entries 0 to
+15 and 16 to 31, which run in parallel, and a final select that prefers the
+lower tree. A word with no match takes the no-match permission. A word
+outside the TCM window is denied whatever the rules say, and the access is
+denied when either word is denied.
 
 12. AXI slave
 =============
