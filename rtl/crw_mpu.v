@@ -154,8 +154,8 @@ module crw_mpu (
   endgenerate
 
   // ---------------------------------------------------------------- mseccfg
-  // MML and MMWP only set until reset. RLB cannot be set while it is clear
-  // and some entry is locked.
+  // MML and MMWP can only be set, and only reset clears them. RLB cannot be
+  // set while it is clear and some entry is locked.
   wire sec_write;
   wire rlb_open;
 
