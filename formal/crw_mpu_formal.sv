@@ -108,8 +108,8 @@ module crw_mpu_formal (
   // This is the invariant that makes the decision inductive.
   always_comb begin
     if (rst_ni && !dut.u_rules.load_q) begin
-      a_rules_current: assert (dut.u_rules.rule_base == dut.u_rules.base_d &&
-                               dut.u_rules.rule_top == dut.u_rules.top_d &&
+      a_rules_current: assert (dut.u_rules.rule_below == dut.u_rules.below_d &&
+                               dut.u_rules.rule_last == dut.u_rules.last_d &&
                                dut.u_rules.rule_perm == dut.u_rules.perm_d &&
                                dut.u_rules.m_default == !dut.mseccfg_q[1]);
     end

@@ -220,8 +220,8 @@ module crw_mpu (
   assign csr_rsp_rdata = rsp_rdata_q;
 
   // ================================================================ rules and check
-  wire [NUM_ENTRIES*BOUND_W-1:0] rule_base;
-  wire [NUM_ENTRIES*BOUND_W-1:0] rule_top;
+  wire [NUM_ENTRIES*BOUND_W-1:0] rule_below;
+  wire [NUM_ENTRIES*BOUND_W-1:0] rule_last;
   wire [ NUM_ENTRIES*PERM_W-1:0] rule_perm;
   wire                           rule_m_default;
 
@@ -232,15 +232,15 @@ module crw_mpu (
       .cfg         (cfg_q),
       .pmpaddr     (pmpaddr_q),
       .mseccfg     (mseccfg_q),
-      .rule_base   (rule_base),
-      .rule_top    (rule_top),
+      .rule_below  (rule_below),
+      .rule_last   (rule_last),
       .rule_perm   (rule_perm),
       .m_default   (rule_m_default)
   );
 
   crw_mpu_match u_match (
-      .rule_base       (rule_base),
-      .rule_top        (rule_top),
+      .rule_below      (rule_below),
+      .rule_last       (rule_last),
       .rule_perm       (rule_perm),
       .m_default       (rule_m_default),
       .chk_valid_bk    (chk_valid_bk),

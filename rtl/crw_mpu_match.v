@@ -3,8 +3,8 @@
 // ============================================================================
 
 module crw_mpu_match (
-    rule_base,
-    rule_top,
+    rule_below,
+    rule_last,
     rule_perm,
     m_default,
     chk_valid_bk,
@@ -32,8 +32,8 @@ module crw_mpu_match (
   localparam integer PERM_U_W = 3;
 
   // verilog_format: off
-  input  wire [NUM_ENTRIES*BOUND_W-1:0] rule_base;
-  input  wire [NUM_ENTRIES*BOUND_W-1:0] rule_top;
+  input  wire [NUM_ENTRIES*BOUND_W-1:0] rule_below;
+  input  wire [NUM_ENTRIES*BOUND_W-1:0] rule_last;
   input  wire [NUM_ENTRIES*PERM_W-1:0]  rule_perm;
   input  wire                           m_default;
 
@@ -54,15 +54,60 @@ module crw_mpu_match (
   genvar w;
 
   // ---------------------------------------------------------------- word addresses
-  wire [     BOUND_W-1:0] word_addr   [0:CRW_DW_WORDS-1];
+  // The second word is never formed. Its carry out of the window is the
+  // all-ones first word, and its compares move by one against the bounds.
+  wire [     BOUND_W-1:0] word_addr;
   wire [CRW_DW_WORDS-1:0] word_inside;
   wire [CRW_DW_WORDS-1:0] word_used;
 
-  assign word_addr[0]   = {1'b0, chk_addr_bk[CRW_TCM_AW-1:2]};
-  assign word_addr[1]   = word_addr[0] + 1'b1;
+  assign word_addr      = {1'b0, chk_addr_bk[CRW_TCM_AW-1:2]};
   assign word_inside[0] = (chk_addr_bk[CRW_XLEN-1:CRW_TCM_AW] == {(CRW_XLEN - CRW_TCM_AW) {1'b0}});
-  assign word_inside[1] = word_inside[0] && !word_addr[1][WORD_AW];
+  assign word_inside[1] = word_inside[0] && !(&chk_addr_bk[CRW_TCM_AW-1:2]);
   assign word_used      = {chk_valid_bk && chk_two_bk, chk_valid_bk};
+
+  // ---------------------------------------------------------------- order compare
+  // The compare is written as a tree of greater and equal pairs, which
+  // synthesis keeps. Built as an operator it came out as a ripple chain on
+  // the BK path into the store buffer. Returns {greater, equal} of the
+  // signed words a and b. BOUND_W must be a power of two.
+  localparam integer GREATER = 1;
+  localparam integer EQUAL = 0;
+
+  function automatic [1:0] order;
+    input [BOUND_W-1:0] a;
+    input [BOUND_W-1:0] b;
+    reg   [BOUND_W-1:0] greater;
+    reg   [BOUND_W-1:0] equal;
+    integer count;
+    integer node;
+    begin
+      greater              = a & ~b;
+      greater[BOUND_W-1]   = b[BOUND_W-1] & ~a[BOUND_W-1];
+      equal                = ~(a ^ b);
+      for (count = BOUND_W / 2; count >= 1; count = count / 2) begin
+        for (node = 0; node < count; node = node + 1) begin
+          greater[node] = greater[2*node+1] | (equal[2*node+1] & greater[2*node]);
+          equal[node]   = equal[2*node+1] & equal[2*node];
+        end
+      end
+      order = {greater[0], equal[0]};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------- region match
+  // First word: below < a <= last. Second word: below <= a < last.
+  wire [NUM_ENTRIES-1:0] match[0:CRW_DW_WORDS-1];
+
+  generate
+    for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_match
+      wire [1:0] below_order = order(word_addr, rule_below[e*BOUND_W+:BOUND_W]);
+      wire [1:0] last_order = order(word_addr, rule_last[e*BOUND_W+:BOUND_W]);
+
+      assign match[0][e] = below_order[GREATER] && !last_order[GREATER];
+      assign match[1][e] = (below_order[GREATER] || below_order[EQUAL])
+                           && !(last_order[GREATER] || last_order[EQUAL]);
+    end
+  endgenerate
 
   // ---------------------------------------------------------------- entry permission
   // The permission of every entry for this access is formed beside the
@@ -88,22 +133,16 @@ module crw_mpu_match (
 
   generate
     for (w = 0; w < CRW_DW_WORDS; w = w + 1) begin : g_word
-      wire [NUM_ENTRIES-1:0] match;
       wire                   low_hit;
       wire                   low_allows;
       wire                   high_hit;
       wire                   high_allows;
       wire                   allowed;
 
-      for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_match
-        assign match[e] = (word_addr[w] >= rule_base[e*BOUND_W+:BOUND_W])
-                          && (word_addr[w] < rule_top[e*BOUND_W+:BOUND_W]);
-      end
-
       crw_mpu_pick #(
           .WIDTH(HALF)
       ) u_pick_low (
-          .hit    (match[HALF-1:0]),
+          .hit    (match[w][HALF-1:0]),
           .value  (entry_allows[HALF-1:0]),
           .any_hit(low_hit),
           .picked (low_allows)
@@ -112,7 +151,7 @@ module crw_mpu_match (
       crw_mpu_pick #(
           .WIDTH(HALF)
       ) u_pick_high (
-          .hit    (match[NUM_ENTRIES-1:HALF]),
+          .hit    (match[w][NUM_ENTRIES-1:HALF]),
           .value  (entry_allows[NUM_ENTRIES-1:HALF]),
           .any_hit(high_hit),
           .picked (high_allows)

@@ -9,8 +9,8 @@ module crw_mpu_rules (
     cfg,
     pmpaddr,
     mseccfg,
-    rule_base,
-    rule_top,
+    rule_below,
+    rule_last,
     rule_perm,
     m_default
 );
@@ -23,13 +23,19 @@ module crw_mpu_rules (
   localparam integer CFG_W = 8;
   localparam integer SEC_W = CRW_MSECCFG_W;
 
-  // Region bounds are kept as word addresses clipped to the TCM window. Every
-  // word at or above the window top is denied anyway, so a 16-bit compare
-  // gives the same answer as the full 32-bit one for every word that matters.
+  // Each region is kept as the word below it and its last word, both clipped
+  // to the TCM window and signed, with -1 for a region that starts at word 0
+  // or an empty one. Every word at or above the window top is denied anyway,
+  // so a 16-bit compare gives the same answer as the full 34-bit one for every
+  // word that matters. Both words of an access then compare the BK address
+  // itself, without an increment for the second word.
   localparam integer WORD_AW = CRW_TCM_AW - 2;
   localparam integer BOUND_W = WORD_AW + 1;
-  localparam [BOUND_W-1:0] WINDOW_TOP = {1'b1, {WORD_AW{1'b0}}};
-  localparam [CRW_XLEN:0] WINDOW_WORD = {{(CRW_XLEN + 1 - BOUND_W) {1'b0}}, WINDOW_TOP};
+  localparam integer WIDE_W = CRW_XLEN + 2;
+  localparam [BOUND_W-1:0] WINDOW_LAST = {1'b0, {WORD_AW{1'b1}}};
+  localparam [BOUND_W-1:0] NONE = {BOUND_W{1'b1}};
+  localparam [WIDE_W-1:0] WIDE_WINDOW_LAST = {{(WIDE_W - BOUND_W) {1'b0}}, WINDOW_LAST};
+  localparam [WIDE_W-1:0] WIDE_NONE = {WIDE_W{1'b1}};
 
   // permission bits of an entry
   localparam integer PERM_W = 4;
@@ -45,18 +51,33 @@ module crw_mpu_rules (
   input  wire [NUM_ENTRIES*CFG_W-1:0]    cfg;
   input  wire [NUM_ENTRIES*CRW_XLEN-1:0] pmpaddr;
   input  wire [SEC_W-1:0]                mseccfg;
-  output reg  [NUM_ENTRIES*BOUND_W-1:0]  rule_base;
-  output reg  [NUM_ENTRIES*BOUND_W-1:0]  rule_top;
+  output reg  [NUM_ENTRIES*BOUND_W-1:0]  rule_below;
+  output reg  [NUM_ENTRIES*BOUND_W-1:0]  rule_last;
   output reg  [NUM_ENTRIES*PERM_W-1:0]   rule_perm;
   output reg                             m_default;
   // verilog_format: on
 
   genvar e;
 
+  // ---------------------------------------------------------------- window clip
+  // The only negative word is -1.
+  function automatic [BOUND_W-1:0] clip;
+    input [WIDE_W-1:0] word;
+    begin
+      if (word[WIDE_W-1]) begin
+        clip = NONE;
+      end else if (word >= WIDE_WINDOW_LAST) begin
+        clip = WINDOW_LAST;
+      end else begin
+        clip = word[BOUND_W-1:0];
+      end
+    end
+  endfunction
+
   wire mml = mseccfg[CRW_MSECCFG_MML];
 
-  wire [NUM_ENTRIES*BOUND_W-1:0] base_d;
-  wire [NUM_ENTRIES*BOUND_W-1:0] top_d;
+  wire [NUM_ENTRIES*BOUND_W-1:0] below_d;
+  wire [NUM_ENTRIES*BOUND_W-1:0] last_d;
   wire [ NUM_ENTRIES*PERM_W-1:0] perm_d;
 
   generate
@@ -67,8 +88,8 @@ module crw_mpu_rules (
       // ------------------------------------------------------------ region bounds
       wire [CRW_XLEN-1:0] below;
       wire [CRW_XLEN-1:0] napot_span;
-      reg  [  CRW_XLEN:0] base_word;
-      reg  [  CRW_XLEN:0] top_word;
+      reg  [  WIDE_W-1:0] below_word;
+      reg  [  WIDE_W-1:0] last_word;
 
       if (e == 0) begin : g_first
         assign below = {CRW_XLEN{1'b0}};
@@ -81,29 +102,27 @@ module crw_mpu_rules (
       always @(*) begin
         case (entry_cfg[CRW_PMPCFG_A_HI:CRW_PMPCFG_A_LO])
           CRW_PMP_TOR: begin
-            base_word = {1'b0, below};
-            top_word  = {1'b0, entry_addr};
+            below_word = {2'b00, below} - 1'b1;
+            last_word  = {2'b00, entry_addr} - 1'b1;
           end
           CRW_PMP_NA4: begin
-            base_word = {1'b0, entry_addr};
-            top_word  = {1'b0, entry_addr} + 1'b1;
+            below_word = {2'b00, entry_addr} - 1'b1;
+            last_word  = {2'b00, entry_addr};
           end
           CRW_PMP_NAPOT: begin
-            base_word = {1'b0, entry_addr & ~napot_span};
-            top_word  = {1'b0, entry_addr | napot_span} + 1'b1;
+            below_word = {2'b00, entry_addr & ~napot_span} - 1'b1;
+            last_word  = {2'b00, entry_addr | napot_span};
           end
           // an OFF entry gets an empty range
           default: begin
-            base_word = WINDOW_WORD;
-            top_word  = {(CRW_XLEN + 1) {1'b0}};
+            below_word = WIDE_WINDOW_LAST;
+            last_word  = WIDE_NONE;
           end
         endcase
       end
 
-      assign base_d[e*BOUND_W+:BOUND_W] = (base_word >= WINDOW_WORD) ? WINDOW_TOP
-                                                                      : base_word[BOUND_W-1:0];
-      assign top_d[e*BOUND_W+:BOUND_W]  = (top_word >= WINDOW_WORD) ? WINDOW_TOP
-                                                                     : top_word[BOUND_W-1:0];
+      assign below_d[e*BOUND_W+:BOUND_W] = clip(below_word);
+      assign last_d[e*BOUND_W+:BOUND_W]  = clip(last_word);
 
       // ------------------------------------------------------------ permissions
       // Without MML a clear L leaves M unchecked. Under MML, L selects an
@@ -161,16 +180,16 @@ module crw_mpu_rules (
       load_q    <= 1'b0;
       m_default <= 1'b1;
       for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
-        rule_base[i*BOUND_W+:BOUND_W] <= WINDOW_TOP;
-        rule_top[i*BOUND_W+:BOUND_W]  <= {BOUND_W{1'b0}};
+        rule_below[i*BOUND_W+:BOUND_W] <= WINDOW_LAST;
+        rule_last[i*BOUND_W+:BOUND_W]  <= NONE;
         rule_perm[i*PERM_W+:PERM_W]   <= {{2{1'b0}}, {2{1'b1}}};
       end
     end else begin
       load_q <= reload;
       if (load_q) begin
-        rule_base <= base_d;
-        rule_top  <= top_d;
-        rule_perm <= perm_d;
+        rule_below <= below_d;
+        rule_last  <= last_d;
+        rule_perm  <= perm_d;
         m_default <= !mseccfg[CRW_MSECCFG_MMWP];
       end
     end
