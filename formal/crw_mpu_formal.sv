@@ -104,13 +104,60 @@ module crw_mpu_formal (
   // Decision of each word
   // ==========================================================================
 
-  // The stored rules match the registers whenever no reload is pending.
-  // This is the invariant that makes the decision inductive.
+  // Region bounds of one entry as the rule registers hold them: the word
+  // below the region and its last word, clipped to the TCM window, with -1
+  // for none. Result {below, last}.
+  function automatic logic [31:0] expected_bounds(input logic [255:0]  cfg,
+                                                  input logic [1023:0] pmpaddr,
+                                                  input int            i);
+    logic [33:0] here;
+    logic [33:0] below;
+    logic [33:0] span;
+    logic [33:0] base;
+    logic [33:0] top;
+    here  = {2'b00, pmpaddr[i*32+:32]};
+    below = (i == 0) ? 34'd0 : {2'b00, pmpaddr[(i-1)*32+:32]};
+    span  = {2'b00, pmpaddr[i*32+:32] ^ (pmpaddr[i*32+:32] + 32'd1)};
+    case (cfg[i*8+3+:2])
+      2'd1: begin
+        base = below;
+        top  = here;
+      end
+      2'd2: begin
+        base = here;
+        top  = here + 34'd1;
+      end
+      2'd3: begin
+        base = here & ~span;
+        top  = (here | span) + 34'd1;
+      end
+      default: begin
+        base = 34'h8000;
+        top  = 34'd0;
+      end
+    endcase
+    if (base > 34'h8000) base = 34'h8000;
+    if (top > 34'h8000) top = 34'h8000;
+    base = base - 34'd1;
+    top  = top - 34'd1;
+    expected_bounds = {base[15:0], top[15:0]};
+  endfunction
+
+  // The region bounds always follow the registers of the cycle before, and
+  // the permissions follow the registers whenever no reload is pending. These
+  // are the invariants that make the decision inductive.
+  for (genvar e = 0; e < 32; e++) begin : g_rules
+    always_comb begin
+      if (past_valid && rst_ni) begin
+        a_bounds_current: assert ({dut.u_rules.rule_below[e*16+:16], dut.u_rules.rule_last[e*16+:16]}
+                                  == expected_bounds(past_cfg, past_pmpaddr, e));
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni && !dut.u_rules.load_q) begin
-      a_rules_current: assert (dut.u_rules.rule_below == dut.u_rules.below_d &&
-                               dut.u_rules.rule_last == dut.u_rules.last_d &&
-                               dut.u_rules.rule_perm == dut.u_rules.perm_d &&
+      a_rules_current: assert (dut.u_rules.rule_perm == dut.u_rules.perm_d &&
                                dut.u_rules.m_default == !dut.mseccfg_q[1]);
     end
   end

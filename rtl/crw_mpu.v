@@ -71,6 +71,7 @@ module crw_mpu (
   wire                     csr_write_ok;
   wire [    CFG_SEL_W-1:0] csr_cfg_sel;
   wire [CRW_PMP_IDX_W-1:0] csr_addr_sel;
+  wire [    CFG_SEL_W-1:0] csr_group;
 
   assign csr_is_cfg      = (csr_req_addr >= CRW_CSR_PMPCFG0) && (csr_req_addr <= CRW_CSR_PMPCFG7);
   assign csr_is_addr     = (csr_req_addr >= CRW_CSR_PMPADDR0) && (csr_req_addr <= CRW_CSR_PMPADDR31);
@@ -80,6 +81,9 @@ module crw_mpu (
   assign csr_write_ok    = csr_req_valid && csr_req_write && csr_hit;
   assign csr_cfg_sel     = csr_req_addr[CFG_SEL_W-1:0];
   assign csr_addr_sel    = csr_req_addr[CRW_PMP_IDX_W-1:0] - CRW_CSR_PMPADDR0[CRW_PMP_IDX_W-1:0];
+
+  // group of four entries whose bounds the write can change
+  assign csr_group = csr_is_cfg ? csr_cfg_sel : csr_addr_sel[CRW_PMP_IDX_W-1:2];
 
   // ================================================================ registers
   reg  [NUM_ENTRIES*CFG_W-1:0]    cfg_q;
@@ -229,6 +233,7 @@ module crw_mpu (
       .clk         (clk),
       .rst_ni      (rst_ni),
       .reload      (csr_write_ok),
+      .group       (csr_group),
       .cfg         (cfg_q),
       .pmpaddr     (pmpaddr_q),
       .mseccfg     (mseccfg_q),

@@ -6,6 +6,7 @@ module crw_mpu_rules (
     clk,
     rst_ni,
     reload,
+    group,
     cfg,
     pmpaddr,
     mseccfg,
@@ -22,6 +23,9 @@ module crw_mpu_rules (
   localparam integer NUM_ENTRIES = CRW_PMP_ENTRIES;
   localparam integer CFG_W = 8;
   localparam integer SEC_W = CRW_MSECCFG_W;
+  localparam integer GROUP_SIZE = 4;
+  localparam integer NUM_GROUPS = NUM_ENTRIES / GROUP_SIZE;
+  localparam integer GROUP_W = 3;
 
   // Each region is kept as the word below it and its last word, both clipped
   // to the TCM window and signed, with -1 for a region that starts at word 0
@@ -48,6 +52,7 @@ module crw_mpu_rules (
   input  wire                            clk;
   input  wire                            rst_ni;
   input  wire                            reload;
+  input  wire [GROUP_W-1:0]              group;
   input  wire [NUM_ENTRIES*CFG_W-1:0]    cfg;
   input  wire [NUM_ENTRIES*CRW_XLEN-1:0] pmpaddr;
   input  wire [SEC_W-1:0]                mseccfg;
@@ -76,31 +81,44 @@ module crw_mpu_rules (
 
   wire mml = mseccfg[CRW_MSECCFG_MML];
 
-  wire [NUM_ENTRIES*BOUND_W-1:0] below_d;
-  wire [NUM_ENTRIES*BOUND_W-1:0] last_d;
-  wire [ NUM_ENTRIES*PERM_W-1:0] perm_d;
+  // ================================================================ region bounds
+  // A CSR write changes the bounds of the four entries of its group at most,
+  // and through a TOR base the first entry of the next group. The bounds of
+  // that group are computed by four shared units in the cycle after the
+  // write, from the stored registers.
+  reg                 load_q;
+  reg [GROUP_W-1:0]   group_q;
+
+  // ---------------------------------------------------------------- group inputs
+  // Word k of the padded list is pmpaddr k-1, and word 0 is the zero below
+  // entry 0.
+  wire [(NUM_ENTRIES+1)*CRW_XLEN-1:0] padded_addr = {pmpaddr, {CRW_XLEN{1'b0}}};
+  wire [CRW_XLEN-1:0]                 slot_addr   [0:GROUP_SIZE];
 
   generate
-    for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_entry
-      wire [   CFG_W-1:0] entry_cfg = cfg[e*CFG_W+:CFG_W];
-      wire [CRW_XLEN-1:0] entry_addr = pmpaddr[e*CRW_XLEN+:CRW_XLEN];
+    for (e = 0; e <= GROUP_SIZE; e = e + 1) begin : g_slot_addr
+      assign slot_addr[e] = padded_addr[(group_q*GROUP_SIZE+e)*CRW_XLEN+:CRW_XLEN];
+    end
+  endgenerate
 
-      // ------------------------------------------------------------ region bounds
-      wire [CRW_XLEN-1:0] below;
+  // ---------------------------------------------------------------- bound units
+  wire [GROUP_SIZE*BOUND_W-1:0] slot_below;
+  wire [GROUP_SIZE*BOUND_W-1:0] slot_last;
+  wire [         BOUND_W-1:0] carry_below;
+
+  generate
+    for (e = 0; e < GROUP_SIZE; e = e + 1) begin : g_unit
+      wire [CRW_PMP_MODE_W-1:0] mode = cfg[(group_q*GROUP_SIZE+e)*CFG_W+CRW_PMPCFG_A_LO+:CRW_PMP_MODE_W];
+      wire [CRW_XLEN-1:0] entry_addr = slot_addr[e+1];
+      wire [CRW_XLEN-1:0] below = slot_addr[e];
       wire [CRW_XLEN-1:0] napot_span;
       reg  [  WIDE_W-1:0] below_word;
       reg  [  WIDE_W-1:0] last_word;
 
-      if (e == 0) begin : g_first
-        assign below = {CRW_XLEN{1'b0}};
-      end else begin : g_next
-        assign below = pmpaddr[(e-1)*CRW_XLEN+:CRW_XLEN];
-      end
-
       assign napot_span = entry_addr ^ (entry_addr + 1'b1);
 
       always @(*) begin
-        case (entry_cfg[CRW_PMPCFG_A_HI:CRW_PMPCFG_A_LO])
+        case (mode)
           CRW_PMP_TOR: begin
             below_word = {2'b00, below} - 1'b1;
             last_word  = {2'b00, entry_addr} - 1'b1;
@@ -121,8 +139,20 @@ module crw_mpu_rules (
         endcase
       end
 
-      assign below_d[e*BOUND_W+:BOUND_W] = clip(below_word);
-      assign last_d[e*BOUND_W+:BOUND_W]  = clip(last_word);
+      assign slot_below[e*BOUND_W+:BOUND_W] = clip(below_word);
+      assign slot_last[e*BOUND_W+:BOUND_W]  = clip(last_word);
+    end
+  endgenerate
+
+  // TOR base of the first entry of the next group
+  assign carry_below = clip({2'b00, slot_addr[GROUP_SIZE]} - 1'b1);
+
+  // ================================================================ permissions
+  wire [NUM_ENTRIES*PERM_W-1:0] perm_d;
+
+  generate
+    for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_entry
+      wire [CFG_W-1:0] entry_cfg = cfg[e*CFG_W+:CFG_W];
 
       // ------------------------------------------------------------ permissions
       // Without MML a clear L leaves M unchecked. Under MML, L selects an
@@ -167,32 +197,59 @@ module crw_mpu_rules (
     end
   endgenerate
 
-  // ---------------------------------------------------------------- rule flops
-  // Rules are computed from the stored registers and loaded one cycle after
-  // a CSR write, which keeps the CSR input path off the bound adders. A
-  // request accepted in the cycle after the write is checked in the cycle
-  // after that, so it already sees the new rules.
-  reg load_q;
+  // ================================================================ rule flops
+  // Rules are loaded one cycle after a CSR write, which keeps the CSR input
+  // path off the bound adders. A request accepted in the cycle after the
+  // write is checked in the cycle after that, so it already sees the new
+  // rules. Permissions and the M default are loaded for every entry because
+  // MML changes them all.
+  wire [NUM_GROUPS-1:0] group_load = load_q ? ({{(NUM_GROUPS - 1) {1'b0}}, 1'b1} << group_q)
+                                            : {NUM_GROUPS{1'b0}};
 
-  always @(posedge clk or negedge rst_ni) begin : p_rules
-    integer i;
+  always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       load_q    <= 1'b0;
+      group_q   <= {GROUP_W{1'b0}};
       m_default <= 1'b1;
-      for (i = 0; i < NUM_ENTRIES; i = i + 1) begin
-        rule_below[i*BOUND_W+:BOUND_W] <= WINDOW_LAST;
-        rule_last[i*BOUND_W+:BOUND_W]  <= NONE;
-        rule_perm[i*PERM_W+:PERM_W]   <= {{2{1'b0}}, {2{1'b1}}};
-      end
+      rule_perm <= {NUM_ENTRIES{2'b00, 2'b11}};
     end else begin
       load_q <= reload;
+      if (reload) begin
+        group_q <= group;
+      end
       if (load_q) begin
-        rule_below <= below_d;
-        rule_last  <= last_d;
-        rule_perm  <= perm_d;
+        rule_perm <= perm_d;
         m_default <= !mseccfg[CRW_MSECCFG_MMWP];
       end
     end
   end
+
+  generate
+    for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_rule
+      localparam integer GROUP = e / GROUP_SIZE;
+      localparam integer SLOT = e % GROUP_SIZE;
+
+      wire carry_load;
+
+      if (SLOT == 0 && GROUP > 0) begin : g_carry
+        assign carry_load = group_load[GROUP-1]
+            && (cfg[e*CFG_W+CRW_PMPCFG_A_LO+:CRW_PMP_MODE_W] == CRW_PMP_TOR);
+      end else begin : g_no_carry
+        assign carry_load = 1'b0;
+      end
+
+      always @(posedge clk or negedge rst_ni) begin
+        if (!rst_ni) begin
+          rule_below[e*BOUND_W+:BOUND_W] <= WINDOW_LAST;
+          rule_last[e*BOUND_W+:BOUND_W]  <= NONE;
+        end else if (group_load[GROUP]) begin
+          rule_below[e*BOUND_W+:BOUND_W] <= slot_below[SLOT*BOUND_W+:BOUND_W];
+          rule_last[e*BOUND_W+:BOUND_W]  <= slot_last[SLOT*BOUND_W+:BOUND_W];
+        end else if (carry_load) begin
+          rule_below[e*BOUND_W+:BOUND_W] <= carry_below;
+        end
+      end
+    end
+  endgenerate
 
 endmodule
