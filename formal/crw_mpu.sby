@@ -5,8 +5,9 @@
 # word0 and word1 prove the decision of each word of a check against the
 # reference of crw_mpu_ref.svh over all 32 entries, with the registers of the
 # cycle before. a_bounds_current and a_rules_current, proved in both, carry
-# the induction over the rule registers. lock proves that a locked entry holds while RLB
-# is clear and that MML and MMWP stay set. Every task is a k-induction proof.
+# the induction over the rule registers. lock proves that a locked entry
+# holds while RLB is clear and that MML and MMWP stay set. Every task is a
+# k-induction proof.
 
 [tasks]
 word0

@@ -147,10 +147,11 @@ module crw_mpu_formal (
   // the permissions follow the registers whenever no reload is pending. These
   // are the invariants that make the decision inductive.
   for (genvar e = 0; e < 32; e++) begin : g_rules
+    wire [31:0] bounds = {dut.u_rules.rule_below[e*16+:16], dut.u_rules.rule_last[e*16+:16]};
+
     always_comb begin
       if (past_valid && rst_ni) begin
-        a_bounds_current: assert ({dut.u_rules.rule_below[e*16+:16], dut.u_rules.rule_last[e*16+:16]}
-                                  == expected_bounds(past_cfg, past_pmpaddr, e));
+        a_bounds_current: assert (bounds == expected_bounds(past_cfg, past_pmpaddr, e));
       end
     end
   end

@@ -56,43 +56,14 @@ module crw_mpu_match (
   // ---------------------------------------------------------------- word addresses
   // The second word is never formed. Its carry out of the window is the
   // all-ones first word, and its compares move by one against the bounds.
-  wire [     BOUND_W-1:0] word_addr;
-  wire [CRW_DW_WORDS-1:0] word_inside;
-  wire [CRW_DW_WORDS-1:0] word_used;
+  wire signed [     BOUND_W-1:0] word_addr;
+  wire        [CRW_DW_WORDS-1:0] word_inside;
+  wire        [CRW_DW_WORDS-1:0] word_used;
 
   assign word_addr      = {1'b0, chk_addr_bk[CRW_TCM_AW-1:2]};
   assign word_inside[0] = (chk_addr_bk[CRW_XLEN-1:CRW_TCM_AW] == {(CRW_XLEN - CRW_TCM_AW) {1'b0}});
   assign word_inside[1] = word_inside[0] && !(&chk_addr_bk[CRW_TCM_AW-1:2]);
   assign word_used      = {chk_valid_bk && chk_two_bk, chk_valid_bk};
-
-  // ---------------------------------------------------------------- order compare
-  // The compare is written as a tree of greater and equal pairs, which
-  // synthesis keeps. Built as an operator it came out as a ripple chain on
-  // the BK path into the store buffer. Returns {greater, equal} of the
-  // signed words a and b. BOUND_W must be a power of two.
-  localparam integer GREATER = 1;
-  localparam integer EQUAL = 0;
-
-  function automatic [1:0] order;
-    input [BOUND_W-1:0] a;
-    input [BOUND_W-1:0] b;
-    reg   [BOUND_W-1:0] greater;
-    reg   [BOUND_W-1:0] equal;
-    integer count;
-    integer node;
-    begin
-      greater              = a & ~b;
-      greater[BOUND_W-1]   = b[BOUND_W-1] & ~a[BOUND_W-1];
-      equal                = ~(a ^ b);
-      for (count = BOUND_W / 2; count >= 1; count = count / 2) begin
-        for (node = 0; node < count; node = node + 1) begin
-          greater[node] = greater[2*node+1] | (equal[2*node+1] & greater[2*node]);
-          equal[node]   = equal[2*node+1] & equal[2*node];
-        end
-      end
-      order = {greater[0], equal[0]};
-    end
-  endfunction
 
   // ---------------------------------------------------------------- region match
   // First word: below < a <= last. Second word: below <= a < last.
@@ -100,12 +71,11 @@ module crw_mpu_match (
 
   generate
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_match
-      wire [1:0] below_order = order(word_addr, rule_below[e*BOUND_W+:BOUND_W]);
-      wire [1:0] last_order = order(word_addr, rule_last[e*BOUND_W+:BOUND_W]);
+      wire signed [BOUND_W-1:0] below = rule_below[e*BOUND_W+:BOUND_W];
+      wire signed [BOUND_W-1:0] last = rule_last[e*BOUND_W+:BOUND_W];
 
-      assign match[0][e] = below_order[GREATER] && !last_order[GREATER];
-      assign match[1][e] = (below_order[GREATER] || below_order[EQUAL])
-                           && !(last_order[GREATER] || last_order[EQUAL]);
+      assign match[0][e] = (word_addr > below) && (word_addr <= last);
+      assign match[1][e] = (word_addr >= below) && (word_addr < last);
     end
   endgenerate
 

@@ -86,8 +86,8 @@ module crw_mpu_rules (
   // and through a TOR base the first entry of the next group. The bounds of
   // that group are computed by four shared units in the cycle after the
   // write, from the stored registers.
-  reg                 load_q;
-  reg [GROUP_W-1:0]   group_q;
+  reg               load_q;
+  reg [GROUP_W-1:0] group_q;
 
   // ---------------------------------------------------------------- group inputs
   // Word k of the padded list is pmpaddr k-1, and word 0 is the zero below
@@ -104,16 +104,18 @@ module crw_mpu_rules (
   // ---------------------------------------------------------------- bound units
   wire [GROUP_SIZE*BOUND_W-1:0] slot_below;
   wire [GROUP_SIZE*BOUND_W-1:0] slot_last;
-  wire [         BOUND_W-1:0] carry_below;
+  wire [           BOUND_W-1:0] carry_below;
 
   generate
     for (e = 0; e < GROUP_SIZE; e = e + 1) begin : g_unit
-      wire [CRW_PMP_MODE_W-1:0] mode = cfg[(group_q*GROUP_SIZE+e)*CFG_W+CRW_PMPCFG_A_LO+:CRW_PMP_MODE_W];
-      wire [CRW_XLEN-1:0] entry_addr = slot_addr[e+1];
-      wire [CRW_XLEN-1:0] below = slot_addr[e];
-      wire [CRW_XLEN-1:0] napot_span;
-      reg  [  WIDE_W-1:0] below_word;
-      reg  [  WIDE_W-1:0] last_word;
+      localparam integer MODE_LO = CRW_PMPCFG_A_LO;
+
+      wire [CRW_PMP_MODE_W-1:0] mode = cfg[(group_q*GROUP_SIZE+e)*CFG_W+MODE_LO+:CRW_PMP_MODE_W];
+      wire [      CRW_XLEN-1:0] entry_addr = slot_addr[e+1];
+      wire [      CRW_XLEN-1:0] below = slot_addr[e];
+      wire [      CRW_XLEN-1:0] napot_span;
+      reg  [        WIDE_W-1:0] below_word;
+      reg  [        WIDE_W-1:0] last_word;
 
       assign napot_span = entry_addr ^ (entry_addr + 1'b1);
 
@@ -154,7 +156,6 @@ module crw_mpu_rules (
     for (e = 0; e < NUM_ENTRIES; e = e + 1) begin : g_entry
       wire [CFG_W-1:0] entry_cfg = cfg[e*CFG_W+:CFG_W];
 
-      // ------------------------------------------------------------ permissions
       // Without MML a clear L leaves M unchecked. Under MML, L selects an
       // M-mode or a U-mode rule, and R=0,W=1 and LRWX=1111 are shared.
       wire l = entry_cfg[CRW_PMPCFG_L];
