@@ -706,8 +706,8 @@ CSR registers and the CSR response, and its sub-modules are listed below.
    ================ =============================================================
    Module           Content
    ================ =============================================================
-   crw_mpu_rules    Word bounds and data permissions of every entry, loaded one
-                    cycle after a CSR write
+   crw_mpu_rules    Region bounds and data permissions of every entry, loaded
+                    one cycle after a CSR write
    crw_mpu_match    BK-stage compare of both words, permission pick, TCM window
    crw_mpu_pick     Lowest-index priority tree over 16 entries with a one-bit
                     result
@@ -741,28 +741,45 @@ matches no entry (MMWP clear) is loaded with the rules.
    ======== ===== ===============================================================
    Field    Bits  Content
    ======== ===== ===============================================================
-   base     16    First word of the region, clipped to the TCM window
-   top      16    Word after the region, clipped to the TCM window
+   below    16    Word below the region, clipped to the TCM window, signed
+   last     16    Last word of the region, clipped to the TCM window, signed
    perm     4     Read and write permission in M mode and in U mode
    ======== ===== ===============================================================
 
-Every word at or above the window top is denied anyway, so a 16-bit compare
-of clipped bounds gives the same answer as the full one for every word that
-matters. An OFF entry gets an empty range. The permission bits follow the
+Both bounds are one less than the first word and the word after the region,
+clipped to the window top before the subtraction. A region that starts at
+word 0 has a below field of -1, and an empty region, an OFF entry among
+them, has a last field of -1. Every word at or above the window top is
+denied anyway, so a 16-bit compare of clipped bounds gives the same answer
+as the full one for every word that matters. The permission bits follow the
 tables of section 6.2 of the interface specification under the mseccfg
 value of the load.
+
+The entries are taken in eight groups of four, the group of pmpcfg n being
+entries 4n to 4n+3 and the group of pmpaddr i that of entry i. A write can
+change the bounds of its own group and, through the TOR base, of the first
+entry of the next group. In the load cycle four shared units compute the
+bounds of the group of the write, which are loaded into its four entries. A
+fifth subtraction gives the TOR base of the first entry of the next group,
+which is loaded only when that entry is TOR. The other entries keep their
+bounds, which the write cannot have changed. Permissions and the no-match
+permission are loaded for every entry.
 
 11.3 Check
 ----------
 
 Both words of a split access are compared with all 32 rules in the same BK
-stage. Beside the compare, the permission of every entry is reduced to one
-bit for the privilege and the access kind of the check. Each word then takes
-its lowest matching entry from two 16-entry priority trees, for entries 0 to
-15 and 16 to 31, which run in parallel, and a final select that prefers the
-lower tree. A word with no match takes the no-match permission. A word
-outside the TCM window is denied whatever the rules say, and the access is
-denied when either word is denied.
+stage, against the BK address itself. The first word matches an entry when
+below < a <= last, and the second word, one above it, when below <= a <
+last, so the address of the second word is never formed. Its carry out of
+the TCM window is the all-ones first word. Beside the compare, the
+permission of every entry is reduced to one bit for the privilege and the
+access kind of the check. Each word then takes its lowest matching entry
+from two 16-entry priority trees, for entries 0 to 15 and 16 to 31, which
+run in parallel, and a final select that prefers the lower tree. A word with
+no match takes the no-match permission. A word outside the TCM window is
+denied whatever the rules say, and the access is denied when either word is
+denied.
 
 12. AXI slave
 =============

@@ -121,6 +121,13 @@ full.
    24   The equivalence check of make pnr writes its reference from the   Sign-off gap. An edit of the RTL between synthesis and the check
         RTL at the time of the check                                      makes the check fail, never pass. The release runs are made on a
                                                                           clean clone
+   25   The sign-off slack of make synth holds only while synthesis       Sign-off gap. With 32 PMP entries, before the shared bound units,
+        builds the two harts as part of the whole design                  synthesis built each hart apart and stopped at the clock, and the
+                                                                          path report of make synth missed it by up to 2.64 ns. With them
+                                                                          it builds the whole design faster than the clock, and make synth
+                                                                          meets it with +1.03 ns at 104,838 cells. The size at which
+                                                                          synthesis changes over is not documented, so a larger design can
+                                                                          miss again
    ==== ================================================================= =================================================================
 
 
