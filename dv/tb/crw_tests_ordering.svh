@@ -4,6 +4,8 @@
 
 // ---------------------------------------------------------------- PMP faults
 class crw_test_pmp extends crw_test;
+  localparam bit [11:0] UNMAPPED[3] = '{12'h3a8, 12'h3d0, 12'h748};
+
   function new(crw_env env);
     super.new(env);
   endfunction
@@ -31,11 +33,13 @@ class crw_test_pmp extends crw_test;
     h[hart].csr_write(CRW_CSR_PMPCFG0 + 3, {8'h00, 8'h00, 8'h00, 8'h02});
     for (int i = 0; i < 16; i++) h[hart].csr_check(CRW_CSR_PMPADDR0 + i);
     for (int i = 0; i < 4; i++) h[hart].csr_check(CRW_CSR_PMPCFG0 + i);
-    begin
+    foreach (UNMAPPED[n]) begin
       bit [31:0] rdata;
       bit        error;
-      h[hart].csr_access(0, 12'h3c0, 0, rdata, error);
-      expect_true(error, "CSR 0x3c0 answered without error", hart);
+      h[hart].csr_access(0, UNMAPPED[n], 0, rdata, error);
+      expect_true(error == !model.pmp[hart].csr_known(UNMAPPED[n]), "CSR error response", hart,
+                  {20'd0, UNMAPPED[n]}, model.pmp[hart].csr_known(UNMAPPED[n]) ? "no error" : "error",
+                  error ? "error" : "no error");
     end
   endtask
 
