@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/checkers
++incdir+dv/tb
 +incdir+formal
 rtl/crw_mpu_pick.v
 rtl/crw_mpu_match.v

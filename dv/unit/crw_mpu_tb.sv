@@ -1,5 +1,5 @@
 // ============================================================================
-// crw_mpu_tb.sv : PMP unit testbench against a reference model
+// crw_mpu_tb.sv : PMP and Smepmp unit testbench against a reference model
 // ============================================================================
 
 // Testbench arithmetic mixes widths freely.
@@ -7,105 +7,24 @@
 
 module crw_mpu_tb;
 
+  `include "crw_geometry.vh"
+  `include "crw_ops.vh"
+  `include "crw_csr.vh"
+  `include "crw_pmp_model.svh"
+
+  localparam int         ENTRIES = crw_pmp_model::ENTRIES;
+  localparam bit [31:0]  TCM_END = 32'h0002_0000;
   localparam logic [1:0] A_OFF   = 2'd0;
   localparam logic [1:0] A_TOR   = 2'd1;
   localparam logic [1:0] A_NA4   = 2'd2;
   localparam logic [1:0] A_NAPOT = 2'd3;
-  localparam bit [31:0]  TCM_END = 32'h0002_0000;
-
-  // ================================================================ reference PMP
-  class pmp_model;
-    bit [7:0]  cfg  [16];
-    bit [31:0] addr [16];
-
-    function void reset();
-      foreach (cfg[i]) begin
-        cfg[i]  = 8'h00;
-        addr[i] = 32'h0;
-      end
-    endfunction
-
-    function bit cfg_locked(int i);
-      return cfg[i][7];
-    endfunction
-
-    function bit addr_locked(int i);
-      if (cfg[i][7]) return 1;
-      if (i < 15 && cfg[i+1][7] && cfg[i+1][4:3] == A_TOR) return 1;
-      return 0;
-    endfunction
-
-    function bit csr_known(bit [11:0] num);
-      return (num >= 12'h3a0 && num <= 12'h3a3) || (num >= 12'h3b0 && num <= 12'h3bf);
-    endfunction
-
-    function bit [7:0] legalize(bit [7:0] b);
-      b[6:5] = 2'b00;
-      if (!b[0] && b[1]) b[1] = 1'b0;
-      return b;
-    endfunction
-
-    function bit [31:0] csr_read(bit [11:0] num);
-      if (num >= 12'h3a0 && num <= 12'h3a3) begin
-        int base = (num - 12'h3a0) * 4;
-        return {cfg[base+3], cfg[base+2], cfg[base+1], cfg[base]};
-      end
-      if (num >= 12'h3b0 && num <= 12'h3bf) return addr[num-12'h3b0];
-      return 32'h0;
-    endfunction
-
-    // returns the number of byte or address writes dropped by a lock
-    function int csr_write(bit [11:0] num, bit [31:0] data);
-      int dropped = 0;
-      if (num >= 12'h3a0 && num <= 12'h3a3) begin
-        int base = (num - 12'h3a0) * 4;
-        for (int k = 0; k < 4; k++)
-          if (cfg_locked(base + k)) dropped++;
-          else cfg[base+k] = legalize(data[k*8+:8]);
-      end else if (num >= 12'h3b0 && num <= 12'h3bf) begin
-        if (addr_locked(num - 12'h3b0)) dropped++;
-        else addr[num-12'h3b0] = data;
-      end
-      return dropped;
-    endfunction
-
-    // word address in units of 4 bytes against one entry
-    function bit match(int i, bit [31:0] word);
-      bit [31:0] unit = word >> 2;
-      case (cfg[i][4:3])
-        A_TOR: begin
-          bit [31:0] lo = (i == 0) ? 32'h0 : addr[i-1];
-          return unit >= lo && unit < addr[i];
-        end
-        A_NA4: return unit == addr[i];
-        A_NAPOT: begin
-          int        ones = 0;
-          bit [32:0] mask;
-          while (ones < 32 && addr[i][ones]) ones++;
-          if (ones == 32) return 1;
-          mask = ~((33'd1 << (ones + 1)) - 1);
-          return (unit & mask[31:0]) == (addr[i] & mask[31:0]);
-        end
-        default: return 0;
-      endcase
-    endfunction
-
-    function int lowest_match(bit [31:0] word);
-      for (int i = 0; i < 16; i++) if (match(i, word)) return i;
-      return -1;
-    endfunction
-
-    function bit deny_word(bit [31:0] word, bit priv_m, bit need_r, bit need_w);
-      int i;
-      if (word >= TCM_END) return 1;
-      i = lowest_match(word);
-      if (i < 0) return !priv_m;
-      if (priv_m && !cfg[i][7]) return 0;
-      if (need_r && !cfg[i][0]) return 1;
-      if (need_w && !cfg[i][1]) return 1;
-      return 0;
-    endfunction
-  endclass
+  localparam bit [11:0]  CFG0    = 12'h3a0;
+  localparam bit [11:0]  ADDR0   = 12'h3b0;
+  localparam bit [11:0]  SEC     = 12'h747;
+  localparam bit [11:0]  SEC_HI  = 12'h757;
+  localparam bit [2:0]   MML     = 3'b001;
+  localparam bit [2:0]   MMWP    = 3'b010;
+  localparam bit [2:0]   RLB     = 3'b100;
 
   // ---------------------------------------------------------------- clock and reset
   logic clk = 1'b0;
@@ -160,8 +79,8 @@ module crw_mpu_tb;
   );
 
   // ================================================================ cycle checker
-  pmp_model model = new();
-  pmp_model check_model = new();
+  crw_pmp_model model = new();
+  crw_pmp_model check_model = new();
 
   bit        pend_write;
   bit [11:0] pend_addr;
@@ -170,11 +89,10 @@ module crw_mpu_tb;
   bit        rsp_due;
   bit        rsp_due_error;
   bit [31:0] rsp_due_rdata;
-  bit [31:0] rsp_due_before;
   bit        rsp_due_write;
   bit [11:0] rsp_due_addr;
 
-  // cover counts; each must be hit
+  // case counts, each required at the end
   int n_checks;
   int n_two;
   int n_upper_only;
@@ -187,6 +105,36 @@ module crw_mpu_tb;
   int n_csr_error;
   int n_outside;
   int n_modes[4];
+  int n_rows[2][2][16];
+  int n_mmwp_deny;
+  int n_mmwp_unlocked_m;
+  int n_rlb_unlock;
+  int n_rlb_refused;
+  int n_refused;
+  int n_split31;
+  int n_upper31;
+  int n_entry31;
+  int n_mode_write_traffic;
+
+  // cover point inputs, one cycle behind the check they describe
+  logic       cov_check;
+  logic       cov_matched;
+  logic       cov_mml;
+  logic       cov_priv;
+  logic [3:0] cov_row;
+  logic       cov_mmwp_deny;
+  logic       cov_split31;
+  logic       cov_rlb_unlock;
+  logic       cov_rlb_refused;
+  logic       cov_refused;
+
+  function automatic bit inside_window(bit [31:0] a);
+    return a < TCM_END;
+  endfunction
+
+  function automatic bit deny_word(crw_pmp_model m, bit [31:0] a, bit priv, bit rd, bit wr);
+    return !inside_window(a) || !m.word_allowed(a, priv, rd, wr);
+  endfunction
 
   // Samples the cycle that just ended, then advances the model by that
   // cycle's CSR write.
@@ -200,6 +148,12 @@ module crw_mpu_tb;
     req_write = csr_req_write;
     req_addr  = csr_req_addr;
     req_wdata = csr_req_wdata;
+    cov_check       = 0;
+    cov_mmwp_deny   = 0;
+    cov_split31     = 0;
+    cov_rlb_unlock  = 0;
+    cov_rlb_refused = 0;
+    cov_refused     = 0;
 
     if (!rst_ni) begin
       rsp_due = 0;
@@ -211,38 +165,62 @@ module crw_mpu_tb;
       fail($sformatf("csr_rsp_valid=%b, expected %b", csr_rsp_valid, rsp_due));
     else if (rsp_due) begin
       if (csr_rsp_error !== rsp_due_error)
-        fail($sformatf("csr_rsp_error=%b, expected %b", csr_rsp_error, rsp_due_error));
-      else if (!rsp_due_error && csr_rsp_rdata !== rsp_due_rdata)
-        fail($sformatf("csr_rsp_rdata=%h, expected %h (%s %h, value before %h)", csr_rsp_rdata,
-                       rsp_due_rdata, rsp_due_write ? "write" : "read", rsp_due_addr,
-                       rsp_due_before));
+        fail($sformatf("csr_rsp_error=%b, expected %b (%s 0x%03h)", csr_rsp_error, rsp_due_error,
+                       rsp_due_write ? "write" : "read", rsp_due_addr));
+      else if (csr_rsp_rdata !== rsp_due_rdata)
+        fail($sformatf("csr_rsp_rdata=%h, expected %h (%s 0x%03h)", csr_rsp_rdata, rsp_due_rdata,
+                       rsp_due_write ? "write" : "read", rsp_due_addr));
     end
 
     // access check of this cycle
     if (chk_valid_bk) begin
       bit [31:0] word0 = chk_addr_bk & ~32'd3;
       bit [31:0] word1 = word0 + 32'd4;
+      int        hit0  = check_model.lowest_match(word0);
+      int        hit1  = check_model.lowest_match(word1);
       bit [1:0]  want;
-      want[0] = check_model.deny_word(word0, chk_priv_bk, chk_read_bk, chk_write_bk);
-      want[1] = chk_two_bk && check_model.deny_word(word1, chk_priv_bk, chk_read_bk, chk_write_bk);
+      want[0] = deny_word(check_model, word0, chk_priv_bk, chk_read_bk, chk_write_bk);
+      want[1] = chk_two_bk && deny_word(check_model, word1, chk_priv_bk, chk_read_bk, chk_write_bk);
       n_checks++;
       if (chk_two_bk) n_two++;
       if (want == 2'b10) n_upper_only++;
       if (want == 2'b01 && chk_two_bk) n_lower_only++;
-      if (word0 >= TCM_END) n_outside++;
-      if (want[0] && chk_priv_bk && word0 < TCM_END) n_m_locked_deny++;
-      if (want[0] && !chk_priv_bk && word0 < TCM_END && check_model.lowest_match(word0) < 0) n_u_nomatch++;
-      if (check_model.lowest_match(word0) >= 0) n_modes[check_model.cfg[check_model.lowest_match(word0)][4:3]]++;
+      if (!inside_window(word0)) n_outside++;
+      if (inside_window(word0)) begin
+        if (want[0] && chk_priv_bk && !check_model.mml && hit0 >= 0) n_m_locked_deny++;
+        if (want[0] && !chk_priv_bk && hit0 < 0) n_u_nomatch++;
+        if (want[0] && chk_priv_bk && hit0 < 0 && check_model.mmwp) begin
+          n_mmwp_deny++;
+          cov_mmwp_deny = 1;
+        end
+        if (!want[0] && chk_priv_bk && hit0 >= 0 && !check_model.mml && !check_model.locked(hit0) &&
+            check_model.mmwp)
+          n_mmwp_unlocked_m++;
+        if (hit0 >= 0) begin
+          n_modes[check_model.mode(hit0)]++;
+          n_rows[check_model.mml][chk_priv_bk][check_model.lrwx(hit0)]++;
+        end
+        if (hit0 == ENTRIES - 1) n_entry31++;
+        cov_check   = 1;
+        cov_matched = hit0 >= 0;
+        cov_mml     = check_model.mml;
+        cov_priv    = chk_priv_bk;
+        cov_row     = (hit0 >= 0) ? check_model.lrwx(hit0) : 4'd0;
+      end
+      if (chk_two_bk && inside_window(word1) && (hit0 == ENTRIES - 1 || hit1 == ENTRIES - 1)) begin
+        n_split31++;
+        cov_split31 = 1;
+        if (want == 2'b10 && hit1 == ENTRIES - 1 && check_model.mml) n_upper31++;
+      end
       if (chk_deny_word_bk !== want || chk_deny_bk !== (|want))
-        fail($sformatf("check %s addr=%h two=%0d r=%0d w=%0d: deny=%b words=%b, expected %b words=%b (entry %0d)",
-                       chk_priv_bk ? "M" : "U", chk_addr_bk, chk_two_bk, chk_read_bk,
-                       chk_write_bk, chk_deny_bk, chk_deny_word_bk, |want, want,
-                       check_model.lowest_match(word0)));
+        fail($sformatf("check %s addr=%h two=%0d r=%0d w=%0d: deny=%b words=%b, expected %b words=%b (entries %0d/%0d, mseccfg %0h)",
+                       chk_priv_bk ? "M" : "U", chk_addr_bk, chk_two_bk, chk_read_bk, chk_write_bk,
+                       chk_deny_bk, chk_deny_word_bk, |want, want, hit0, hit1, check_model.mseccfg()));
     end
 
     // The check side takes a write one cycle later than the CSR side,
-    // because region bounds are loaded in the cycle after a write.
-    if (pend_write) void'(check_model.csr_write(pend_addr, pend_wdata));
+    // because the check in BK belongs to a request accepted a cycle earlier.
+    if (pend_write) check_model.csr_write(pend_addr, pend_wdata);
     pend_write = req && req_write && rst_ni;
     pend_addr  = req_addr;
     pend_wdata = req_wdata;
@@ -250,27 +228,47 @@ module crw_mpu_tb;
     // CSR request of this cycle, answered in the next
     rsp_due = req;
     if (req) begin
-      rsp_due_write  = req_write;
-      rsp_due_addr   = req_addr;
-      rsp_due_before = model.csr_read(req_addr);
+      rsp_due_write = req_write;
+      rsp_due_addr  = req_addr;
       rsp_due_error = !model.csr_known(req_addr);
-      if (rsp_due_error) n_csr_error++;
       rsp_due_rdata = model.csr_read(req_addr);
+      if (rsp_due_error) n_csr_error++;
       if (req_write && !rsp_due_error) begin
-        int dropped;
-        if (req_addr >= 12'h3b0 && model.addr_locked(req_addr - 12'h3b0) &&
-            !model.cfg_locked(req_addr - 12'h3b0))
-          n_tor_lock_drop++;
-        if (req_addr < 12'h3b0)
-          for (int k = 0; k < 4; k++)
-            if (!req_wdata[k*8] && req_wdata[k*8+1] &&
-                !model.cfg_locked((req_addr - 12'h3a0) * 4 + k))
-              n_warl++;
-        dropped = model.csr_write(req_addr, req_wdata);
-        if (req_addr < 12'h3b0 && dropped > 0) n_cfg_lock_drop++;
+        bit tor_below = req_addr >= ADDR0 && req_addr < ADDR0 + ENTRIES &&
+                        model.addr_locked(req_addr - ADDR0) && !model.cfg_locked(req_addr - ADDR0);
+        model.csr_write(req_addr, req_wdata);
+        if (tor_below) n_tor_lock_drop++;
+        if (req_addr < ADDR0 && model.last_lock_dropped > 0) n_cfg_lock_drop++;
+        if (model.last_reserved > 0) n_warl++;
+        if (model.last_refused > 0) begin
+          n_refused++;
+          cov_refused = 1;
+        end
+        if (model.last_rlb_applied > 0) begin
+          n_rlb_unlock++;
+          cov_rlb_unlock = 1;
+        end
+        if (model.last_rlb_refused) begin
+          n_rlb_refused++;
+          cov_rlb_refused = 1;
+        end
       end
     end
   endtask
+
+  // ================================================================ cover points
+  for (genvar row = 0; row < 16; row++) begin : g_mml_row
+    c_mml_m: cover property (@(posedge clk)
+        cov_check && cov_matched && cov_mml && cov_priv == CRW_PRIV_M && cov_row == row);
+    c_mml_u: cover property (@(posedge clk)
+        cov_check && cov_matched && cov_mml && cov_priv == CRW_PRIV_U && cov_row == row);
+  end
+
+  c_mmwp_deny:   cover property (@(posedge clk) cov_mmwp_deny);
+  c_rlb_unlock:  cover property (@(posedge clk) cov_rlb_unlock);
+  c_rlb_refused: cover property (@(posedge clk) cov_rlb_refused);
+  c_refused:     cover property (@(posedge clk) cov_refused);
+  c_split31:     cover property (@(posedge clk) cov_split31);
 
   // ================================================================ stimulus
   task automatic idle();
@@ -300,6 +298,17 @@ module crw_mpu_tb;
     step();
   endtask
 
+  // load, store, AMO, LR and SC rights in a random mode
+  task automatic random_check(bit [31:0] a, bit two);
+    int kind = $urandom_range(4);
+    check(a, $urandom_range(1), kind != 1 && kind != 4, kind == 1 || kind == 2 || kind == 4, two);
+  endtask
+
+  task automatic quiet_cycle();
+    idle();
+    step();
+  endtask
+
   task automatic do_reset();
     idle();
     @(negedge clk);
@@ -313,6 +322,20 @@ module crw_mpu_tb;
     rsp_due = 0;
     step();
   endtask
+
+  task automatic read_back();
+    for (int n = 0; n < ENTRIES / 4; n++) csr(0, CFG0 + n, 0);
+    csr(0, SEC, 0);
+    csr(0, SEC_HI, 0);
+  endtask
+
+  function automatic bit [31:0] napot(bit [31:0] base, int bytes);
+    return (base >> 2) | ((bytes >> 3) - 1);
+  endfunction
+
+  function automatic bit [7:0] pmpcfg(bit [1:0] a, bit [3:0] lrwx);
+    return {lrwx[3], 2'b00, a, lrwx[0], lrwx[1], lrwx[2]};
+  endfunction
 
   // region bound near the TCM, in units of 4 bytes
   function automatic bit [31:0] random_bound();
@@ -335,92 +358,191 @@ module crw_mpu_tb;
     return b;
   endfunction
 
+  function automatic bit [2:0] random_modes(int mml_pct, int mmwp_pct, int rlb_pct);
+    return {$urandom_range(99) < rlb_pct, $urandom_range(99) < mmwp_pct, $urandom_range(99) < mml_pct};
+  endfunction
+
+  function automatic bit [31:0] random_sec(bit [2:0] bits);
+    return {29'($urandom), bits};
+  endfunction
+
   function automatic bit [11:0] random_csr_number();
-    int pick = $urandom_range(19);
-    if (pick < 6) return 12'h3a0 + $urandom_range(3);
-    if (pick < 18) return 12'h3b0 + $urandom_range(15);
-    if (pick == 18) return 12'h3a4 + $urandom_range(11);
+    int pick = $urandom_range(99);
+    bit [11:0] unmapped[6] = '{12'h3a8, 12'h3af, 12'h3d0, 12'h746, 12'h748, 12'h756};
+    if (pick < 30) return CFG0 + $urandom_range(ENTRIES / 4 - 1);
+    if (pick < 85) return ADDR0 + $urandom_range(ENTRIES - 1);
+    if (pick < 88) return SEC;
+    if (pick < 90) return SEC_HI;
+    if (pick < 97) return unmapped[$urandom_range(5)];
     return 12'($urandom);
   endfunction
 
-  // access address near a region bound, the window top or anywhere
+  // access address near a region bound, a NAPOT edge, the window top or anywhere
   function automatic bit [31:0] random_access();
-    int pick = $urandom_range(9);
-    int i = $urandom_range(15);
+    int        pick = $urandom_range(11);
+    int        i    = $urandom_range(ENTRIES - 1);
     bit [31:0] a;
-    if (pick < 4) a = (model.addr[i] << 2) + 32'($signed($urandom_range(16)) - 8);
-    else if (pick < 5) a = TCM_END - $urandom_range(12);
-    else if (pick < 6) a = TCM_END + $urandom_range(32'h00ff_ffff);
+    if (pick < 4) a = (model.paddr[i] << 2) + 32'($signed($urandom_range(16)) - 8);
+    else if (pick < 6) begin
+      int ones = 0;
+      while (ones < 20 && model.paddr[i][ones]) ones++;
+      a = ((model.paddr[i] & ~((32'd1 << (ones + 1)) - 1)) << 2) + 32'($signed($urandom_range(16)) - 8);
+      if ($urandom_range(1)) a += 32'd8 << ones;
+    end
+    else if (pick < 7) a = TCM_END - $urandom_range(12);
+    else if (pick < 8) a = TCM_END + $urandom_range(32'h00ff_ffff);
     else a = $urandom_range(TCM_END - 1);
     if (a > 32'hffff_fff0) a = 32'hffff_fff0;
     return a;
   endfunction
 
   task automatic random_round(int lock_pct);
-    int writes = $urandom_range(40, 10);
+    int writes = $urandom_range(60, 16);
+
+    // RLB, if wanted, before any entry is locked
+    if ($urandom_range(2) == 0) csr(1, SEC, random_sec(random_modes(40, 20, 100)));
 
     // configuration, with TOR bounds sometimes in rising order
     if ($urandom_range(1)) begin
       bit [31:0] bound = $urandom_range(256);
-      for (int i = 0; i < 16; i++) begin
-        bound += $urandom_range(TCM_END / 64);
-        csr(1, 12'h3b0 + i, bound);
+      for (int i = 0; i < ENTRIES; i++) begin
+        bound += $urandom_range(TCM_END / 128);
+        csr(1, ADDR0 + i, bound);
       end
     end
     for (int n = 0; n < writes; n++) begin
       bit [11:0] num = random_csr_number();
       bit [31:0] data;
-      if (num >= 12'h3a0 && num <= 12'h3a3)
-        data = {random_cfg(lock_pct), random_cfg(lock_pct), random_cfg(lock_pct),
-                random_cfg(lock_pct)};
+      if (num >= CFG0 && num < CFG0 + ENTRIES / 4)
+        data = {random_cfg(lock_pct), random_cfg(lock_pct), random_cfg(lock_pct), random_cfg(lock_pct)};
+      else if (num == SEC) data = random_sec(random_modes(15, 10, 30));
       else data = random_bound();
       csr($urandom_range(4) != 0, num, data);
     end
-    for (int n = 0; n < 4; n++) csr(0, 12'h3a0 + n, 0);
-    idle();
-    step();
+    read_back();
+    quiet_cycle();
 
-    // accesses: load, store, AMO, LR and SC permission pairs
-    repeat ($urandom_range(60, 20)) begin
-      int kind = $urandom_range(4);
-      bit rd = (kind != 1 && kind != 4);
-      bit wr = (kind == 1 || kind == 2 || kind == 4);
-      check(random_access(), $urandom_range(1), rd, wr, $urandom_range(2) == 0);
-      if ($urandom_range(15) == 0) begin
-        idle();
-        step();
-      end
+    // traffic, with mode bits and entries written between checks
+    repeat ($urandom_range(80, 20)) begin
+      random_check(random_access(), $urandom_range(2) == 0);
+      case ($urandom_range(40))
+        0: begin
+          csr(1, SEC, random_sec(random_modes(50, 30, 30)));
+          n_mode_write_traffic++;
+        end
+        1: csr(1, CFG0 + $urandom_range(ENTRIES / 4 - 1),
+               {random_cfg(lock_pct), random_cfg(lock_pct), random_cfg(lock_pct), random_cfg(lock_pct)});
+        2: csr(1, ADDR0 + $urandom_range(ENTRIES - 1), random_bound());
+        3: quiet_cycle();
+        default: ;
+      endcase
     end
   endtask
 
-  // ---------------------------------------------------------------- directed
-  task automatic directed();
-    // TOR entry 3 locked: pmpaddr2 and pmpaddr3 and cfg3 frozen, cfg2 free
-    csr(1, 12'h3b2, 32'h0000_1000);
-    csr(1, 12'h3b3, 32'h0000_2000);
-    csr(1, 12'h3a0, {8'h88, 8'h03, 8'h00, 8'h00});
-    csr(1, 12'h3b2, 32'h0000_0800);
-    csr(1, 12'h3b3, 32'h0000_3000);
-    csr(1, 12'h3a0, {8'h0b, 8'h1f, 8'h00, 8'h00});
-    csr(0, 12'h3b2, 0);
-    csr(0, 12'h3a0, 0);
+  // ================================================================ directed
+  // TOR entry 3 locked freezes pmpaddr2 and pmpaddr3 and cfg3 but not cfg2,
+  // the reserved form, the window top, unmapped numbers
+  task automatic directed_plain();
+    csr(1, ADDR0 + 2, 32'h0000_1000);
+    csr(1, ADDR0 + 3, 32'h0000_2000);
+    csr(1, CFG0, {8'h88, 8'h03, 8'h00, 8'h00});
+    csr(1, ADDR0 + 2, 32'h0000_0800);
+    csr(1, ADDR0 + 3, 32'h0000_3000);
+    csr(1, CFG0, {8'h0b, 8'h1f, 8'h00, 8'h00});
+    csr(0, ADDR0 + 2, 0);
+    csr(0, CFG0, 0);
     check(32'h0000_4000, 1, 1, 0, 0);
     check(32'h0000_7ffc, 1, 0, 1, 1);
     check(32'h0000_3ffe, 0, 1, 0, 1);
-    // reserved R=0 W=1
-    csr(1, 12'h3a1, 32'h0e0a_1a02);
-    csr(0, 12'h3a1, 0);
-    // NA4 at the window top, a split word with only the upper half outside
-    csr(1, 12'h3bf, (TCM_END - 4) >> 2);
-    csr(1, 12'h3a3, 32'h1700_0000);
+    csr(1, CFG0 + 1, 32'h0e0a_1a02);
+    csr(0, CFG0 + 1, 0);
+    csr(1, ADDR0 + ENTRIES - 1, (TCM_END - 4) >> 2);
+    csr(1, CFG0 + ENTRIES / 4 - 1, 32'h1700_0000);
     check(TCM_END - 2, 0, 1, 0, 1);
     check(TCM_END - 6, 0, 1, 0, 1);
-    // unknown numbers
-    csr(1, 12'h3a4, 32'hffff_ffff);
-    csr(0, 12'h3c0, 0);
+    csr(1, 12'h3a8, 32'hffff_ffff);
+    csr(0, 12'h3d0, 0);
     csr(1, 12'h300, 32'h1);
-    idle();
-    step();
+    csr(1, SEC_HI, 32'hffff_ffff);
+    csr(0, SEC_HI, 0);
+    quiet_cycle();
+  endtask
+
+  // Locked TOR entry 31 and its neighbour 30, first under RLB and then
+  // with RLB cleared and refused
+  task automatic directed_rlb();
+    csr(1, SEC, RLB);
+    csr(1, ADDR0 + 30, 32'h0000_4000 >> 2);
+    csr(1, ADDR0 + 31, 32'h0000_4100 >> 2);
+    csr(1, CFG0 + 7, {pmpcfg(A_TOR, 4'b1110), 24'h0});
+    csr(1, ADDR0 + 30, 32'h0000_4040 >> 2);
+    csr(1, ADDR0 + 31, 32'h0000_4140 >> 2);
+    csr(1, CFG0 + 7, {pmpcfg(A_TOR, 4'b1100), 24'h0});
+    csr(1, SEC, 0);
+    csr(1, SEC, RLB);
+    csr(1, ADDR0 + 30, 32'h0000_4000 >> 2);
+    csr(1, ADDR0 + 31, 32'h0000_4100 >> 2);
+    csr(1, CFG0 + 7, {pmpcfg(A_TOR, 4'b1110), 24'h0});
+    read_back();
+    csr(0, ADDR0 + 30, 0);
+    csr(0, ADDR0 + 31, 0);
+    for (int k = 0; k < 16; k++) random_check(32'h0000_4000 + 4 * $urandom_range(90) - 8, $urandom_range(1));
+    quiet_cycle();
+  endtask
+
+  // Under MML without RLB the executable locked byte of entry 28 is refused
+  // while entries 29 to 31 take theirs
+  task automatic directed_refused();
+    bit [3:0] refused[4] = '{4'b1001, 4'b1010, 4'b1011, 4'b1101};
+    csr(1, SEC, MML);
+    foreach (refused[k]) begin
+      csr(1, CFG0 + 7, {pmpcfg(A_NA4, 4'b0110), pmpcfg(A_NAPOT, 4'b0010), pmpcfg(A_TOR, 4'b1111),
+                        pmpcfg(A_NAPOT, refused[k])});
+      csr(0, CFG0 + 7, 0);
+    end
+    csr(1, SEC, RLB);
+    csr(1, CFG0 + 6, {pmpcfg(A_OFF, 4'b1001), 24'h0});
+    csr(0, CFG0 + 6, 0);
+    csr(0, SEC, 0);
+    quiet_cycle();
+  endtask
+
+  // Entry 31 alone covers the upper word of a split access over a bank and
+  // a region boundary and denies it, entry 30 allows the lower word
+  task automatic directed_split31(bit use_napot, bit [2:0] modes);
+    bit [31:0] edge_addr = 32'h0000_6000 + 32'h100 * $urandom_range(8);
+    csr(1, SEC, modes);
+    if (use_napot) begin
+      csr(1, ADDR0 + 30, napot(edge_addr - 32'h100, 256));
+      csr(1, ADDR0 + 31, napot(edge_addr, 256));
+      csr(1, CFG0 + 7, {pmpcfg(A_NAPOT, 4'b1000), pmpcfg(A_NAPOT, 4'b0011), 16'h0});
+    end else begin
+      csr(1, ADDR0 + 29, (edge_addr - 32'h100) >> 2);
+      csr(1, ADDR0 + 30, edge_addr >> 2);
+      csr(1, ADDR0 + 31, (edge_addr + 32'h100) >> 2);
+      csr(1, CFG0 + 7, {pmpcfg(A_TOR, 4'b0000), pmpcfg(A_TOR, 4'b0011), 16'h0});
+    end
+    for (int off = 1; off < 8; off++) begin
+      check(edge_addr - off, CRW_PRIV_M, 1, 0, 1);
+      check(edge_addr - off, CRW_PRIV_U, 0, 1, 1);
+      check(edge_addr - off, CRW_PRIV_M, 1, 1, 1);
+      check(edge_addr - off, CRW_PRIV_U, 1, 0, 1);
+    end
+    quiet_cycle();
+  endtask
+
+  // M-mode accesses with no match under MMWP, with MML clear and set
+  task automatic directed_mmwp();
+    csr(1, ADDR0 + 5, napot(32'h0000_8000, 1024));
+    csr(1, CFG0 + 1, {16'h0, pmpcfg(A_NAPOT, 4'b0011), 8'h0});
+    csr(1, SEC, MMWP);
+    for (int k = 0; k < 8; k++) begin
+      check(32'h0000_7ff8 + 4 * k, CRW_PRIV_M, 1, 0, 1);
+      check(32'h0000_1000 + 4 * k, CRW_PRIV_M, 0, 1, 0);
+    end
+    csr(1, SEC, MML);
+    for (int k = 0; k < 8; k++) check(32'h0000_7ff8 + 4 * k, CRW_PRIV_M, 1, 1, 1);
+    quiet_cycle();
   endtask
 
   // ================================================================ main
@@ -436,6 +558,7 @@ module crw_mpu_tb;
     chk_write_bk  = 0;
     chk_two_bk    = 0;
     model.reset();
+    check_model.reset();
     #1 rst_ni = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
@@ -443,21 +566,27 @@ module crw_mpu_tb;
     step();
 
     // every register reads zero after reset
-    for (int n = 0; n < 4; n++) csr(0, 12'h3a0 + n, 0);
-    for (int n = 0; n < 16; n++) csr(0, 12'h3b0 + n, 0);
+    read_back();
+    for (int n = 0; n < ENTRIES; n++) csr(0, ADDR0 + n, 0);
 
-    directed();
+    directed_plain();
+    do_reset();
+    directed_rlb();
+    do_reset();
+    directed_refused();
+    do_reset();
+    for (int k = 0; k < 4; k++) begin
+      directed_split31(k[0], k[1] ? (MML | MMWP) : MML);
+      do_reset();
+    end
+    directed_mmwp();
     do_reset();
 
     for (int r = 0; r < rounds; r++) begin
       random_round((r % 4 == 3) ? 20 : 3);
-      if ($urandom_range(7) == 0) begin
-        do_reset();
-        for (int n = 0; n < 4; n++) csr(0, 12'h3a0 + n, 0);
-      end
+      if ($urandom_range(2) == 0) do_reset();
     end
-    idle();
-    step();
+    quiet_cycle();
     step();
 
     $display("crw_mpu_tb: %0d checks, %0d two-word, %0d upper only, %0d lower only, %0d outside",
@@ -466,10 +595,24 @@ module crw_mpu_tb;
              n_modes[0], n_modes[1], n_modes[2], n_modes[3], n_m_locked_deny, n_u_nomatch);
     $display("crw_mpu_tb: TOR lock drops %0d, cfg lock drops %0d, WARL %0d, CSR errors %0d",
              n_tor_lock_drop, n_cfg_lock_drop, n_warl, n_csr_error);
+    $display("crw_mpu_tb: MMWP denials %0d, MMWP with unlocked M match %0d, mode writes in traffic %0d",
+             n_mmwp_deny, n_mmwp_unlocked_m, n_mode_write_traffic);
+    $display("crw_mpu_tb: RLB writes to locked %0d, RLB set refused %0d, refused pmpcfg writes %0d",
+             n_rlb_unlock, n_rlb_refused, n_refused);
+    $display("crw_mpu_tb: entry 31 decides %0d checks, %0d split, %0d upper word alone denied under MML",
+             n_entry31, n_split31, n_upper31);
     if (n_upper_only == 0 || n_lower_only == 0 || n_m_locked_deny == 0 || n_u_nomatch == 0 ||
         n_tor_lock_drop == 0 || n_cfg_lock_drop == 0 || n_warl == 0 || n_csr_error == 0 ||
-        n_modes[1] == 0 || n_modes[2] == 0 || n_modes[3] == 0)
+        n_modes[1] == 0 || n_modes[2] == 0 || n_modes[3] == 0 || n_mmwp_deny == 0 ||
+        n_mmwp_unlocked_m == 0 || n_rlb_unlock == 0 || n_rlb_refused == 0 || n_refused == 0 ||
+        n_split31 == 0 || n_upper31 == 0 || n_mode_write_traffic == 0)
       fail("a required case was never exercised");
+    for (int mml = 0; mml < 2; mml++)
+      for (int priv = 0; priv < 2; priv++)
+        for (int row = 0; row < 16; row++)
+          if (n_rows[mml][priv][row] == 0)
+            fail($sformatf("no check decided by L R W X %04b in %s mode with MML %0d", row,
+                           priv ? "M" : "U", mml));
     if (errors == 0) begin
       $display("crw_mpu_tb: PASS");
       $finish;
