@@ -43,6 +43,7 @@ package crw_tb_pkg;
   `include "crw_tests_ecc.svh"
   `include "crw_tests_closure.svh"
   `include "crw_tests_gate.svh"
+  `include "crw_tests_smepmp.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -100,6 +101,7 @@ package crw_tb_pkg;
         if (t == null) t = crw_make_test_ecc(name, env);
         if (t == null) t = crw_make_test_closure(name, env);
         if (t == null) t = crw_make_test_gate(name, env);
+        if (t == null) t = crw_make_test_smepmp(name, env);
         return t;
       end
     endcase
