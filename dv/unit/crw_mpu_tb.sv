@@ -610,7 +610,8 @@ module crw_mpu_tb;
     for (int mml = 0; mml < 2; mml++)
       for (int priv = 0; priv < 2; priv++)
         for (int row = 0; row < 16; row++)
-          if (n_rows[mml][priv][row] == 0)
+          // R = 0, W = 1 cannot be stored while MML is clear
+          if (n_rows[mml][priv][row] == 0 && (mml || row[2:1] != 2'b01))
             fail($sformatf("no check decided by L R W X %04b in %s mode with MML %0d", row,
                            priv ? "M" : "U", mml));
     if (errors == 0) begin
