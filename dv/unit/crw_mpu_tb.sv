@@ -197,8 +197,11 @@ module crw_mpu_tb;
             check_model.mmwp)
           n_mmwp_unlocked_m++;
         if (hit0 >= 0) begin
-          n_modes[check_model.mode(hit0)]++;
-          n_rows[check_model.mml][chk_priv_bk][check_model.lrwx(hit0)]++;
+          bit [1:0] a   = check_model.mode(hit0);
+          bit [3:0] row = check_model.lrwx(hit0);
+          bit       mml = check_model.mml;
+          n_modes[a]++;
+          n_rows[mml][chk_priv_bk][row]++;
         end
         if (hit0 == ENTRIES - 1) n_entry31++;
         cov_check   = 1;
