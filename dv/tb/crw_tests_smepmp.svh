@@ -527,6 +527,47 @@ class crw_test_smepmp_reset extends crw_test_smepmp;
   endtask
 endclass
 
+// ---------------------------------------------------------------- new values in the next cycle
+// The steps of pmp_next_cycle on entries 30 and 31 and on mseccfg: each
+// write is followed in the very next cycle by an access whose outcome it
+// changes.
+class crw_test_smepmp_next_cycle extends crw_test_pmp_next_cycle;
+  localparam bit [7:0] NAPOT_R    = 8'h19;
+  localparam bit [7:0] NAPOT_RW   = 8'h1b;
+  localparam bit [7:0] NAPOT_RWX  = 8'h1f;
+  localparam bit [7:0] NAPOT_W    = 8'h1a;
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  virtual task body();
+    preload(0, REGION_A, 32'hc00);
+    drain(0);
+    for (int k = 0; k < 2; k++) begin
+      bit [31:0] a = REGION_A + 16 * k;
+      bit [31:0] b = REGION_B + 16 * k;
+      h[k].gap_pct = 0;
+      h[k].csr_write(CRW_CSR_PMPADDR0 + 31, napot(REGION_A, 1024));
+      h[k].csr_write(CRW_CSR_PMPADDR0 + 30, napot(REGION_B, 1024));
+
+      // entry 31 grants U mode, turns read-only, then moves away
+      step(k, CRW_PRIV_U, CRW_OP_LW, a, CRW_CSR_PMPCFG7, {NAPOT_RW, 24'h0});
+      step(k, CRW_PRIV_U, CRW_OP_SW, a + 4, CRW_CSR_PMPCFG7, {NAPOT_R, 24'h0});
+      step(k, CRW_PRIV_U, CRW_OP_LW, a + 8, CRW_CSR_PMPADDR31, napot(REGION_L, 1024));
+
+      // MMWP denies M mode without a match from the next cycle
+      step(k, CRW_PRIV_M, CRW_OP_LW, REGION_A + 32'h200 + 4 * k, CRW_CSR_MSECCFG, 32'h2);
+
+      // MML turns the unlocked entry 30 into a U-mode rule, then a shared one
+      h[k].csr_write(CRW_CSR_PMPCFG7, {8'h00, NAPOT_RWX, 16'h0});
+      step(k, CRW_PRIV_M, CRW_OP_LW, b, CRW_CSR_MSECCFG, 32'h3);
+      step(k, CRW_PRIV_M, CRW_OP_SW, b + 4, CRW_CSR_PMPCFG7, {8'h00, NAPOT_W, 16'h0});
+      step(k, CRW_PRIV_U, CRW_OP_SW, b + 8, CRW_CSR_PMPCFG7, {8'h00, NAPOT_RWX, 16'h0});
+    end
+  endtask
+endclass
+
 // ---------------------------------------------------------------- test selection
 function automatic crw_test crw_make_test_smepmp(string name, crw_env env);
   case (name)
@@ -536,6 +577,7 @@ function automatic crw_test crw_make_test_smepmp(string name, crw_env env);
     "smepmp_two_harts": begin crw_test_smepmp_two_harts t = new(env); return t; end
     "smepmp_locks":     begin crw_test_smepmp_locks t = new(env);     return t; end
     "smepmp_reset":     begin crw_test_smepmp_reset t = new(env);     return t; end
+    "smepmp_next_cycle": begin crw_test_smepmp_next_cycle t = new(env); return t; end
     default: return null;
   endcase
 endfunction
