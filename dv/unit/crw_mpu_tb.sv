@@ -115,6 +115,7 @@ module crw_mpu_tb;
   int n_upper31;
   int n_entry31;
   int n_mode_write_traffic;
+  int n_pair_15_16;
 
   // cover point inputs, one cycle behind the check they describe
   logic       cov_check;
@@ -548,6 +549,27 @@ module crw_mpu_tb;
     quiet_cycle();
   endtask
 
+  // Pairs of entries over one NAPOT region with random rows, paired as
+  // (0, 1) to (30, 31) or as (1, 2) to (29, 30), so that the lower entry of
+  // each pair decides, entries 15 and 16 included
+  task automatic directed_overlap(bit [2:0] modes, bit shifted);
+    int pairs_15_16 = 0;
+    csr(1, SEC, RLB | modes);
+    for (int e = 0; e < ENTRIES; e++)
+      csr(1, ADDR0 + e, napot(32'h0000_a000 + 32'h100 * ((e + shifted) / 2), 256));
+    for (int n = 0; n < ENTRIES / 4; n++)
+      csr(1, CFG0 + n, {pmpcfg(A_NAPOT, 4'($urandom)), pmpcfg(A_NAPOT, 4'($urandom)),
+                        pmpcfg(A_NAPOT, 4'($urandom)), pmpcfg(A_NAPOT, 4'($urandom))});
+    read_back();
+    quiet_cycle();
+    for (int k = 0; k < 200; k++) begin
+      bit [31:0] a = 32'h0000_a000 + $urandom_range(32'h1100) - 4;
+      random_check(a, $urandom_range(1));
+      if (check_model.lowest_match(a & ~32'd3) == 15) n_pair_15_16++;
+    end
+    quiet_cycle();
+  endtask
+
   // ================================================================ main
   initial begin
     int rounds;
@@ -584,6 +606,10 @@ module crw_mpu_tb;
     end
     directed_mmwp();
     do_reset();
+    for (int k = 0; k < 8; k++) begin
+      directed_overlap(3'(k % 4), k / 4);
+      do_reset();
+    end
 
     for (int r = 0; r < rounds; r++) begin
       random_round((r % 4 == 3) ? 20 : 3);
@@ -604,11 +630,12 @@ module crw_mpu_tb;
              n_rlb_unlock, n_rlb_refused, n_refused);
     $display("crw_mpu_tb: entry 31 decides %0d checks, %0d split, %0d upper word alone denied under MML",
              n_entry31, n_split31, n_upper31);
+    $display("crw_mpu_tb: entry 15 decides over entry 16 in %0d checks", n_pair_15_16);
     if (n_upper_only == 0 || n_lower_only == 0 || n_m_locked_deny == 0 || n_u_nomatch == 0 ||
         n_tor_lock_drop == 0 || n_cfg_lock_drop == 0 || n_warl == 0 || n_csr_error == 0 ||
         n_modes[1] == 0 || n_modes[2] == 0 || n_modes[3] == 0 || n_mmwp_deny == 0 ||
         n_mmwp_unlocked_m == 0 || n_rlb_unlock == 0 || n_rlb_refused == 0 || n_refused == 0 ||
-        n_split31 == 0 || n_upper31 == 0 || n_mode_write_traffic == 0)
+        n_split31 == 0 || n_upper31 == 0 || n_mode_write_traffic == 0 || n_pair_15_16 == 0)
       fail("a required case was never exercised");
     for (int mml = 0; mml < 2; mml++)
       for (int priv = 0; priv < 2; priv++)
