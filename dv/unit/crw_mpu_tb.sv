@@ -118,16 +118,13 @@ module crw_mpu_tb;
   int n_pair_15_16;
 
   // cover point inputs, one cycle behind the check they describe
-  logic       cov_check;
-  logic       cov_matched;
-  logic       cov_mml;
-  logic       cov_priv;
-  logic [3:0] cov_row;
-  logic       cov_mmwp_deny;
-  logic       cov_split31;
-  logic       cov_rlb_unlock;
-  logic       cov_rlb_refused;
-  logic       cov_refused;
+  logic [15:0] cov_mml_m;
+  logic [15:0] cov_mml_u;
+  logic        cov_mmwp_deny;
+  logic        cov_split31;
+  logic        cov_rlb_unlock;
+  logic        cov_rlb_refused;
+  logic        cov_refused;
 
   function automatic bit inside_window(bit [31:0] a);
     return a < TCM_END;
@@ -149,7 +146,8 @@ module crw_mpu_tb;
     req_write = csr_req_write;
     req_addr  = csr_req_addr;
     req_wdata = csr_req_wdata;
-    cov_check       = 0;
+    cov_mml_m       = '0;
+    cov_mml_u       = '0;
     cov_mmwp_deny   = 0;
     cov_split31     = 0;
     cov_rlb_unlock  = 0;
@@ -205,11 +203,11 @@ module crw_mpu_tb;
           n_rows[mml][chk_priv_bk][row]++;
         end
         if (hit0 == ENTRIES - 1) n_entry31++;
-        cov_check   = 1;
-        cov_matched = hit0 >= 0;
-        cov_mml     = check_model.mml;
-        cov_priv    = chk_priv_bk;
-        cov_row     = (hit0 >= 0) ? check_model.lrwx(hit0) : 4'd0;
+        if (hit0 >= 0 && check_model.mml) begin
+          bit [3:0] row = check_model.lrwx(hit0);
+          if (chk_priv_bk == CRW_PRIV_M) cov_mml_m[row] = 1;
+          else cov_mml_u[row] = 1;
+        end
       end
       if (chk_two_bk && inside_window(word1) && (hit0 == ENTRIES - 1 || hit1 == ENTRIES - 1)) begin
         n_split31++;
@@ -261,12 +259,41 @@ module crw_mpu_tb;
   endtask
 
   // ================================================================ cover points
-  for (genvar row = 0; row < 16; row++) begin : g_mml_row
-    c_mml_m: cover property (@(posedge clk)
-        cov_check && cov_matched && cov_mml && cov_priv == CRW_PRIV_M && cov_row == row);
-    c_mml_u: cover property (@(posedge clk)
-        cov_check && cov_matched && cov_mml && cov_priv == CRW_PRIV_U && cov_row == row);
-  end
+  // One statement per row, because the coverage run merges the instances of
+  // a statement in a loop.
+  c_mml_m_0000: cover property (@(posedge clk) cov_mml_m[4'b0000]);
+  c_mml_m_0001: cover property (@(posedge clk) cov_mml_m[4'b0001]);
+  c_mml_m_0010: cover property (@(posedge clk) cov_mml_m[4'b0010]);
+  c_mml_m_0011: cover property (@(posedge clk) cov_mml_m[4'b0011]);
+  c_mml_m_0100: cover property (@(posedge clk) cov_mml_m[4'b0100]);
+  c_mml_m_0101: cover property (@(posedge clk) cov_mml_m[4'b0101]);
+  c_mml_m_0110: cover property (@(posedge clk) cov_mml_m[4'b0110]);
+  c_mml_m_0111: cover property (@(posedge clk) cov_mml_m[4'b0111]);
+  c_mml_m_1000: cover property (@(posedge clk) cov_mml_m[4'b1000]);
+  c_mml_m_1001: cover property (@(posedge clk) cov_mml_m[4'b1001]);
+  c_mml_m_1010: cover property (@(posedge clk) cov_mml_m[4'b1010]);
+  c_mml_m_1011: cover property (@(posedge clk) cov_mml_m[4'b1011]);
+  c_mml_m_1100: cover property (@(posedge clk) cov_mml_m[4'b1100]);
+  c_mml_m_1101: cover property (@(posedge clk) cov_mml_m[4'b1101]);
+  c_mml_m_1110: cover property (@(posedge clk) cov_mml_m[4'b1110]);
+  c_mml_m_1111: cover property (@(posedge clk) cov_mml_m[4'b1111]);
+
+  c_mml_u_0000: cover property (@(posedge clk) cov_mml_u[4'b0000]);
+  c_mml_u_0001: cover property (@(posedge clk) cov_mml_u[4'b0001]);
+  c_mml_u_0010: cover property (@(posedge clk) cov_mml_u[4'b0010]);
+  c_mml_u_0011: cover property (@(posedge clk) cov_mml_u[4'b0011]);
+  c_mml_u_0100: cover property (@(posedge clk) cov_mml_u[4'b0100]);
+  c_mml_u_0101: cover property (@(posedge clk) cov_mml_u[4'b0101]);
+  c_mml_u_0110: cover property (@(posedge clk) cov_mml_u[4'b0110]);
+  c_mml_u_0111: cover property (@(posedge clk) cov_mml_u[4'b0111]);
+  c_mml_u_1000: cover property (@(posedge clk) cov_mml_u[4'b1000]);
+  c_mml_u_1001: cover property (@(posedge clk) cov_mml_u[4'b1001]);
+  c_mml_u_1010: cover property (@(posedge clk) cov_mml_u[4'b1010]);
+  c_mml_u_1011: cover property (@(posedge clk) cov_mml_u[4'b1011]);
+  c_mml_u_1100: cover property (@(posedge clk) cov_mml_u[4'b1100]);
+  c_mml_u_1101: cover property (@(posedge clk) cov_mml_u[4'b1101]);
+  c_mml_u_1110: cover property (@(posedge clk) cov_mml_u[4'b1110]);
+  c_mml_u_1111: cover property (@(posedge clk) cov_mml_u[4'b1111]);
 
   c_mmwp_deny:   cover property (@(posedge clk) cov_mmwp_deny);
   c_rlb_unlock:  cover property (@(posedge clk) cov_rlb_unlock);
