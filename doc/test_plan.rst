@@ -131,7 +131,8 @@ The top-level tests are listed below with the seed they run at.
    dr4_mailbox             17    Mailbox polling in one bank on both harts (DR-4)
    dr4_mailbox_dma         18    The same with DMA writes to the bank
    squash                  19    Squash in C1 to C4, in a commit cycle, and at random
-   pmp                     20    PMP CSRs, locks, split access denied in one word, both modes
+   pmp                     20    PMP CSRs, locks, split access denied in one word, both modes,
+                                 errors for numbers outside the CSR map
    fault_busy_bank         42    Denied loads at a busy bank answer when data would have come
    fence                   21    Every fence set behind slow stores, message passing, store
                                  buffering
@@ -372,6 +373,23 @@ The top-level tests are listed below with the seed they run at.
                                  other hart and FENCE W against a planner of the rules (5.6)
    lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
                                  and without a store of the other hart accepted during it (10.8)
+   smepmp_modes            720   Every L R W X row in 32 entries under the four MML and MMWP
+                                 pairs, both harts with different pairs at once, M and U loads,
+                                 stores, LR, SC and AMOs, RLB set refused after the rows lock
+   smepmp_split            721   Misaligned word over a bank and region boundary with only the
+                                 upper word denied by entry 31, as TOR and as NAPOT, under MML
+                                 and under MML with MMWP
+   smepmp_tor0             722   TOR at entry 0 with every row, MML clear on hart 0 and set on
+                                 hart 1, then pmpaddr0 = 0
+   smepmp_two_harts        723,  Random 32-entry configurations and mode bits, different on the
+                           724   two harts, with both harts running at once, reset between rounds
+   smepmp_locks            725   Locked TOR entry and the pmpaddr below it rewritten under RLB,
+                                 RLB cleared and refused, writes dropped, a pmpcfg write with
+                                 one refused byte under MML
+   smepmp_reset            726   Reset in mid-traffic under MML and MMWP with locked entries,
+                                 an M and a U access in the first cycle after reset
+   smepmp_next_cycle       727   Access in the cycle after a write of entry 30, entry 31 or
+                                 mseccfg, each write changing its outcome
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -392,8 +410,11 @@ model and fails if a required case was never reached.
    crw_stb_tb   1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
                            squash, atomics at the head, fill-ahead candidates (also
                            behind an atomic head and moving to the head), reset
-   crw_mpu_tb   1, 2       TOR, NA4, NAPOT, locks, reserved encoding, both words of a
-                           split access, CSR timing and errors, reset
+   crw_mpu_tb   1 to 4     32 entries with TOR, NA4, NAPOT and random rows, both words
+                           of a split access, every truth-table row in M and U mode
+                           with MML clear and set, MMWP, RLB, locks, refused bytes,
+                           mode bits written between checks, overlapping entry pairs,
+                           CSR read-back, timing and errors, reset
    crw_axs_tb   1 to 3     INCR and WRAP bursts, sizes, strobes, errors, exclusive
                            accesses, backpressure, reset in a burst, first-cycle access
    crw_ecc_tb   1 to 3     ECC registers against a register model: same-cycle writes of
@@ -902,17 +923,33 @@ The PMP features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-52  TOR, NA4 and NAPOT, lowest entry decides (6)   pmp                             crw_mpu_tb --               --
-   F-53  Locked entries and the locked TOR below (6)    pmp                             crw_mpu_tb --               --
-   F-54  U mode denied without a match, M mode only by  pmp                             crw_mpu_tb --               --
-         locked entries (6)
-   F-55  Reserved R = 0, W = 1 stored without W (6)     pmp                             crw_mpu_tb --               --
-   F-56  LR needs R, SC needs W, AMO needs both (6)     pmp, r2_dead_slot               crw_mpu_tb --               --
-   F-57  CSR answer one cycle later with the old value, pmp                             crw_mpu_tb --               --
-         error for unknown numbers (6)
-   F-94  New PMP value applies from the request after   pmp_next_cycle                  --         --               --
-         the CSR request (6)
-   F-58  Reset clears every entry (6, 9)                reset                           crw_mpu_tb --               --
+   F-52  TOR, NA4 and NAPOT, lowest entry decides       pmp, smepmp_modes,              crw_mpu_tb --               --
+         (6.2)                                          smepmp_two_harts
+   F-53  Locked entries and the locked TOR below (6.3)  pmp, smepmp_locks               crw_mpu_tb --               --
+   F-54  U mode denied without a match, M mode only by  pmp, smepmp_modes               crw_mpu_tb --               --
+         locked entries, MML clear (6.2)
+   F-55  Reserved R = 0, W = 1 stored without W while   pmp, smepmp_modes               crw_mpu_tb --               --
+         MML is clear (6.3)
+   F-56  LR needs R, SC needs W, AMO needs both (6.2)   pmp, r2_dead_slot, smepmp_modes crw_mpu_tb --               --
+   F-57  CSR answer one cycle later with the old value, pmp, smepmp_*                   crw_mpu_tb --               --
+         error for numbers outside the map (6.1)
+   F-94  New PMP value applies from the request after   pmp_next_cycle,                 crw_mpu_tb --               --
+         the CSR request (6.1)                          smepmp_next_cycle
+   F-58  Reset clears every entry and mseccfg (6.1, 9)  reset, smepmp_reset             crw_mpu_tb --               --
+   F-126 32 entries, entry 31 deciding a split access,  smepmp_split, smepmp_tor0       crw_mpu_tb --               --
+         TOR at entry 0 (6.2)
+   F-127 mseccfg fields, MML and MMWP sticky until      smepmp_modes, smepmp_reset      crw_mpu_tb --               --
+         reset, mseccfgh reads 0 (6.1)
+   F-128 MMWP denies M mode without a match (6.2)       smepmp_modes, smepmp_split,     crw_mpu_tb --               --
+                                                        smepmp_next_cycle
+   F-129 Data access with MML set, every row of the     smepmp_modes, smepmp_tor0       crw_mpu_tb --               --
+         truth table in M and U mode (6.2)
+   F-130 R = 0, W = 1 stored as written under MML (6.3) smepmp_modes, smepmp_next_cycle crw_mpu_tb --               --
+   F-131 RLB lifts both locks, RLB set refused while an smepmp_locks, smepmp_modes      crw_mpu_tb --               --
+         entry is locked (6.3)
+   F-132 Refused pmpcfg byte under MML without RLB,     smepmp_locks                    crw_mpu_tb --               --
+         the other bytes of the write apply (6.3)
+   F-133 Separate PMP state of the two harts (6)        smepmp_modes, smepmp_two_harts  --         --               --
    ===== ============================================== =============================== ========== ================ ============
 
 3.9 Latency and throughput
@@ -999,7 +1036,7 @@ pins.
    F-75  One write order per word for every agent                  random_*, rand_init, model_litmus    crw_protocol
    F-76  No committed store lost or duplicated, no squashed store  closing read-back of every test      crw_stb,
          in a bank                                                                                      crw_protocol
-   F-77  Misaligned word over a bank and PMP boundary, upper       pmp                                  crw_mpu_tb
+   F-77  Misaligned word over a bank and PMP boundary, upper       pmp, smepmp_split                    crw_mpu_tb
          half denied
    F-78  Halfword load over two buffered stores of two widths      fwd_two_stores                       crw_stb_tb
    F-79  Squash in the cycle a store is committed                  squash                               crw_stb_tb
@@ -1152,15 +1189,20 @@ state of every word it reads through the reference model.
 ===============
 
 The cover points are the ``cover property`` statements of the bound
-checkers. A checker bound into a per-hart unit has two instances, the bank
-checker eight, and the crossbar points inside the bank, hart, half and
-candidate loops one per bank, hart or half. There are 107 statements with
-433 instances. The testbench has no covergroups, and the proof harnesses
-hold their own cover points (section 2.4). The simulator of ``make test``
-does not report cover hits, so they are counted by the coverage run, which
-fails if a statement is never hit. A statement counts as hit when any of its
-instances is hit. The release run of section 7.1 hit every statement. The
-cover points are listed below.
+checkers and of the PMP unit testbench. A checker bound into a per-hart unit
+has two instances, the bank checker eight, and the crossbar points inside the
+bank, hart, half and candidate loops one per bank, hart or half. There are
+147 statements with 476 instances. The testbench has no covergroups, and the
+proof harnesses hold their own cover points (section 2.4). The simulator of
+``make test`` does not report cover hits, so they are counted by the
+coverage run, which fails if a statement is never hit. A statement counts as
+hit when any of its instances is hit. The release run of section 7.1 hit
+every statement of C-01 to C-107. C-108 to C-117 were added with the 32-entry
+PMP and have not been through a coverage run. A Verilator run of
+``crw_mpu_tb`` at seed 1 with user coverage hit each of the 45 statements of
+``crw_mpu_chk`` and ``crw_mpu_tb``. The PMP unit testbench also fails by
+itself if one of its points is never reached. The cover points are listed
+below.
 
 .. table:: Cover points
 
@@ -1274,6 +1316,18 @@ cover points are listed below.
    C-105 crw_wb_chk   c_fwd_load_ce          2     Partly forwarded load with a corrected word (ecc_ops_ce)
    C-106 crw_wb_chk   c_fwd_load_ue          2     Partly forwarded load faulted by a UE (ecc_ops_ue)
    C-107 crw_wb_chk   c_lr_ce                2     LR answered with a corrected word (ecc_ops_ce)
+   C-108 crw_mpu_chk  c_mml_set              2     Access checked with MML set
+   C-109 crw_mpu_chk  c_mmwp_m_denied        2     M-mode access denied with MMWP set
+   C-110 crw_mpu_chk  c_rlb_locked           2     RLB set while entry 0 is locked
+   C-111 crw_mpu_tb   c_mml_m_0000 to 1111   1     Check decided under MML by an entry of each L R W X value in
+                                                   M mode, one statement per value
+   C-112 crw_mpu_tb   c_mml_u_0000 to 1111   1     The same in U mode
+   C-113 crw_mpu_tb   c_mmwp_deny            1     M-mode check without a match denied by MMWP
+   C-114 crw_mpu_tb   c_rlb_unlock           1     Write to a locked entry or the pmpaddr below a locked TOR
+                                                   applied under RLB
+   C-115 crw_mpu_tb   c_rlb_refused          1     mseccfg write of RLB = 1 refused with an entry locked
+   C-116 crw_mpu_tb   c_refused              1     pmpcfg byte refused under MML without RLB
+   C-117 crw_mpu_tb   c_split31              1     Split access with a word decided by entry 31
    ===== ============ ====================== ===== =============================================================
 
 5. Features without a test
