@@ -79,9 +79,8 @@ class crw_test_smepmp extends crw_test;
   function void random_probe(int hart, bit [31:0] base, int span);
     bit [4:0]  op = data_ops[$urandom_range(0, 11)];
     bit [31:0] a  = base + $urandom_range(0, span - 1);
-    crw_op     o;
     if ($urandom_range(0, 5) != 0) a &= ~((crw_size(op) == 4) ? 32'd3 : (crw_size(op) == 2) ? 32'd1 : 32'd0);
-    o = probe(hart, $urandom_range(0, 1), op, a);
+    void'(probe(hart, $urandom_range(0, 1), op, a));
   endfunction
 
   // outcome totals of the ops the model has judged
