@@ -597,6 +597,36 @@ module crw_mpu_tb;
     quiet_cycle();
   endtask
 
+  // ================================================================ second reading of the rules
+  // Rights under MML from the rule descriptions of the Smepmp text, as
+  // opposed to the truth table of the model, compared for every row once.
+  function automatic bit [1:0] rule_rights(bit [3:0] lrwx, bit priv);
+    bit l = lrwx[3];
+    bit r = lrwx[2];
+    bit w = lrwx[1];
+    bit x = lrwx[0];
+    if (lrwx == 4'b1111) return 2'b10;
+    if (!r && w) begin
+      if (!l) return (priv == CRW_PRIV_M) ? 2'b11 : {1'b1, x};
+      return (priv == CRW_PRIV_M) ? {x, 1'b0} : 2'b00;
+    end
+    if (l) return (priv == CRW_PRIV_M) ? {r, w} : 2'b00;
+    return (priv == CRW_PRIV_M) ? 2'b00 : {r, w};
+  endfunction
+
+  task automatic compare_readings();
+    crw_pmp_model probe = new();
+    probe.reset();
+    probe.mml = 1;
+    for (int row = 0; row < 16; row++) begin
+      probe.cfg[0] = pmpcfg(A_NA4, row);
+      for (int priv = 0; priv < 2; priv++)
+        if (probe.rights(0, priv) !== rule_rights(row, priv))
+          fail($sformatf("model and rule text disagree for L R W X %04b in %s mode: %b against %b", row,
+                         priv ? "M" : "U", probe.rights(0, priv), rule_rights(row, priv)));
+    end
+  endtask
+
   // ================================================================ main
   initial begin
     int rounds;
@@ -611,6 +641,7 @@ module crw_mpu_tb;
     chk_two_bk    = 0;
     model.reset();
     check_model.reset();
+    compare_readings();
     #1 rst_ni = 1'b0;
     repeat (4) @(posedge clk);
     @(negedge clk);
