@@ -412,7 +412,8 @@ model and fails if a required case was never reached.
                            behind an atomic head and moving to the head), reset
    crw_mpu_tb   1 to 4     32 entries with TOR, NA4, NAPOT and random rows, both words
                            of a split access, every truth-table row in M and U mode
-                           with MML clear and set, MMWP, RLB, locks, refused bytes,
+                           with MML clear and set (the model's table also compared
+                           with the rule text), MMWP, RLB, locks, refused bytes,
                            mode bits written between checks, overlapping entry pairs,
                            CSR read-back, timing and errors, reset
    crw_axs_tb   1 to 3     INCR and WRAP bursts, sizes, strobes, errors, exclusive
