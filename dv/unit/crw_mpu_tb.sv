@@ -379,7 +379,7 @@ module crw_mpu_tb;
       int ones = $urandom_range(14);
       unit = (unit & ~((32'd1 << (ones + 1)) - 1)) | ((32'd1 << ones) - 1);
     end
-    if (pick == 6) return 32'hffff_ffff >> $urandom_range(31, 14);
+    if (pick == 6) return 32'hffff_ffff >> $urandom_range(31, 0);
     return unit;
   endfunction
 
@@ -597,6 +597,31 @@ module crw_mpu_tb;
     quiet_cycle();
   endtask
 
+  // NAPOT and TOR bounds at and beyond the window and the 34-bit space: all
+  // ones, the window itself, regions above 4 GiB and TOR tops past 2^32 bytes
+  task automatic directed_wide(bit [2:0] modes);
+    bit [31:0] napots[10] = '{32'hffff_ffff, 32'h7fff_ffff, 32'h3fff_ffff, 32'hbfff_ffff, 32'h1fff_ffff,
+                              32'h0000_7fff, 32'h0000_3fff, 32'h0000_1fff, 32'h4000_0fff, 32'h8000_3fff};
+    bit [31:0] tors[6]    = '{32'hffff_ffff, 32'h4000_0000, 32'h3fff_ffff, 32'h0000_8000, 32'h0000_7fff,
+                              32'h8000_0000};
+    csr(1, SEC, modes);
+    foreach (napots[n]) begin
+      csr(1, ADDR0 + ENTRIES - 1, napots[n]);
+      csr(1, CFG0 + ENTRIES / 4 - 1, {pmpcfg(A_NAPOT, 4'b0011), 24'h0});
+      quiet_cycle();
+      for (int k = 0; k < 12; k++) random_check($urandom_range(TCM_END + 16) - 8, $urandom_range(1));
+      random_check(TCM_END - 2, 1);
+    end
+    foreach (tors[n]) begin
+      csr(1, ADDR0 + ENTRIES - 2, (n % 2) ? 32'h0000_4000 : 32'h0);
+      csr(1, ADDR0 + ENTRIES - 1, tors[n]);
+      csr(1, CFG0 + ENTRIES / 4 - 1, {pmpcfg(A_TOR, 4'b0110), 24'h0});
+      quiet_cycle();
+      for (int k = 0; k < 12; k++) random_check($urandom_range(TCM_END + 16) - 8, $urandom_range(1));
+    end
+    quiet_cycle();
+  endtask
+
   // ================================================================ second reading of the rules
   // Rights under MML from the rule descriptions of the Smepmp text, as
   // opposed to the truth table of the model, compared for every row once.
@@ -666,6 +691,10 @@ module crw_mpu_tb;
     do_reset();
     for (int k = 0; k < 8; k++) begin
       directed_overlap(3'(k % 4), k / 4);
+      do_reset();
+    end
+    for (int k = 0; k < 4; k++) begin
+      directed_wide(3'(k));
       do_reset();
     end
 
