@@ -179,7 +179,10 @@ module crw_mpu_tb;
       int        hit1  = check_model.lowest_match(word1);
       bit [1:0]  want;
       want[0] = deny_word(check_model, word0, chk_priv_bk, chk_read_bk, chk_write_bk);
-      want[1] = chk_two_bk && deny_word(check_model, word1, chk_priv_bk, chk_read_bk, chk_write_bk);
+      // The upper word of an access at the top of the address space does not
+      // wrap to address 0, so it is outside the window with the lower word.
+      want[1] = chk_two_bk && (word0 > 32'hffff_fffb ||
+                               deny_word(check_model, word1, chk_priv_bk, chk_read_bk, chk_write_bk));
       n_checks++;
       if (chk_two_bk) n_two++;
       if (want == 2'b10) n_upper_only++;
@@ -209,7 +212,7 @@ module crw_mpu_tb;
           else cov_mml_u[row] = 1;
         end
       end
-      if (chk_two_bk && inside_window(word1) && (hit0 == ENTRIES - 1 || hit1 == ENTRIES - 1)) begin
+      if (chk_two_bk && word0 < TCM_END && inside_window(word1) && (hit0 == ENTRIES - 1 || hit1 == ENTRIES - 1)) begin
         n_split31++;
         cov_split31 = 1;
         if (want == 2'b10 && hit1 == ENTRIES - 1 && check_model.mml) n_upper31++;
