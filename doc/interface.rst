@@ -817,7 +817,10 @@ The CSR channel of each hart port reaches the PMP of that hart, with 32
 entries, the Smepmp extension and a grain of 4 bytes, and the ECC registers
 shared by both harts (section 10.9). The CSR numbers are listed below, those
 of the PMP as in the RISC-V privileged specification, section 3.7 (Physical
-Memory Protection), and the RISC-V Smepmp specification, version 1.0. The
+Memory Protection), and the RISC-V Smepmp specification, version 1.0. That
+specification allows 0, 16 or 64 PMP entries, so the CSRs of entries 32 to
+63 exist and read as zero, as for entries whose fields are all read-only
+zero. The
 register header ``sw/crw_lsu_regs.h`` gives the same numbers and fields to
 software.
 
@@ -828,6 +831,8 @@ software.
    =============== ============== =====================================================
    pmpcfg0..7      0x3A0..0x3A7   Four configuration bytes each, entry 4n+k in byte k
    pmpaddr0..31    0x3B0..0x3CF   Address bits [33:2] of the region bound
+   pmpcfg8..15     0x3A8..0x3AF   Read as 0, writes are ignored
+   pmpaddr32..63   0x3D0..0x3EF   Read as 0, writes are ignored
    mseccfg         0x747          Machine security configuration (MML, MMWP, RLB)
    mseccfgh        0x757          Reads as 0, writes are ignored
    ECC registers   0x7C0..0x7C5   Error correction and scrubbing, section 10.9

@@ -67,6 +67,7 @@ module crw_mpu (
   wire                     csr_is_addr;
   wire                     csr_is_sec;
   wire                     csr_is_sech;
+  wire                     csr_is_zero;
   wire                     csr_hit;
   wire                     csr_write_ok;
   wire [    CFG_SEL_W-1:0] csr_cfg_sel;
@@ -77,7 +78,9 @@ module crw_mpu (
   assign csr_is_addr     = (csr_req_addr >= CRW_CSR_PMPADDR0) && (csr_req_addr <= CRW_CSR_PMPADDR31);
   assign csr_is_sec      = csr_req_addr == CRW_CSR_MSECCFG;
   assign csr_is_sech     = csr_req_addr == CRW_CSR_MSECCFGH;
-  assign csr_hit         = csr_is_cfg || csr_is_addr || csr_is_sec || csr_is_sech;
+  assign csr_is_zero     = ((csr_req_addr >= CRW_CSR_PMPCFG8) && (csr_req_addr <= CRW_CSR_PMPCFG15))
+                           || ((csr_req_addr >= CRW_CSR_PMPADDR32) && (csr_req_addr <= CRW_CSR_PMPADDR63));
+  assign csr_hit         = csr_is_cfg || csr_is_addr || csr_is_sec || csr_is_sech || csr_is_zero;
   assign csr_write_ok    = csr_req_valid && csr_req_write && csr_hit;
   assign csr_cfg_sel     = csr_req_addr[CFG_SEL_W-1:0];
   assign csr_addr_sel    = csr_req_addr[CRW_PMP_IDX_W-1:0] - CRW_CSR_PMPADDR0[CRW_PMP_IDX_W-1:0];

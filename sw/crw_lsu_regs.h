@@ -54,6 +54,12 @@
 #define CRW_CSR_PMPADDR30        0x3CEu
 #define CRW_CSR_PMPADDR31        0x3CFu
 
+/* Entries 32 to 63 read as zero and ignore writes. */
+#define CRW_CSR_PMPCFG8          0x3A8u
+#define CRW_CSR_PMPCFG15         0x3AFu
+#define CRW_CSR_PMPADDR32        0x3D0u
+#define CRW_CSR_PMPADDR63        0x3EFu
+
 #define CRW_CSR_MSECCFG          0x747u
 #define CRW_CSR_MSECCFGH         0x757u
 

@@ -9,9 +9,13 @@ localparam integer              CRW_CSR_ADDR_W    = 12;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG0   = 12'h3a0;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG3   = 12'h3a3;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG7   = 12'h3a7;
+localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG8   = 12'h3a8;
+localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPCFG15  = 12'h3af;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR0  = 12'h3b0;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR15 = 12'h3bf;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR31 = 12'h3cf;
+localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR32 = 12'h3d0;
+localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_PMPADDR63 = 12'h3ef;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_MSECCFG   = 12'h747;
 localparam [CRW_CSR_ADDR_W-1:0] CRW_CSR_MSECCFGH  = 12'h757;
 
