@@ -1660,7 +1660,8 @@ takes it, because it is squashed or because a merge makes it needless,
 raises ``bank_frel`` for that register in the cycle it gives it up. The
 bank then clears the register at the end of that cycle, and drops the load
 of a FILL granted into it in the cycle before. No FILL into a register is
-granted in the cycle of its release, so a FILL is granted only into a
+granted in the cycle of its release, and no register is released in the
+cycle of a MERGE or AMO that names it, so a FILL is granted only into a
 register that is free and has no load pending, and a MERGE or AMO only
 names a register that its own operation filled. A failed SC raises no
 ``bank_req``.
