@@ -44,6 +44,7 @@ package crw_tb_pkg;
   `include "crw_tests_closure.svh"
   `include "crw_tests_pair.svh"
   `include "crw_tests_gate.svh"
+  `include "crw_tests_smepmp.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -102,6 +103,7 @@ package crw_tb_pkg;
         if (t == null) t = crw_make_test_closure(name, env);
         if (t == null) t = crw_make_test_pair(name, env);
         if (t == null) t = crw_make_test_gate(name, env);
+        if (t == null) t = crw_make_test_smepmp(name, env);
         return t;
       end
     endcase
