@@ -1367,7 +1367,8 @@ class crw_test_pair_timing extends crw_test_pair;
                                        (mode == 0) ? "every partial word" :
                                        ((mode == 1) ? "the oldest store" : "the later stores"))},
                       0, s[0].tag, "csrr", s[0].addr, $sformatf("%0d CEs by the request of cycle %0d", want, q),
-                      $sformatf("%0d", cnt_tr.value[q][15:0]));
+                      $sformatf("%0d, %0d first read in cycle %0d", cnt_tr.value[q][15:0], want,
+                                count_reached(cnt_tr, 32'hffff, 0, want)));
     end
     if (p.seconds > 0) paired++;
     if (v == 6 && p.stores[1].words.size() == 2 && p.stores[1].words[0].write != p.stores[1].words[1].write) crossed++;
