@@ -121,19 +121,26 @@ full.
    24   The equivalence check of make pnr writes its reference from the   Sign-off gap. An edit of the RTL between synthesis and the check
         RTL at the time of the check                                      makes the check fail, never pass. The release runs are made on a
                                                                           clean clone
-   25   Synthesis misses the clock of 15.6 ns: worst slack -3.33 ns in    Missed target. Two attempts were made after the write offers came
+   25   The sign-off slack of make synth holds only while synthesis       Sign-off gap. With 32 PMP entries, before the shared bound units,
+        builds the two harts as part of the whole design                  synthesis built each hart apart and stopped at the clock, and the
+                                                                          path report of make synth missed it by up to 2.64 ns. With them
+                                                                          it builds the whole design faster than the clock, and make synth
+                                                                          meets it with +1.03 ns at 104,838 cells. The size at which
+                                                                          synthesis changes over is not documented, so a larger design can
+                                                                          miss again
+   26   Synthesis misses the clock of 15.6 ns: worst slack -3.33 ns in    Missed target. Two attempts were made after the write offers came
         the path report of make synth, best of four runs -2.99 ns. The    from registers (-2.99 ns): FILL requests from held registers and
         worst paths run from the head pointer of a store buffer through   releases without the grants (-3.53 ns), then copies of the head's
         the bank requests, the arbitration and the grant into the fill    address and kind (-3.33 ns). The path from the lane registers to
         registers of the banks                                            the check-bit macro input went from -2.40 ns to -0.01 ns. The
                                                                           netlist keeps no net names, so the share of the second entry's
                                                                           grant at another bank is not known
-   26   A fill-ahead candidate fills from the cycle after it takes its    Deviation from section 5.6 of the interface specification, which
+   27   A fill-ahead candidate fills from the cycle after it takes its    Deviation from section 5.6 of the interface specification, which
         register, so from C3 of its store at the earliest, and not while  allows a fill from C2. The request is formed from registers so
         an older half of its bank without a register needs a fill         that it reaches the bank arbitration early. With every store
                                                                           partial the throughput fell from 0.891 and 0.900 to 0.854 and
                                                                           0.862 accesses per cycle per hart (throughput_widths, make test)
-   27   The store-buffer unit testbench does not reach a holder with a    Verification gap. Under the request rules of item 26 this needs a
+   28   The store-buffer unit testbench does not reach a holder with a    Verification gap. Under the request rules of item 27 this needs a
         fill that loses its register to an older half (seeds 1 to 4), and merge that makes an older half partial at the holder's bank.
         its required case is now any release                              Releases of squashed holders are reached, and the crossbar
                                                                           checker checks every release at the top level
