@@ -3,13 +3,17 @@
 // ============================================================================
 
 class crw_pmp_model;
-  localparam int        ENTRIES    = 32;
-  localparam bit [11:0] CFG_FIRST  = 12'h3a0;
-  localparam bit [11:0] CFG_LAST   = 12'h3a7;
-  localparam bit [11:0] ADDR_FIRST = 12'h3b0;
-  localparam bit [11:0] ADDR_LAST  = 12'h3cf;
-  localparam bit [11:0] SEC        = 12'h747;
-  localparam bit [11:0] SEC_HIGH   = 12'h757;
+  localparam int        ENTRIES         = 32;
+  localparam bit [11:0] CFG_FIRST       = 12'h3a0;
+  localparam bit [11:0] CFG_LAST        = 12'h3a7;
+  localparam bit [11:0] CFG_ZERO_FIRST  = 12'h3a8;
+  localparam bit [11:0] CFG_ZERO_LAST   = 12'h3af;
+  localparam bit [11:0] ADDR_FIRST      = 12'h3b0;
+  localparam bit [11:0] ADDR_LAST       = 12'h3cf;
+  localparam bit [11:0] ADDR_ZERO_FIRST = 12'h3d0;
+  localparam bit [11:0] ADDR_ZERO_LAST  = 12'h3ef;
+  localparam bit [11:0] SEC             = 12'h747;
+  localparam bit [11:0] SEC_HIGH        = 12'h757;
 
   bit [7:0]  cfg  [ENTRIES];
   bit [31:0] paddr[ENTRIES];
@@ -84,9 +88,15 @@ class crw_pmp_model;
   endfunction
 
   // ------------------------------------------------------------- CSR access
+  // mseccfgh and the CSRs of entries 32 to 63 hold no field
+  function bit csr_zero(bit [11:0] csr);
+    return (csr >= CFG_ZERO_FIRST && csr <= CFG_ZERO_LAST) ||
+           (csr >= ADDR_ZERO_FIRST && csr <= ADDR_ZERO_LAST) || csr == SEC_HIGH;
+  endfunction
+
   function bit csr_known(bit [11:0] csr);
     return (csr >= CFG_FIRST && csr <= CFG_LAST) || (csr >= ADDR_FIRST && csr <= ADDR_LAST) ||
-           csr == SEC || csr == SEC_HIGH;
+           csr == SEC || csr_zero(csr);
   endfunction
 
   function bit [31:0] csr_read(bit [11:0] csr);

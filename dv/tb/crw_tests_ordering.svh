@@ -4,7 +4,7 @@
 
 // ---------------------------------------------------------------- PMP faults
 class crw_test_pmp extends crw_test;
-  localparam bit [11:0] UNMAPPED[3] = '{12'h3a8, 12'h3d0, 12'h748};
+  localparam bit [11:0] UNMAPPED[6] = '{12'h39f, 12'h3f0, 12'h746, 12'h748, 12'h756, 12'h7bf};
 
   function new(crw_env env);
     super.new(env);
