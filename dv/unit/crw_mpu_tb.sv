@@ -5,26 +5,40 @@
 // Testbench arithmetic mixes widths freely.
 /* verilator lint_off WIDTH */
 
+// The upper-entries build also writes and reads the CSRs of entries 32 to
+// 63, under its own top name so that its result is listed on its own.
+`ifdef CRW_MPU_UPPER_ENTRIES
+module crw_mpu_upper_tb;
+  localparam string NAME  = "crw_mpu_upper_tb";
+  localparam bit    UPPER = 1;
+`else
 module crw_mpu_tb;
+  localparam string NAME  = "crw_mpu_tb";
+  localparam bit    UPPER = 0;
+`endif
 
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
   `include "crw_csr.vh"
   `include "crw_pmp_model.svh"
 
-  localparam int         ENTRIES = crw_pmp_model::ENTRIES;
-  localparam bit [31:0]  TCM_END = 32'h0002_0000;
-  localparam logic [1:0] A_OFF   = 2'd0;
-  localparam logic [1:0] A_TOR   = 2'd1;
-  localparam logic [1:0] A_NA4   = 2'd2;
-  localparam logic [1:0] A_NAPOT = 2'd3;
-  localparam bit [11:0]  CFG0    = 12'h3a0;
-  localparam bit [11:0]  ADDR0   = 12'h3b0;
-  localparam bit [11:0]  SEC     = 12'h747;
-  localparam bit [11:0]  SEC_HI  = 12'h757;
-  localparam bit [2:0]   MML     = 3'b001;
-  localparam bit [2:0]   MMWP    = 3'b010;
-  localparam bit [2:0]   RLB     = 3'b100;
+  localparam int         ENTRIES          = crw_pmp_model::ENTRIES;
+  localparam bit [31:0]  TCM_END          = 32'h0002_0000;
+  localparam logic [1:0] A_OFF            = 2'd0;
+  localparam logic [1:0] A_TOR            = 2'd1;
+  localparam logic [1:0] A_NA4            = 2'd2;
+  localparam logic [1:0] A_NAPOT          = 2'd3;
+  localparam bit [11:0]  CFG0             = 12'h3a0;
+  localparam bit [11:0]  ADDR0            = 12'h3b0;
+  localparam bit [11:0]  SEC              = 12'h747;
+  localparam bit [11:0]  SEC_HI           = 12'h757;
+  localparam bit [11:0]  CFG_UPPER_FIRST  = 12'h3a8;
+  localparam bit [11:0]  CFG_UPPER_LAST   = 12'h3af;
+  localparam bit [11:0]  ADDR_UPPER_FIRST = 12'h3d0;
+  localparam bit [11:0]  ADDR_UPPER_LAST  = 12'h3ef;
+  localparam bit [2:0]   MML              = 3'b001;
+  localparam bit [2:0]   MMWP             = 3'b010;
+  localparam bit [2:0]   RLB              = 3'b100;
 
   // ---------------------------------------------------------------- clock and reset
   logic clk = 1'b0;
@@ -38,7 +52,7 @@ module crw_mpu_tb;
 
   function automatic void fail(string msg);
     errors++;
-    if (errors <= max_print) $display("ERROR: crw_mpu_tb: cycle %0d: %s", cycle, msg);
+    if (errors <= max_print) $display("ERROR: %s: cycle %0d: %s", NAME, cycle, msg);
   endfunction
 
   // ---------------------------------------------------------------- DUT
@@ -116,6 +130,7 @@ module crw_mpu_tb;
   int n_entry31;
   int n_mode_write_traffic;
   int n_pair_15_16;
+  int n_upper_csr;
 
   // cover point inputs, one cycle behind the check they describe
   logic [15:0] cov_mml_m;
@@ -238,6 +253,7 @@ module crw_mpu_tb;
       rsp_due_error = !model.csr_known(req_addr);
       rsp_due_rdata = model.csr_read(req_addr);
       if (rsp_due_error) n_csr_error++;
+      if (!rsp_due_error && upper_entry_csr(req_addr)) n_upper_csr++;
       if (req_write && !rsp_due_error) begin
         bit tor_below = req_addr >= ADDR0 && req_addr < ADDR0 + ENTRIES &&
                         model.addr_locked(req_addr - ADDR0) && !model.cfg_locked(req_addr - ADDR0);
@@ -400,15 +416,26 @@ module crw_mpu_tb;
     return {29'($urandom), bits};
   endfunction
 
+  function automatic bit upper_entry_csr(bit [11:0] num);
+    return num inside {[CFG_UPPER_FIRST:CFG_UPPER_LAST], [ADDR_UPPER_FIRST:ADDR_UPPER_LAST]};
+  endfunction
+
+  // The plain build draws no CSR number of entries 32 to 63, because
+  // crw_mpu_chk still expects an error response for them.
   function automatic bit [11:0] random_csr_number();
-    int pick = $urandom_range(99);
-    bit [11:0] unmapped[6] = '{12'h3a8, 12'h3af, 12'h3d0, 12'h746, 12'h748, 12'h756};
+    int        pick = $urandom_range(99);
+    bit [11:0] unmapped[6] = '{12'h39f, 12'h3f0, 12'h746, 12'h748, 12'h756, 12'h7bf};
+    bit [11:0] num;
     if (pick < 30) return CFG0 + $urandom_range(ENTRIES / 4 - 1);
     if (pick < 85) return ADDR0 + $urandom_range(ENTRIES - 1);
     if (pick < 88) return SEC;
     if (pick < 90) return SEC_HI;
-    if (pick < 97) return unmapped[$urandom_range(5)];
-    return 12'($urandom);
+    if (pick < 95) return unmapped[$urandom_range(5)];
+    if (pick < 97 && UPPER)
+      return $urandom_range(1) ? $urandom_range(CFG_UPPER_LAST, CFG_UPPER_FIRST)
+                               : $urandom_range(ADDR_UPPER_LAST, ADDR_UPPER_FIRST);
+    do num = 12'($urandom); while (!UPPER && upper_entry_csr(num));
+    return num;
   endfunction
 
   // access address near a region bound, a NAPOT edge, the window top or anywhere
@@ -494,8 +521,8 @@ module crw_mpu_tb;
     csr(1, CFG0 + ENTRIES / 4 - 1, 32'h1700_0000);
     check(TCM_END - 2, 0, 1, 0, 1);
     check(TCM_END - 6, 0, 1, 0, 1);
-    csr(1, 12'h3a8, 32'hffff_ffff);
-    csr(0, 12'h3d0, 0);
+    csr(1, 12'h3f0, 32'hffff_ffff);
+    csr(0, 12'h39f, 0);
     csr(1, 12'h300, 32'h1);
     csr(1, SEC_HI, 32'hffff_ffff);
     csr(0, SEC_HI, 0);
@@ -625,6 +652,32 @@ module crw_mpu_tb;
     quiet_cycle();
   endtask
 
+  // All-ones writes to the first and last CSRs of entries 32 to 63 between
+  // checks of entries 0, 16 and 31, which these writes would change if they
+  // reached pmpcfg0, pmpcfg7, pmpaddr0, pmpaddr16 or pmpaddr31
+  task automatic directed_upper(bit [2:0] modes);
+    bit [11:0] numbers[4] = '{CFG_UPPER_FIRST, CFG_UPPER_LAST, ADDR_UPPER_FIRST, ADDR_UPPER_LAST};
+    csr(1, SEC, modes);
+    csr(1, ADDR0, napot(32'h0000_3000, 256));
+    csr(1, ADDR0 + 16, napot(32'h0000_3100, 256));
+    csr(1, ADDR0 + 31, napot(32'h0000_3200, 256));
+    csr(1, CFG0, {24'h0, pmpcfg(A_NAPOT, 4'b0100)});
+    csr(1, CFG0 + 4, {24'h0, pmpcfg(A_NAPOT, 4'b0110)});
+    csr(1, CFG0 + 7, {pmpcfg(A_NAPOT, 4'b0000), 24'h0});
+    for (int pass = 0; pass < 2; pass++) begin
+      quiet_cycle();
+      for (int k = 0; k < 40; k++) random_check(32'h0000_2ff0 + 4 * $urandom_range(200), $urandom_range(1));
+      if (pass == 0)
+        foreach (numbers[n]) begin
+          csr(1, numbers[n], 32'hffff_ffff);
+          csr(0, numbers[n], 0);
+        end
+    end
+    read_back();
+    for (int n = 0; n < ENTRIES; n++) csr(0, ADDR0 + n, 0);
+    quiet_cycle();
+  endtask
+
   // ================================================================ second reading of the rules
   // Rights under MML from the rule descriptions of the Smepmp text, as
   // opposed to the truth table of the model, compared for every row once.
@@ -682,6 +735,11 @@ module crw_mpu_tb;
 
     directed_plain();
     do_reset();
+    if (UPPER)
+      for (int k = 0; k < 4; k++) begin
+        directed_upper(3'(k));
+        do_reset();
+      end
     directed_rlb();
     do_reset();
     directed_refused();
@@ -708,24 +766,26 @@ module crw_mpu_tb;
     quiet_cycle();
     step();
 
-    $display("crw_mpu_tb: %0d checks, %0d two-word, %0d upper only, %0d lower only, %0d outside",
+    $display("%s: %0d checks, %0d two-word, %0d upper only, %0d lower only, %0d outside", NAME,
              n_checks, n_two, n_upper_only, n_lower_only, n_outside);
-    $display("crw_mpu_tb: matches OFF/TOR/NA4/NAPOT %0d/%0d/%0d/%0d, M locked deny %0d, U no match %0d",
+    $display("%s: matches OFF/TOR/NA4/NAPOT %0d/%0d/%0d/%0d, M locked deny %0d, U no match %0d", NAME,
              n_modes[0], n_modes[1], n_modes[2], n_modes[3], n_m_locked_deny, n_u_nomatch);
-    $display("crw_mpu_tb: TOR lock drops %0d, cfg lock drops %0d, WARL %0d, CSR errors %0d",
+    $display("%s: TOR lock drops %0d, cfg lock drops %0d, WARL %0d, CSR errors %0d", NAME,
              n_tor_lock_drop, n_cfg_lock_drop, n_warl, n_csr_error);
-    $display("crw_mpu_tb: MMWP denials %0d, MMWP with unlocked M match %0d, mode writes in traffic %0d",
+    $display("%s: MMWP denials %0d, MMWP with unlocked M match %0d, mode writes in traffic %0d", NAME,
              n_mmwp_deny, n_mmwp_unlocked_m, n_mode_write_traffic);
-    $display("crw_mpu_tb: RLB writes to locked %0d, RLB set refused %0d, refused pmpcfg writes %0d",
+    $display("%s: RLB writes to locked %0d, RLB set refused %0d, refused pmpcfg writes %0d", NAME,
              n_rlb_unlock, n_rlb_refused, n_refused);
-    $display("crw_mpu_tb: entry 31 decides %0d checks, %0d split, %0d upper word alone denied under MML",
+    $display("%s: entry 31 decides %0d checks, %0d split, %0d upper word alone denied under MML", NAME,
              n_entry31, n_split31, n_upper31);
-    $display("crw_mpu_tb: entry 15 decides over entry 16 in %0d checks", n_pair_15_16);
+    $display("%s: entry 15 decides over entry 16 in %0d checks", NAME, n_pair_15_16);
+    if (UPPER) $display("%s: %0d requests to CSRs of entries 32 to 63", NAME, n_upper_csr);
     if (n_upper_only == 0 || n_lower_only == 0 || n_m_locked_deny == 0 || n_u_nomatch == 0 ||
         n_tor_lock_drop == 0 || n_cfg_lock_drop == 0 || n_warl == 0 || n_csr_error == 0 ||
         n_modes[1] == 0 || n_modes[2] == 0 || n_modes[3] == 0 || n_mmwp_deny == 0 ||
         n_mmwp_unlocked_m == 0 || n_rlb_unlock == 0 || n_rlb_refused == 0 || n_refused == 0 ||
-        n_split31 == 0 || n_upper31 == 0 || n_mode_write_traffic == 0 || n_pair_15_16 == 0)
+        n_split31 == 0 || n_upper31 == 0 || n_mode_write_traffic == 0 || n_pair_15_16 == 0 ||
+        (UPPER && n_upper_csr == 0))
       fail("a required case was never exercised");
     for (int mml = 0; mml < 2; mml++)
       for (int priv = 0; priv < 2; priv++)
@@ -735,10 +795,10 @@ module crw_mpu_tb;
             fail($sformatf("no check decided by L R W X %04b in %s mode with MML %0d", row,
                            priv ? "M" : "U", mml));
     if (errors == 0) begin
-      $display("crw_mpu_tb: PASS");
+      $display("%s: PASS", NAME);
       $finish;
     end else begin
-      $display("crw_mpu_tb: FAIL (%0d errors)", errors);
+      $display("%s: FAIL (%0d errors)", NAME, errors);
       $fatal(1);
     end
   end
@@ -747,7 +807,7 @@ module crw_mpu_tb;
   always @(posedge clk)
     if (cycle == 5_000_000) begin
       fail("watchdog: 5000000 cycles");
-      $display("crw_mpu_tb: FAIL (%0d errors)", errors);
+      $display("%s: FAIL (%0d errors)", NAME, errors);
       $fatal(1);
     end
 
