@@ -567,6 +567,80 @@ class crw_test_smepmp_next_cycle extends crw_test_pmp_next_cycle;
   endtask
 endclass
 
+// ---------------------------------------------------------------- CSRs of entries 32 to 63
+// All-ones writes to the first and last pmpcfg and pmpaddr numbers of
+// entries 32 to 63, each followed by a read, then every real register read
+// back. Entries 0, 16 and 31 are set up so that a write landing on pmpcfg0,
+// pmpcfg7, pmpaddr0, pmpaddr16 or pmpaddr31 changes an access outcome.
+class crw_test_pmp_upper_entries extends crw_test_smepmp;
+  localparam bit [31:0] BASE        = 32'h0000_8000;
+  localparam bit [11:0] ZERO[4]     = '{12'h3a8, 12'h3af, 12'h3d0, 12'h3ef};
+  localparam bit [11:0] UNMAPPED[3] = '{12'h39f, 12'h3f0, 12'h7bf};
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  task automatic setup(int hart, bit [2:0] modes);
+    set_sec(hart, modes);
+    set_addr(hart, 0, napot(BASE, 256));
+    set_addr(hart, 16, napot(BASE + 32'h100, 256));
+    set_addr(hart, LAST, napot(BASE + 32'h200, 256));
+    set_cfg(hart, 0, cfg_byte(NAPOT, 4'b0100));
+    set_cfg(hart, 16, cfg_byte(NAPOT, 4'b0110));
+    set_cfg(hart, LAST, cfg_byte(NAPOT, 4'b0000));
+    read_all(hart);
+  endtask
+
+  task automatic access(int hart, bit write, bit [11:0] addr);
+    bit [31:0] rdata;
+    bit        error;
+    bit [31:0] old_value = model.pmp[hart].csr_read(addr);
+    bit        known     = model.pmp[hart].csr_known(addr);
+    h[hart].csr_access(write, addr, 32'hffff_ffff, rdata, error);
+    expect_true(error == !known, "CSR error response", hart, {20'd0, addr}, known ? "no error" : "error",
+                error ? "error" : "no error");
+    expect_true(rdata == old_value, write ? "CSR write returns the old value" : "CSR read", hart, {20'd0, addr},
+                $sformatf("0x%08h", old_value), $sformatf("0x%08h", rdata));
+  endtask
+
+  // The model outcome of each probe is fixed by entries 0, 16 and 31 alone
+  task automatic probes(int hart, bit mml);
+    probe_expect(hart, CRW_PRIV_U, CRW_OP_LW, BASE + 32'h10, 0, "U load of entry 0");
+    probe_expect(hart, CRW_PRIV_U, CRW_OP_SW, BASE + 32'h14, 1, "U store to entry 0");
+    probe_expect(hart, CRW_PRIV_U, CRW_OP_SW, BASE + 32'h110, 0, "U store to entry 16");
+    probe_expect(hart, CRW_PRIV_U, CRW_OP_LW, BASE + 32'h210, 1, "U load of entry 31");
+    probe_expect(hart, CRW_PRIV_M, CRW_OP_LW, BASE + 32'h214, mml, "M load of entry 31");
+    probe_expect(hart, CRW_PRIV_U, CRW_OP_LW, BASE + 32'h310, 1, "U load without a match");
+    for (int i = 0; i < 100; i++) random_probe(hart, BASE - 32'h20, 32'h340);
+    h[hart].wait_quiet();
+  endtask
+
+  task automatic one_hart(int hart, bit [2:0] modes);
+    setup(hart, modes);
+    probes(hart, modes[0]);
+    foreach (ZERO[n]) begin
+      access(hart, 1, ZERO[n]);
+      access(hart, 0, ZERO[n]);
+    end
+    foreach (UNMAPPED[n]) access(hart, 1, UNMAPPED[n]);
+    read_all(hart);
+    probes(hart, modes[0]);
+  endtask
+
+  virtual task body();
+    preload(0, BASE, 32'h400);
+    wait_quiet();
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase > 0) pulse_reset();
+      fork
+        one_hart(0, phase ? MML : 3'b000);
+        one_hart(1, phase ? 3'b000 : MML);
+      join
+    end
+  endtask
+endclass
+
 // ---------------------------------------------------------------- test selection
 function automatic crw_test crw_make_test_smepmp(string name, crw_env env);
   case (name)
@@ -577,6 +651,7 @@ function automatic crw_test crw_make_test_smepmp(string name, crw_env env);
     "smepmp_locks":     begin crw_test_smepmp_locks t = new(env);     return t; end
     "smepmp_reset":     begin crw_test_smepmp_reset t = new(env);     return t; end
     "smepmp_next_cycle": begin crw_test_smepmp_next_cycle t = new(env); return t; end
+    "pmp_upper_entries": begin crw_test_pmp_upper_entries t = new(env); return t; end
     default: return null;
   endcase
 endfunction
