@@ -390,6 +390,10 @@ The top-level tests are listed below with the seed they run at.
                                  an M and a U access in the first cycle after reset
    smepmp_next_cycle       727   Access in the cycle after a write of entry 30, entry 31 or
                                  mseccfg, each write changing its outcome
+   pmp_upper_entries       728   All-ones writes and reads of pmpcfg8, pmpcfg15, pmpaddr32 and
+                                 pmpaddr63 without error, read-back of every PMP register and
+                                 accesses that such a write would change if it reached entry
+                                 0, 16 or 31, MML clear on one hart and set on the other
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -404,34 +408,37 @@ model and fails if a required case was never reached.
 
 .. table:: Unit tests
 
-   ============ ========== ============================================================
-   Testbench    Seeds      What it checks
-   ============ ========== ============================================================
-   crw_stb_tb   1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
-                           squash, atomics at the head, fill-ahead candidates (also
-                           behind an atomic head and moving to the head), reset
-   crw_mpu_tb   1 to 4     32 entries with TOR, NA4, NAPOT and random rows, both words
-                           of a split access, every truth-table row in M and U mode
-                           with MML clear and set (the model's table also compared
-                           with the rule text), MMWP, RLB, locks, refused bytes,
-                           mode bits written between checks, overlapping entry pairs,
-                           CSR read-back, timing and errors, reset
-   crw_axs_tb   1 to 3     INCR and WRAP bursts, sizes, strobes, errors, exclusive
-                           accesses, backpressure, reset in a burst, first-cycle access
-   crw_ecc_tb   1 to 3     ECC registers against a register model: same-cycle writes of
-                           both harts and with an initialization, counter saturation,
-                           several errors in one cycle, record replacement and overflow,
-                           clear with errors, interrupt, injection of one and two bits,
-                           scrub pacing, row wrap and passes, initialization, reset in
-                           an initialization, CSR errors
-   crw_bank_tb  1 to 3     Bank against a bank model: the code for single and double
-                           flips, CE and UE reads, FILL with MERGE (also a whole mask
-                           over a UE) and AMO (also over a UE), injection, write in the
-                           loading cycle of a fill, fill registers following writes and
-                           initialization, write-back loaded, written, cancelled and
-                           emptied, scrub reads, backdoor writes and flips, reset with a
-                           fill held
-   ============ ========== ============================================================
+   ================ ========== ============================================================
+   Testbench        Seeds      What it checks
+   ================ ========== ============================================================
+   crw_stb_tb       1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
+                               squash, atomics at the head, fill-ahead candidates (also
+                               behind an atomic head and moving to the head), reset
+   crw_mpu_tb       1 to 4     32 entries with TOR, NA4, NAPOT and random rows, both words
+                               of a split access, every truth-table row in M and U mode
+                               with MML clear and set (the model's table also compared
+                               with the rule text), MMWP, RLB, locks, refused bytes,
+                               mode bits written between checks, overlapping entry pairs,
+                               CSR read-back, timing and errors, reset
+   crw_mpu_upper_tb 1 and 2    The same with writes and reads of the CSRs of entries 32 to
+                               63, drawn at random and between checks of entries 0, 16 and
+                               31 under each pair of MML and MMWP
+   crw_axs_tb       1 to 3     INCR and WRAP bursts, sizes, strobes, errors, exclusive
+                               accesses, backpressure, reset in a burst, first-cycle access
+   crw_ecc_tb       1 to 3     ECC registers against a register model: same-cycle writes of
+                               both harts and with an initialization, counter saturation,
+                               several errors in one cycle, record replacement and overflow,
+                               clear with errors, interrupt, injection of one and two bits,
+                               scrub pacing, row wrap and passes, initialization, reset in
+                               an initialization, CSR errors
+   crw_bank_tb      1 to 3     Bank against a bank model: the code for single and double
+                               flips, CE and UE reads, FILL with MERGE (also a whole mask
+                               over a UE) and AMO (also over a UE), injection, write in the
+                               loading cycle of a fill, fill registers following writes and
+                               initialization, write-back loaded, written, cancelled and
+                               emptied, scrub reads, backdoor writes and flips, reset with a
+                               fill held
+   ================ ========== ============================================================
 
 2.3 Proofs
 ----------
@@ -921,37 +928,40 @@ The PMP features are listed below.
 
 .. table:: PMP
 
-   ===== ============================================== =============================== ========== ================ ============
-   No.   Feature (specification section)                Top-level                       Unit       Formal           Model
-   ===== ============================================== =============================== ========== ================ ============
-   F-52  TOR, NA4 and NAPOT, lowest entry decides       pmp, smepmp_modes,              crw_mpu_tb --               --
+   ===== ============================================== =============================== ================ ================ ============
+   No.   Feature (specification section)                Top-level                       Unit             Formal           Model
+   ===== ============================================== =============================== ================ ================ ============
+   F-52  TOR, NA4 and NAPOT, lowest entry decides       pmp, smepmp_modes,              crw_mpu_tb       --               --
          (6.2)                                          smepmp_two_harts
-   F-53  Locked entries and the locked TOR below (6.3)  pmp, smepmp_locks               crw_mpu_tb --               --
-   F-54  U mode denied without a match, M mode only by  pmp, smepmp_modes               crw_mpu_tb --               --
+   F-53  Locked entries and the locked TOR below (6.3)  pmp, smepmp_locks               crw_mpu_tb       --               --
+   F-54  U mode denied without a match, M mode only by  pmp, smepmp_modes               crw_mpu_tb       --               --
          locked entries, MML clear (6.2)
-   F-55  Reserved R = 0, W = 1 stored without W while   pmp, smepmp_modes               crw_mpu_tb --               --
+   F-55  Reserved R = 0, W = 1 stored without W while   pmp, smepmp_modes               crw_mpu_tb       --               --
          MML is clear (6.3)
-   F-56  LR needs R, SC needs W, AMO needs both (6.2)   pmp, r2_dead_slot, smepmp_modes crw_mpu_tb --               --
-   F-57  CSR answer one cycle later with the old value, pmp, smepmp_*                   crw_mpu_tb --               --
-         error for numbers outside the map (6.1)
-   F-94  New PMP value applies from the request after   pmp_next_cycle,                 crw_mpu_tb --               --
+   F-56  LR needs R, SC needs W, AMO needs both (6.2)   pmp, r2_dead_slot, smepmp_modes crw_mpu_tb       --               --
+   F-57  CSR answer one cycle later with the old value, pmp, smepmp_*,                  crw_mpu_tb       --               --
+         error for numbers outside the map (6.1)        pmp_upper_entries
+   F-94  New PMP value applies from the request after   pmp_next_cycle,                 crw_mpu_tb       --               --
          the CSR request (6.1)                          smepmp_next_cycle
-   F-58  Reset clears every entry and mseccfg (6.1, 9)  reset, smepmp_reset             crw_mpu_tb --               --
-   F-126 32 entries, entry 31 deciding a split access,  smepmp_split, smepmp_tor0       crw_mpu_tb --               --
+   F-58  Reset clears every entry and mseccfg (6.1, 9)  reset, smepmp_reset             crw_mpu_tb       --               --
+   F-126 32 entries, entry 31 deciding a split access,  smepmp_split, smepmp_tor0       crw_mpu_tb       --               --
          TOR at entry 0 (6.2)
-   F-127 mseccfg fields, MML and MMWP sticky until      smepmp_modes, smepmp_reset      crw_mpu_tb --               --
+   F-127 mseccfg fields, MML and MMWP sticky until      smepmp_modes, smepmp_reset      crw_mpu_tb       --               --
          reset, mseccfgh reads 0 (6.1)
-   F-128 MMWP denies M mode without a match (6.2)       smepmp_modes, smepmp_split,     crw_mpu_tb --               --
+   F-128 MMWP denies M mode without a match (6.2)       smepmp_modes, smepmp_split,     crw_mpu_tb       --               --
                                                         smepmp_next_cycle
-   F-129 Data access with MML set, every row of the     smepmp_modes, smepmp_tor0       crw_mpu_tb --               --
+   F-129 Data access with MML set, every row of the     smepmp_modes, smepmp_tor0       crw_mpu_tb       --               --
          truth table in M and U mode (6.2)
-   F-130 R = 0, W = 1 stored as written under MML (6.3) smepmp_modes, smepmp_next_cycle crw_mpu_tb --               --
-   F-131 RLB lifts both locks, RLB set refused while an smepmp_locks, smepmp_modes      crw_mpu_tb --               --
+   F-130 R = 0, W = 1 stored as written under MML (6.3) smepmp_modes, smepmp_next_cycle crw_mpu_tb       --               --
+   F-131 RLB lifts both locks, RLB set refused while an smepmp_locks, smepmp_modes      crw_mpu_tb       --               --
          entry is locked (6.3)
-   F-132 Refused pmpcfg byte under MML without RLB,     smepmp_locks                    crw_mpu_tb --               --
+   F-132 Refused pmpcfg byte under MML without RLB,     smepmp_locks                    crw_mpu_tb       --               --
          the other bytes of the write apply (6.3)
-   F-133 Separate PMP state of the two harts (6)        smepmp_modes, smepmp_two_harts  --         --               --
-   ===== ============================================== =============================== ========== ================ ============
+   F-133 Separate PMP state of the two harts (6)        smepmp_modes, smepmp_two_harts  --               --               --
+   F-134 CSRs of entries 32 to 63 read as 0, ignore     pmp_upper_entries               crw_mpu_upper_tb --               --
+         writes and answer without error, other numbers
+         outside the map answer with an error (6.1)
+   ===== ============================================== =============================== ================ ================ ============
 
 3.9 Latency and throughput
 --------------------------
@@ -1353,6 +1363,13 @@ design. Both tests are named in ``dv/tests/known_issues.list`` and in the
 known-issues document, and ``make test`` then reports them without failing.
 Both tests, and ``latency``, ``latency_amo`` and ``latency_ecc``, fail when a
 figure misses its target.
+
+The test ``pmp_upper_entries`` and the unit testbench ``crw_mpu_upper_tb``
+fail on the assertion ``a_rsp_error`` of ``crw_mpu_chk``, which still expects
+an error response from the CSRs of entries 32 to 63. Their own checks pass.
+Both are named in ``dv/tests/known_issues.list`` until the checker follows
+section 6 of the interface specification. ``crw_mpu_tb`` draws none of these
+numbers, so that it keeps running with the checker.
 
 7. Runs behind this plan
 ========================
