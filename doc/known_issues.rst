@@ -6,11 +6,10 @@ Crowthorne-LSU known issues
 =============
 
 The open items of the design and its verification are listed below, one line
-and a reason each. Three tests of ``dv/tests/tests.list`` fail at present,
-throughput and throughput_widths for item 13 and pmp_upper_entries for item
-24, and so does the unit testbench crw_mpu_upper_tb for item 24. They are
-named in ``dv/tests/known_issues.list``, so that ``make test`` reports them
-without failing.
+and a reason each. Two tests of ``dv/tests/tests.list`` fail at present, throughput and
+throughput_widths, both for item 13. They are named in
+``dv/tests/known_issues.list``, so that ``make test`` reports them without
+failing.
 
 None of the items is a data corruption or a hang of the design. Item 13 is a
 missed target. Each reason begins with the class of its item. A verification
@@ -119,10 +118,6 @@ full.
    23   The write-back of a CE found by a fill can be placed by the       Verification gap. Such a read is allowed a clean word where an
         reference model after the write of that fill, for a read whose    injected or poisoned word is due. No directed test reads between
         window overlaps the write                                         such a fill and its write
-   24   The assertion a_rsp_error of crw_mpu_chk still expects an error   Verification gap. The test pmp_upper_entries and the unit
-        response from the CSRs of entries 32 to 63, which read as 0 and   testbench crw_mpu_upper_tb fail on it alone, and their checks
-        ignore writes without one (section 6 of the interface             against the PMP model pass. crw_mpu_tb draws none of these
-        specification)                                                    numbers. The checker needs the two ranges in its CSR decode
    24   The equivalence check of make pnr writes its reference from the   Sign-off gap. An edit of the RTL between synthesis and the check
         RTL at the time of the check                                      makes the check fail, never pass. The release runs are made on a
                                                                           clean clone

@@ -1364,13 +1364,6 @@ known-issues document, and ``make test`` then reports them without failing.
 Both tests, and ``latency``, ``latency_amo`` and ``latency_ecc``, fail when a
 figure misses its target.
 
-The test ``pmp_upper_entries`` and the unit testbench ``crw_mpu_upper_tb``
-fail on the assertion ``a_rsp_error`` of ``crw_mpu_chk``, which still expects
-an error response from the CSRs of entries 32 to 63. Their own checks pass.
-Both are named in ``dv/tests/known_issues.list`` until the checker follows
-section 6 of the interface specification. ``crw_mpu_tb`` draws none of these
-numbers, so that it keeps running with the checker.
-
 7. Runs behind this plan
 ========================
 

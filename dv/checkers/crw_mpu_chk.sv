@@ -34,6 +34,7 @@ module crw_mpu_chk (
   logic        csr_is_cfg;
   logic        csr_is_sec;
   logic        csr_hit;
+  logic        csr_is_zero;
   logic [1:0]  word_inside;
   logic [31:0] upper_word;
   logic        pristine_q;
@@ -44,7 +45,9 @@ module crw_mpu_chk (
 
   assign csr_is_cfg     = (csr_req_addr >= CRW_CSR_PMPCFG0) && (csr_req_addr <= CRW_CSR_PMPCFG7);
   assign csr_is_sec     = (csr_req_addr == CRW_CSR_MSECCFG) || (csr_req_addr == CRW_CSR_MSECCFGH);
-  assign csr_hit        = csr_is_cfg || csr_is_sec
+  assign csr_is_zero    = ((csr_req_addr >= CRW_CSR_PMPCFG8) && (csr_req_addr <= CRW_CSR_PMPCFG15))
+                          || ((csr_req_addr >= CRW_CSR_PMPADDR32) && (csr_req_addr <= CRW_CSR_PMPADDR63));
+  assign csr_hit        = csr_is_cfg || csr_is_sec || csr_is_zero
                           || ((csr_req_addr >= CRW_CSR_PMPADDR0) && (csr_req_addr <= CRW_CSR_PMPADDR31));
   assign mml            = mseccfg_q[CRW_MSECCFG_MML];
   assign mmwp           = mseccfg_q[CRW_MSECCFG_MMWP];
@@ -87,6 +90,11 @@ module crw_mpu_chk (
       @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
       csr_rsp_valid && csr_rsp_error |-> csr_rsp_rdata == '0)
     else $error("CSR error response carries data");
+
+  a_upper_zero: assert property (
+      @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
+      csr_req_valid && csr_is_zero |=> csr_rsp_rdata == '0)
+    else $error("CSR of entries 32 to 63 reads as nonzero");
 
   a_cfg_reserved_zero: assert property (
       @(posedge clk) disable iff (rst_ni !== 1'b1 || !reset_seen)
