@@ -48,13 +48,16 @@ read_rtl {*}$rtl_options {*}$sources
 
 # ---------------------------------------------------------------- build
 # Registers keep their polarity so the netlist can be proved equal to the RTL.
-# The speed goal spends area on every late path instead of stopping at the
-# clock, which leaves margin for the wires and clock tree of the layout.
+# The period is left free and traded against area, so that every late path
+# gets area instead of stopping at the clock, which leaves margin for the
+# wires and clock tree of the layout. The speed goal did the same until the
+# design grew past the size at which gatesyn builds its repeated modules
+# without further builds (FLOW-043), and then it stopped at the clock.
 set_design_rules -same_polarity
 set_thread_count 2
 link_design $top
 read_sdc $sdc_file
-synthesize -goal speed -stages $out_dir/stages
+synthesize -tradeoff 0.3 -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 
