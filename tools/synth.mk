@@ -24,7 +24,8 @@ GATE_MODELS  = $(foreach model,$(CELL_MODELS),$(if $(findstring /sg13g2_sram/,$(
 # The sign-off figure is the worst slack of the path report at the period of
 # the constraints (signoff.txt). The run fails when the tool fails, when that
 # figure is missing or negative, or when the closing note of the layout
-# estimate is missing or shows a period longer than the clock. The netlist is
+# estimate is missing or shows a period longer than the clock (the period of
+# the SDC where synthesis leaves the period free). The netlist is
 # then simulated from unknown state through reset with the kit's cell models,
 # and every ready and valid output must be low in reset and known after it.
 # Last, the top-level tests of the gate list run on the netlist from unknown
@@ -49,9 +50,13 @@ synth:
 	       if ($$0 ~ / is met /) ok = 1; \
 	       else if (match($$0, /period comes to [0-9.]+ ns under a clock of [0-9.]+ ns/)) { \
 	         split(substr($$0, RSTART, RLENGTH), word, " "); \
-	         if (word[4] + 0 <= word[10] + 0) ok = 1 } } \
+	         if (word[4] + 0 <= word[10] + 0) ok = 1 } \
+	       else if (match($$0, /period comes to [0-9.]+ ns/)) { \
+	         split(substr($$0, RSTART, RLENGTH), word, " "); \
+	         if (word[4] + 0 <= period + 0) ok = 1 } } \
 	     END { if (!found) { print "synth: no layout estimate"; exit 1 } \
 	           if (!ok) { print "synth: layout estimate misses the clock"; exit 1 } }' \
+	    period=$$(awk '$$1 == "set" && $$2 == "clock_period" { print $$3 }' $(SYNTH_SDC)) \
 	    $(SYNTH_DIR)/synth.log
 	$(POPPY) sim --top crw_gate_reset_tb --seed 1 -nospecify --cache $(SYNTH_DIR)/sim_cache \
 	    $(SYNTH_RESET) $(SYNTH_DIR)/$(SYNTH_TOP).v $(CELL_MODELS) \

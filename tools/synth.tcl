@@ -48,16 +48,17 @@ read_rtl {*}$rtl_options {*}$sources
 
 # ---------------------------------------------------------------- build
 # Registers keep their polarity so the netlist can be proved equal to the RTL.
-# The period is left free and traded against area, so that every late path
-# gets area instead of stopping at the clock, which leaves margin for the
-# wires and clock tree of the layout. The speed goal did the same until the
-# design grew past the size at which gatesyn builds its repeated modules
-# without further builds (FLOW-043), and then it stopped at the clock.
+# The period is left free and traded against area at 1% of period for 3% of
+# area, the trade the speed goal makes, so that every late path gets area
+# instead of stopping at the clock, which leaves margin for the wires and
+# clock tree of the layout. The speed goal itself stopped at the clock once
+# the design grew past the size at which gatesyn builds repeated modules
+# without further builds (FLOW-043).
 set_design_rules -same_polarity
 set_thread_count 2
 link_design $top
 read_sdc $sdc_file
-synthesize -tradeoff 0.3 -stages $out_dir/stages
+synthesize -tradeoff 3 -stages $out_dir/stages
 
 write_netlist $out_dir/$top.v
 
