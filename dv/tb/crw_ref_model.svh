@@ -872,11 +872,11 @@ class crw_ref_model;
       add_range(hart, o.seq, o.addr, crw_size(o.op), o.sdata, CRW_NEVER, CRW_NEVER, made);
       pending[hart][o.seq] = made;
 
-      // A partial word may be filled from the cycle after acceptance, before
-      // its commit, so its read joins the ECC state now.
+      // A partial word may be filled from C2, before its commit, so its
+      // read joins the ECC state now.
       foreach (made[i]) begin
         if (made[i].mask == 4'hf) continue;
-        made[i].fill_lo = t + 1;
+        made[i].fill_lo = t + 2;
         if (ecc.dirty(made[i].waddr)) ecc.add_fill(hart, made[i]);
       end
     end
