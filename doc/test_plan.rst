@@ -1444,8 +1444,8 @@ The tests ``pair_timing`` and ``fill_ahead_write_cycle`` are listed in
 the present design a store behind the oldest write takes its fill at a free
 bank in C3, a cycle after the C2 of section 5.6 of the interface
 specification, so the fills, the words of merged stores, the probe loads and
-FENCE W of both tests come a cycle late. This is a known issue of the
-design.
+FENCE W of both tests come a cycle late. This is item 27 of the known
+issues of the design.
 
 The tests ``throughput`` and ``throughput_widths`` were listed there while
 their mixes of stores only missed the throughput target of section 7 of the
