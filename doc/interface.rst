@@ -775,15 +775,21 @@ word, in a cycle in which all of these hold:
 
 * neither a load of the hart nor the oldest operation of the hart requests
   that bank, and no older candidate requests a fill there;
-* the word has no fill yet and holds one of the two fill registers of its
-  hart at that bank;
+* the word has no fill yet and has held one of the two fill registers of
+  its hart at that bank since the cycle before;
+* no older word of the hart at that bank that holds no register needs a
+  fill (such a word could take the register in this cycle);
 * no older operation of the hart in the window of candidates writes the
   same 32-bit word with a fill still needed, because the candidate usually
   merges into that operation at its commit and then shares its fill;
+* the store is not squashed in the cycle;
 * no initialization runs.
 
 Neither the commit of the candidate nor the offer of the oldest operation
-is needed, so a fill can be granted from C2 of its store.
+is needed. A candidate takes a register at the earliest in C2 of its store,
+so its fill can be granted from C3. The oldest operation can fill in the
+cycle in which it takes a register, except that in that first cycle it
+does not fill while another word of the hart at that bank holds a fill.
 
 Each hart has two fill registers at every bank. They belong to the two
 oldest operations of the hart, the oldest one included, with an unwritten
