@@ -374,7 +374,7 @@ The top-level tests are listed below with the seed they run at.
                                  shared banks, a late commit and a busy bank: fill grants seen
                                  through the error counter, the write cycle through loads of the
                                  other hart and FENCE W against the drain plan of the reference
-                                 model, with fills from C2 and pair writes (5.6)
+                                 model, with candidate fills from C3 and pair writes (5.6)
    lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
                                  and without a store of the other hart accepted during it (10.8)
    pair_merge              800   A word store held by an LR guard or waiting at a busy bank, a
@@ -1439,14 +1439,7 @@ section 3.14 the following has no top-level test that aims at it:
 6. Known failures
 =================
 
-The tests ``pair_timing`` and ``fill_ahead_write_cycle`` are listed in
-``dv/tests/known_issues.list`` and are reported without failing the run. On
-the present design a store behind the oldest write takes its fill at a free
-bank in C3, a cycle after the C2 of section 5.6 of the interface
-specification, so the fills, the words of merged stores, the probe loads and
-FENCE W of both tests come a cycle late. This is item 27 of the known
-issues of the design.
-
+No top-level test is listed in ``dv/tests/known_issues.list`` at present.
 The tests ``throughput`` and ``throughput_widths`` were listed there while
 their mixes of stores only missed the throughput target of section 7 of the
 interface specification. On the design with the pair write and fill-ahead

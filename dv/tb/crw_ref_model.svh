@@ -1659,6 +1659,7 @@ class crw_drain_word;
   longint    ready;
   longint    fill  = -1;
   longint    write = -1;
+  longint    held_since = -1;
   bit        second;
 endclass
 
@@ -1782,23 +1783,50 @@ class crw_drain_plan;
     return 0;
   endfunction
 
-  function bit needs_register(int i, crw_drain_word x);
-    if (x.write >= 0) return 0;
+  // The head, and a candidate from its C2, can hold a register for a word
+  // that needs or holds a fill
+  function bit needs_register(int i, crw_drain_word x, longint t);
+    if (x.write >= 0 || i > WINDOW) return 0;
+    if (i > 0 && t < x.ready) return 0;
     if (x.fill >= 0) return 1;
-    return x.mask != 4'hf && !(i >= 1 && i <= WINDOW && shares(i, x));
+    return x.mask != 4'hf && !(i >= 1 && shares(i, x));
   endfunction
 
   // Entry i is one of the two oldest that need or hold a fill at the bank
-  function bit owns(int i, int bank);
+  function bit owns(int i, int bank, longint t);
     int n = 0;
     foreach (entries[j]) begin
       crw_drain_entry e = entries[j];
       bit             need = 0;
       if (e.empty) continue;
-      foreach (e.words[k]) if (e.words[k].bank == bank && needs_register(j, e.words[k])) need = 1;
+      foreach (e.words[k]) if (e.words[k].bank == bank && needs_register(j, e.words[k], t)) need = 1;
       if (!need) continue;
       if (j == i) return n < REGISTERS;
       n++;
+    end
+    return 0;
+  endfunction
+
+  // An older word at the bank that needs a fill and holds no register
+  function bit older_waits(int i, int bank);
+    for (int j = 0; j < i && j < entries.size(); j++) begin
+      crw_drain_entry e = entries[j];
+      foreach (e.words[k]) begin
+        crw_drain_word y = e.words[k];
+        if (y.bank == bank && y.write < 0 && y.fill < 0 && y.mask != 4'hf && y.held_since < 0) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Another word of the hart at the bank holds a fill
+  function bit other_filled(crw_drain_word x);
+    foreach (entries[j]) begin
+      crw_drain_entry e = entries[j];
+      foreach (e.words[k]) begin
+        crw_drain_word y = e.words[k];
+        if (y != x && y.bank == x.bank && y.write < 0 && y.fill >= 0 && y.held_since >= 0) return 1;
+      end
     end
     return 0;
   endfunction
@@ -1869,11 +1897,19 @@ class crw_drain_plan;
         continue;
       end
 
-      // registers given up to older holders
+      // fill registers taken, and given up with their fills
       foreach (entries[i]) begin
         crw_drain_entry e = entries[i];
-        foreach (e.words[k])
-          if (e.words[k].fill >= 0 && e.words[k].write < 0 && !owns(i, e.words[k].bank)) e.words[k].fill = -1;
+        foreach (e.words[k]) begin
+          crw_drain_word x = e.words[k];
+          if (x.write >= 0) x.held_since = -1;
+          else if (owns(i, x.bank, t) && needs_register(i, x, t)) begin
+            if (x.held_since < 0) x.held_since = t;
+          end else begin
+            x.held_since = -1;
+            x.fill       = -1;
+          end
+        end
       end
 
       // oldest write
@@ -1887,7 +1923,7 @@ class crw_drain_plan;
             x.write = t;
             oldest[x.bank] = 1;
             ends = left == 1;
-          end else if (x.fill < 0) begin
+          end else if (x.fill < 0 && x.held_since >= 0 && !(x.held_since == t && other_filled(x))) begin
             grant_fill(x, t);
             oldest[x.bank] = 1;
           end
@@ -1899,8 +1935,8 @@ class crw_drain_plan;
         if (e.empty) continue;
         foreach (e.words[k]) begin
           crw_drain_word x = e.words[k];
-          if (x.mask == 4'hf || x.fill >= 0 || x.write >= 0 || t < x.ready) continue;
-          if (oldest.exists(x.bank) || filling.exists(x.bank) || shares(i, x) || !owns(i, x.bank)) continue;
+          if (x.mask == 4'hf || x.fill >= 0 || x.write >= 0 || x.held_since < 0 || x.held_since >= t) continue;
+          if (oldest.exists(x.bank) || filling.exists(x.bank) || shares(i, x) || older_waits(i, x.bank)) continue;
           grant_fill(x, t);
           filling[x.bank] = 1;
         end
