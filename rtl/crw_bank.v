@@ -129,6 +129,7 @@ module crw_bank (
   // known. The grant only selects among the finished codewords.
   reg     [       NS*XW-1:0] src_old;
   reg     [          NS-1:0] src_ue;
+  reg     [          NS-1:0] src_poison;
   reg     [       NS*XW-1:0] src_merged;
   reg     [          NS-1:0] src_whole;
   reg     [          XW-1:0] old_word;
@@ -150,6 +151,7 @@ module crw_bank (
         src_merged[s*XW+k*8+:8] = wo_mask[s*CRW_WORD_BYTES+k] ? wo_data[s*XW+k*8+:8] : old_word[k*8+:8];
       end
       src_whole[s] = &wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES];
+      src_poison[s] = src_ue[s] & ~src_whole[s];
     end
   end
 
@@ -193,7 +195,7 @@ module crw_bank (
   reg [CW-1:0] agent_cw;
   reg [XW-1:0] sel_old;
   reg          sel_ue;
-  reg          sel_whole;
+  reg          sel_poison;
   reg [CW-1:0] lane_flip;
   reg          lane_double;
 
@@ -201,13 +203,13 @@ module crw_bank (
     agent_cw  = {CW{1'b0}};
     sel_old   = {XW{1'b0}};
     sel_ue    = 1'b0;
-    sel_whole = 1'b0;
+    sel_poison = 1'b0;
     for (s = 0; s < NS; s = s + 1) begin
       agent_cw  = agent_cw | ({CW{wsel[s] & ~is_amo}}
                              & {src_check[s*CRW_CHECK_W+:CRW_CHECK_W], src_merged[s*XW+:XW]});
       sel_old = sel_old | ({XW{wsel[s]}} & src_old[s*XW+:XW]);
       sel_ue = sel_ue | (wsel[s] & src_ue[s]);
-      sel_whole = sel_whole | (wsel[s] & src_whole[s]);
+      sel_poison = sel_poison | (wsel[s] & src_poison[s]);
     end
     for (k = 0; k < CRW_NUM_HARTS; k = k + 1) begin
       agent_cw = agent_cw | ({CW{wsel[(k == 0) ? CRW_WSRC_H0_HEAD : CRW_WSRC_H1_HEAD] & is_amo}}
@@ -233,7 +235,7 @@ module crw_bank (
   // the cycle.
   // A merge into the entry after its fill can make the mask whole, and a
   // whole word is written clean even over an uncorrectable fill.
-  wire                 poison = agent_go & is_merge & sel_ue & ~sel_whole;
+  wire                 poison = agent_go & is_merge & sel_poison;
   wire                 agent_we = agent_go & (is_write | is_merge | (is_amo & ~sel_ue));
   wire                 agent_re = agent_go & (is_read | is_fill);
   wire                 wb_we = wb_valid_q & ~req & ~init_valid & ~hold;
@@ -295,10 +297,6 @@ module crw_bank (
       .rdata(ram_rdata)
   );
 
-  // The copy registers track the written word before injection. Only a
-  // two-bit flip makes it uncorrectable.
-  wire                       write_ue = agent_we & (poison | (inj_go & lane_double));
-
   // ---------------------------------------------------------------- read pipeline
   reg                        read_q;
   reg                        fill_q;
@@ -336,6 +334,38 @@ module crw_bank (
     end
   end
 
+  // ==========================================================================
+  // Writes seen by the copy registers
+  // ==========================================================================
+
+  // The row hits of an agent write are formed straight from the row input,
+  // and those of an initialization or write-back write from registers, so
+  // the grant reaches the copy registers through one AND-OR and not through
+  // the address mux and a compare.
+  wire                 quiet_we = init_valid | (wb_valid_q & ~req & ~hold);
+  wire [CRW_ROW_W-1:0] quiet_row = init_valid ? init_row : wb_row_q;
+
+  // The copy registers track the written word before injection. Only a
+  // two-bit flip makes it uncorrectable, and only an agent write can leave
+  // a UE, so this flag is used only together with agent_we.
+  wire                 agent_ue = (is_merge & sel_poison) | (inj & lane_double);
+
+  // ---------------------------------------------------------------- row hits
+  reg  [         NF-1:0] follow_quiet;
+  reg  [         NF-1:0] follow_agent;
+
+  always @(*) begin
+    for (k = 0; k < NF; k = k + 1) begin
+      follow_quiet[k] = fill_valid_q[k] & quiet_we & (quiet_row == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
+      follow_agent[k] = fill_valid_q[k] & agent_we & (row == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
+    end
+  end
+
+  wire read_row_quiet = quiet_we & (quiet_row == read_row_q);
+  wire read_row_agent = agent_we & (row == read_row_q);
+  wire wb_row_quiet = quiet_we & (~init_valid | (init_row == wb_row_q));
+  wire wb_row_agent = agent_we & (row == wb_row_q);
+
   // ---------------------------------------------------------------- decoder
   // Only the decoder and the register muxes may follow the macro output.
   wire [        XW-1:0] read_data;
@@ -352,7 +382,7 @@ module crw_bank (
   );
 
   wire                       read_any = read_q | fill_q | scrub_q;
-  wire                       read_row_written = ram_we & (ram_addr == read_row_q);
+  wire                       read_row_written = read_row_quiet | read_row_agent;
 
   // ---------------------------------------------------------------- output register and error event
   reg                        rue_q;
@@ -404,25 +434,40 @@ module crw_bank (
   always @(*) begin
     for (k = 0; k < NF; k = k + 1) begin
       fill_load[k]   = fill_q & (fill_freg_q == k[FW-1:0]);
-      fill_follow[k] = fill_valid_q[k] & ram_we & (ram_addr == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
+      fill_follow[k] = follow_quiet[k] | follow_agent[k];
       fill_free[k]   = frel[k] | (agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]));
+    end
+  end
+
+  // The valid bit is kept apart from the UE flag so that its enable never
+  // waits for the row hits.
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= {NF{1'b0}};
+    end else begin
+      for (k = 0; k < NF; k = k + 1) begin
+        if (fill_free[k]) begin
+          fill_valid_q[k] <= 1'b0;
+        end else if (fill_load[k]) begin
+          fill_valid_q[k] <= 1'b1;
+        end
+      end
     end
   end
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_valid_q <= {NF{1'b0}};
-      fill_ue_q    <= {NF{1'b0}};
+      fill_ue_q <= {NF{1'b0}};
     end else begin
       for (k = 0; k < NF; k = k + 1) begin
         if (fill_free[k]) begin
-          fill_valid_q[k] <= 1'b0;
-          fill_ue_q[k]    <= 1'b0;
+          fill_ue_q[k] <= 1'b0;
         end else if (fill_load[k]) begin
-          fill_valid_q[k] <= 1'b1;
-          fill_ue_q[k]    <= read_row_written ? write_ue : read_ue;
-        end else if (fill_follow[k]) begin
-          fill_ue_q[k] <= write_ue;
+          fill_ue_q[k] <= read_row_agent ? agent_ue : (~read_row_quiet & read_ue);
+        end else if (follow_agent[k]) begin
+          fill_ue_q[k] <= agent_ue;
+        end else if (follow_quiet[k]) begin
+          fill_ue_q[k] <= 1'b0;
         end
       end
     end
@@ -445,7 +490,7 @@ module crw_bank (
   // A write to its row makes the copy stale, and that write stores a fresh
   // codeword anyway, so the register is emptied rather than updated.
   wire wb_load = read_any & read_ce & ~wb_valid_q & ~read_row_written;
-  wire wb_kill = wb_valid_q & ram_we & (ram_addr == wb_row_q);
+  wire wb_kill = wb_valid_q & (wb_row_quiet | wb_row_agent);
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
