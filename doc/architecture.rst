@@ -478,9 +478,11 @@ The cycles of a bank access are listed below.
    ====== ===================================================================
    t-1    Offers and fill registers settle in their registers
    t      Merge, AMO ALUs and encoders of every source from registers, in
-          parallel with the arbitration. Codeword select, poison and
-          injection XOR, macro setup (writing grant). Arbitration and macro
-          setup (READ, FILL)
+          parallel with the arbitration, as are the poison flag of every
+          source and the row hits of the fill and write-back registers.
+          Codeword select, poison and injection XOR, macro setup, update of
+          the fill and write-back registers (writing grant). Arbitration
+          and macro setup (READ, FILL)
    t+1    Macro clock-to-output, decoder, output or fill register
    t+2    Return select to WB or the AXI slave, error event to crw_ecc
    ====== ===================================================================
@@ -521,6 +523,18 @@ arrives after its owner has left is dropped. No FILL into a register is
 granted in the cycle of its release, and the FILL of the next owner comes
 one cycle later at the earliest. A FILL therefore always finds its register
 empty with no load pending.
+
+The update of a register by a write is formed in the same way as the
+codeword. The poison flag of every source (its fill register holds a UE and
+its mask is not all ones) is formed from registers before the grant. The
+row of an agent write is compared with the row of every fill register, the
+row of the read of t-1 and the row of the write-back register straight from
+the ``row`` input, in parallel with the arbitration of the source. The same
+rows are compared with the row of an initialization or write-back write from
+registers alone. After the grant only an AND-OR of these bits with ``wsel``,
+``op`` and ``inj`` remains before the UE flag of a fill register and the
+valid bit of the write-back register. The valid bit of a fill register is
+enabled by the load and the release alone, never by a write.
 
 Every valid register holds the value that its word has in the macro,
 corrected, and a write grant merges over the word as it is at that grant. An
