@@ -429,47 +429,35 @@ module crw_bank (
   // before, whose owner has given the register up.
   reg [NF-1:0] fill_load;
   reg [NF-1:0] fill_follow;
-  reg [NF-1:0] fill_free;
+  reg [NF-1:0] fill_keep;
+  reg [NF-1:0] fill_ue_next;
 
   always @(*) begin
     for (k = 0; k < NF; k = k + 1) begin
       fill_load[k]   = fill_q & (fill_freg_q == k[FW-1:0]);
       fill_follow[k] = follow_quiet[k] | follow_agent[k];
-      fill_free[k]   = frel[k] | (agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]));
+      fill_keep[k]   = ~frel[k] & ~(agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]));
+      if (fill_load[k]) begin
+        fill_ue_next[k] = read_row_agent ? agent_ue : (~read_row_quiet & read_ue);
+      end else if (follow_agent[k]) begin
+        fill_ue_next[k] = agent_ue;
+      end else if (follow_quiet[k]) begin
+        fill_ue_next[k] = 1'b0;
+      end else begin
+        fill_ue_next[k] = fill_ue_q[k];
+      end
     end
   end
 
-  // The valid bit is kept apart from the UE flag so that its enable never
-  // waits for the row hits.
+  // The release masks the next state as the last gate and is not folded
+  // into an enable, because freg is among the latest inputs of the bank.
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= {NF{1'b0}};
+      fill_ue_q    <= {NF{1'b0}};
     end else begin
-      for (k = 0; k < NF; k = k + 1) begin
-        if (fill_free[k]) begin
-          fill_valid_q[k] <= 1'b0;
-        end else if (fill_load[k]) begin
-          fill_valid_q[k] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_ue_q <= {NF{1'b0}};
-    end else begin
-      for (k = 0; k < NF; k = k + 1) begin
-        if (fill_free[k]) begin
-          fill_ue_q[k] <= 1'b0;
-        end else if (fill_load[k]) begin
-          fill_ue_q[k] <= read_row_agent ? agent_ue : (~read_row_quiet & read_ue);
-        end else if (follow_agent[k]) begin
-          fill_ue_q[k] <= agent_ue;
-        end else if (follow_quiet[k]) begin
-          fill_ue_q[k] <= 1'b0;
-        end
-      end
+      fill_valid_q <= fill_keep & (fill_load | fill_valid_q);
+      fill_ue_q    <= fill_keep & fill_ue_next;
     end
   end
 
