@@ -429,14 +429,16 @@ module crw_bank (
   // before, whose owner has given the register up.
   reg [NF-1:0] fill_load;
   reg [NF-1:0] fill_follow;
-  reg [NF-1:0] fill_keep;
+  reg [NF-1:0] fill_other;
   reg [NF-1:0] fill_ue_next;
+  reg [NF-1:0] fill_valid_d;
+  reg [NF-1:0] fill_ue_d;
 
   always @(*) begin
     for (k = 0; k < NF; k = k + 1) begin
       fill_load[k]   = fill_q & (fill_freg_q == k[FW-1:0]);
       fill_follow[k] = follow_quiet[k] | follow_agent[k];
-      fill_keep[k]   = ~frel[k] & ~(agent_go & (is_merge | is_amo) & (freg == k[FW-1:0]));
+      fill_other[k]  = |(freg ^ k[FW-1:0]);
       if (fill_load[k]) begin
         fill_ue_next[k] = read_row_agent ? agent_ue : (~read_row_quiet & read_ue);
       end else if (follow_agent[k]) begin
@@ -449,15 +451,27 @@ module crw_bank (
     end
   end
 
-  // The release masks the next state as the last gate and is not folded
-  // into an enable, because freg is among the latest inputs of the bank.
+  // A MERGE or AMO frees the register named by freg, which is among the
+  // latest inputs of the bank. The next state is therefore formed both with
+  // and without that release, and freg only chooses between the two.
+  wire merge_go = agent_go & (is_merge | is_amo);
+
+  always @(*) begin
+    for (k = 0; k < NF; k = k + 1) begin
+      fill_valid_d[k] = (~frel[k] & ~merge_go & (fill_load[k] | fill_valid_q[k]))
+                      | (~frel[k] & fill_other[k] & (fill_load[k] | fill_valid_q[k]));
+      fill_ue_d[k]    = (~frel[k] & ~merge_go & fill_ue_next[k])
+                      | (~frel[k] & fill_other[k] & fill_ue_next[k]);
+    end
+  end
+
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_valid_q <= {NF{1'b0}};
       fill_ue_q    <= {NF{1'b0}};
     end else begin
-      fill_valid_q <= fill_keep & (fill_load | fill_valid_q);
-      fill_ue_q    <= fill_keep & fill_ue_next;
+      fill_valid_q <= fill_valid_d;
+      fill_ue_q    <= fill_ue_d;
     end
   end
 
