@@ -534,10 +534,10 @@ rows are compared with the row of an initialization or write-back write from
 registers alone. After the grant only an AND-OR of these bits with ``wsel``,
 ``op`` and ``inj`` remains before the UE flag of a fill register and the
 valid bit of the write-back register. The valid bit of a fill register
-depends on the load and the release alone, never on a write. A release,
-whether by ``frel`` or by the MERGE or AMO grant that names the register,
-clears the next valid bit and UE flag in the last gate before the register,
-because ``freg`` arrives late in the cycle.
+depends on the load and the release alone, never on a write. Because
+``freg`` arrives late in the cycle, the next valid bit and UE flag are formed
+both with and without the release by a MERGE or AMO grant, and ``freg`` only
+chooses between the two.
 
 Every valid register holds the value that its word has in the macro,
 corrected, and a write grant merges over the word as it is at that grant. An
