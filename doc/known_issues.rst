@@ -128,13 +128,19 @@ full.
                                                                           meets it with +1.03 ns at 104,838 cells. The size at which
                                                                           synthesis changes over is not documented, so a larger design can
                                                                           miss again
-   26   Synthesis misses the clock of 15.6 ns: worst slack -3.33 ns in    Missed target. Two attempts were made after the write offers came
-        the path report of make synth, best of four runs -2.99 ns. The    from registers (-2.99 ns): FILL requests from held registers and
-        worst paths run from the head pointer of a store buffer through   releases without the grants (-3.53 ns), then copies of the head's
-        the bank requests, the arbitration and the grant into the fill    address and kind (-3.33 ns). The path from the lane registers to
-        registers of the banks                                            the check-bit macro input went from -2.40 ns to -0.01 ns. The
-                                                                          netlist keeps no net names, so the share of the second entry's
-                                                                          grant at another bank is not known
+   26   Synthesis misses the clock of 15.6 ns: worst slack -0.03 ns in    Missed target. Two attempts were made on the lanes after the
+        the path report of make synth, best of three runs after the bank  write offers came from registers (-2.99 ns, -3.53 ns and -3.33
+        change. The worst paths run from the head pointer of a store      ns), which brought the path from the lane registers to the
+        buffer through the bank requests, the arbitration and the grant   check-bit macro input from -2.40 ns to -0.01 ns. In the bank the
+        into the fill registers of the banks                              row hits, the poison flags and the next states of the fill
+                                                                          registers were then formed ahead of the grant, and freg only
+                                                                          chooses between the next states with and without its release. The
+                                                                          three runs of make synth gave -0.80 ns (a PMP rule path, fill
+                                                                          registers -0.72 ns), -0.27 ns and -0.03 ns (two fill-register
+                                                                          endpoints). In the last run the register that takes freg alone in
+                                                                          the same bank has +0.28 ns, so some 0.3 ns of the worst path
+                                                                          follows freg. The netlist keeps no net names, so the share of the
+                                                                          second entry's grant at another bank is not known
    27   A fill-ahead candidate fills from the cycle after it takes its    Deviation from section 5.6 of the interface specification, which
         register, so from C3 of its store at the earliest, and not while  allows a fill from C2. The request is formed from registers so
         an older half of its bank without a register needs a fill         that it reaches the bank arbitration early. With every store
