@@ -257,6 +257,20 @@ module crw_stb (
   reg  [          CRW_KIND_W-1:0] lane_head_kind_q;
   reg  [        CRW_DWADDR_W-1:0] lane_next_dwaddr_q;
 
+  // ---------------------------------------------------------------- lane requests of the head and second
+  reg  [        CRW_DW_WORDS-1:0] lane_head_done_q;
+  reg                             lane_head_live_q;
+  reg                             lane_head_empty_q;
+  reg                             lane_head_dv_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_head_fdone_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_head_fripe_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_head_fown_q;
+  reg  [               DEPTH-1:0] lane_head_slot_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_next_done_q;
+  reg                             lane_next_ok_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_next_fdone_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_next_fripe_q;
+
   // ---------------------------------------------------------------- next state
   reg  [               PTR_W-1:0] head_ptr_d;
   reg  [               PTR_W-1:0] cmt_ptr_d;
@@ -314,11 +328,18 @@ module crw_stb (
     end
   endfunction
 
-  // ---------------------------------------------------------------- half empty flags
+  // ---------------------------------------------------------------- half empty and full flags
   function automatic [CRW_DW_WORDS-1:0] empty_halves;
     input [DW_BYTES-1:0] mask;
     begin
       empty_halves = {~|mask[DW_BYTES-1:HALF_BYTES], ~|mask[HALF_BYTES-1:0]};
+    end
+  endfunction
+
+  function automatic [CRW_DW_WORDS-1:0] full_halves;
+    input [DW_BYTES-1:0] mask;
+    begin
+      full_halves = {&mask[DW_BYTES-1:HALF_BYTES], &mask[HALF_BYTES-1:0]};
     end
   endfunction
 
@@ -344,11 +365,11 @@ module crw_stb (
   // ============================================================================
 
   wire [CRW_KIND_W-1:0] head_kind = lane_head_kind_q;
-  wire [CRW_DW_WORDS-1:0] head_done = done_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  wire head_live = valid_q[head_idx] & committed_q[head_idx] & ~dead_q[head_idx];
-  wire head_empty = head_live & empty_q[head_idx];
-  wire head_store = head_live & ~empty_q[head_idx] & dv_q[head_idx] & (head_kind == CRW_KIND_STORE);
-  wire head_atom = head_live & dv_q[head_idx] & (head_kind != CRW_KIND_STORE);
+  wire [CRW_DW_WORDS-1:0] head_done = lane_head_done_q;
+  wire head_live = lane_head_live_q;
+  wire head_empty = head_live & lane_head_empty_q;
+  wire head_store = head_live & ~lane_head_empty_q & lane_head_dv_q & (head_kind == CRW_KIND_STORE);
+  wire head_atom = head_live & lane_head_dv_q & (head_kind != CRW_KIND_STORE);
   wire head_held = st_held_is & (head_kind != CRW_KIND_LR);
 
   assign atom_req = head_atom & ~head_held;
@@ -357,9 +378,10 @@ module crw_stb (
 
   // The lane fields follow the head entry in every cycle, valid or not, so the
   // crossbar can find a guard hold without looking at st_valid_is. Address,
-  // kind and the write offer come from copies of the head slot, because the
-  // banks arbitrate on them and merge and encode the offer before the grant
-  // is known.
+  // kind, the write offer and the state bits of the request come from copies
+  // of the head slot, because the banks arbitrate on them and merge and
+  // encode the offer before the grant is known. Only the grant, the hold and
+  // the atomic slot act on the request within the cycle.
   assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & atom_slot_is)}};
   assign st_dwaddr_is = lane_head_dwaddr_q;
   assign st_wdata_is = wo_head_data_q;
@@ -503,8 +525,8 @@ module crw_stb (
     end
   end
 
-  assign st_fill_is  = fdone_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  assign st_ripe_is  = fripe_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  assign st_fill_is  = lane_head_fdone_q;
+  assign st_ripe_is  = lane_head_fripe_q;
   assign st_freg_is  = freg_now[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
 
   // ---------------------------------------------------------------- FILL requests
@@ -543,9 +565,8 @@ module crw_stb (
     for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
       head_wait[e] = 1'b0;
       for (i = 0; i < DEPTH; i = i + 1) begin
-        slot = i[IDX_W-1:0];
-        if (slot != head_idx && fdone_q[i*CRW_DW_WORDS+e] && !fown_q[head_idx*CRW_DW_WORDS+e] &&
-            dwaddr_q[i*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[head_idx*CRW_DWADDR_W+:PAIR_W]) begin
+        if (!lane_head_slot_q[i] && fdone_q[i*CRW_DW_WORDS+e] && !lane_head_fown_q[e] &&
+            dwaddr_q[i*CRW_DWADDR_W+:PAIR_W] == lane_head_dwaddr_q[PAIR_W-1:0]) begin
           head_wait[e] = 1'b1;
         end
       end
@@ -585,19 +606,20 @@ module crw_stb (
   // The second is offered only while the head has one half left and that
   // half can take its writing grant, so a grant of the head at its bank ends
   // the head and the pair is written in program order.
-  wire [CRW_DW_WORDS-1:0] head_fill = fill_kind[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  wire [CRW_DW_WORDS-1:0] head_ready = (st_fill_is & st_ripe_is) | (~st_fill_is & ~head_fill);
+  // Both pair halves need a fill only as partial store halves, so their fill
+  // kinds are taken from the offer masks. The head kind only matters for a
+  // store head, and the second is a store whenever it is offered.
+  wire [CRW_DW_WORDS-1:0] head_partial = ~empty_halves(wo_head_mask_q) & ~full_halves(wo_head_mask_q);
+  wire [CRW_DW_WORDS-1:0] next_partial = ~empty_halves(wo_next_mask_q) & ~full_halves(wo_next_mask_q);
+  wire [CRW_DW_WORDS-1:0] head_ready = (st_fill_is & st_ripe_is) | (~st_fill_is & ~head_partial);
   wire [CRW_DW_WORDS-1:0] head_left = ~head_done;
   wire                    head_one = head_left[0] ^ head_left[1];
   wire                    pair_ok = head_store & head_one & |(head_left & head_ready) & (DEPTH > 1)
-                                    & valid_q[second_idx] & committed_q[second_idx]
-                                    & ~dead_q[second_idx] & ~empty_q[second_idx] & dv_q[second_idx]
-                                    & ent_store[second_idx];
+                                    & lane_next_ok_q;
 
-  wire [CRW_DW_WORDS-1:0] nx_done = done_q[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  wire [CRW_DW_WORDS-1:0] nx_fdone = fdone_q[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
-  wire [CRW_DW_WORDS-1:0] nx_ready = (nx_fdone & fripe_q[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS])
-                                     | (~nx_fdone & ~fill_kind[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS]);
+  wire [CRW_DW_WORDS-1:0] nx_done = lane_next_done_q;
+  wire [CRW_DW_WORDS-1:0] nx_fdone = lane_next_fdone_q;
+  wire [CRW_DW_WORDS-1:0] nx_ready = (nx_fdone & lane_next_fripe_q) | (~nx_fdone & ~next_partial);
 
   assign nx_valid_is  = {CRW_DW_WORDS{pair_ok}} & ~nx_done & nx_ready;
   assign nx_dwaddr_is = lane_next_dwaddr_q;
@@ -1038,10 +1060,24 @@ module crw_stb (
   reg  [CRW_DWADDR_W-1:0] lane_head_dwaddr_d;
   reg  [CRW_KIND_W-1:0] lane_head_kind_d;
   reg  [CRW_DWADDR_W-1:0] lane_next_dwaddr_d;
+  reg  [CRW_DW_WORDS-1:0] lane_head_done_d;
+  reg                     lane_head_live_d;
+  reg                     lane_head_empty_d;
+  reg                     lane_head_dv_d;
+  reg  [CRW_DW_WORDS-1:0] lane_head_fdone_d;
+  reg  [CRW_DW_WORDS-1:0] lane_head_fripe_d;
+  reg  [CRW_DW_WORDS-1:0] lane_head_fown_d;
+  reg  [       DEPTH-1:0] lane_head_slot_d;
+  reg  [CRW_DW_WORDS-1:0] lane_next_done_d;
+  reg                     lane_next_ok_d;
+  reg  [CRW_DW_WORDS-1:0] lane_next_fdone_d;
+  reg  [CRW_DW_WORDS-1:0] lane_next_fripe_d;
 
   always @(*) begin : offer_next
     reg [IDX_W-1:0] slot [0:2];
     reg [IDX_W-1:0] next [0:2];
+    reg [IDX_W-1:0] head;
+    reg [IDX_W-1:0] second;
     integer         n;
     integer         pick;
     slot[0] = head_idx;
@@ -1075,6 +1111,28 @@ module crw_stb (
         lane_next_dwaddr_d = dwaddr_d[next[n]*CRW_DWADDR_W+:CRW_DWADDR_W];
       end
     end
+
+    // request state of the next head and second
+    head = slot[0];
+    for (n = 1; n < 3; n = n + 1) begin
+      if (pick == n) begin
+        head = slot[n];
+      end
+    end
+    second = head + 1'b1;
+    lane_head_done_d  = done_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_head_live_d  = valid_d[head] & committed_d[head] & ~dead_d[head];
+    lane_head_empty_d = empty_d[head];
+    lane_head_dv_d    = dv_d[head];
+    lane_head_fdone_d = fdone_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_head_fripe_d = fripe_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_head_fown_d  = fown_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_head_slot_d  = {{DEPTH - 1{1'b0}}, 1'b1} << head;
+    lane_next_done_d  = done_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_next_ok_d    = valid_d[second] & committed_d[second] & ~dead_d[second] & ~empty_d[second]
+                        & dv_d[second] & (kind_d[second*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE);
+    lane_next_fdone_d = fdone_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_next_fripe_d = fripe_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
   end
 
   // ---------------------------------------------------------------- registers
@@ -1111,6 +1169,18 @@ module crw_stb (
       lane_head_dwaddr_q <= {CRW_DWADDR_W{1'b0}};
       lane_head_kind_q   <= {CRW_KIND_W{1'b0}};
       lane_next_dwaddr_q <= {CRW_DWADDR_W{1'b0}};
+      lane_head_done_q   <= {CRW_DW_WORDS{1'b0}};
+      lane_head_live_q   <= 1'b0;
+      lane_head_empty_q  <= 1'b0;
+      lane_head_dv_q     <= 1'b0;
+      lane_head_fdone_q  <= {CRW_DW_WORDS{1'b0}};
+      lane_head_fripe_q  <= {CRW_DW_WORDS{1'b0}};
+      lane_head_fown_q   <= {CRW_DW_WORDS{1'b0}};
+      lane_head_slot_q   <= {{DEPTH - 1{1'b0}}, 1'b1};
+      lane_next_done_q   <= {CRW_DW_WORDS{1'b0}};
+      lane_next_ok_q     <= 1'b0;
+      lane_next_fdone_q  <= {CRW_DW_WORDS{1'b0}};
+      lane_next_fripe_q  <= {CRW_DW_WORDS{1'b0}};
     end else begin
       head_ptr_q   <= head_ptr_d;
       cmt_ptr_q    <= cmt_ptr_d;
@@ -1143,6 +1213,18 @@ module crw_stb (
       lane_head_dwaddr_q <= lane_head_dwaddr_d;
       lane_head_kind_q   <= lane_head_kind_d;
       lane_next_dwaddr_q <= lane_next_dwaddr_d;
+      lane_head_done_q   <= lane_head_done_d;
+      lane_head_live_q   <= lane_head_live_d;
+      lane_head_empty_q  <= lane_head_empty_d;
+      lane_head_dv_q     <= lane_head_dv_d;
+      lane_head_fdone_q  <= lane_head_fdone_d;
+      lane_head_fripe_q  <= lane_head_fripe_d;
+      lane_head_fown_q   <= lane_head_fown_d;
+      lane_head_slot_q   <= lane_head_slot_d;
+      lane_next_done_q   <= lane_next_done_d;
+      lane_next_ok_q     <= lane_next_ok_d;
+      lane_next_fdone_q  <= lane_next_fdone_d;
+      lane_next_fripe_q  <= lane_next_fripe_d;
     end
   end
 

@@ -15,3 +15,7 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'CRW_*"
 // The macro widths are used only by the macro build of the RAM wrapper.
 lint_off -rule UNUSEDPARAM -file "*crw_ram_4096x39.v" -match "*HALF_W*"
 lint_off -rule UNUSEDPARAM -file "*crw_ram_4096x39.v" -match "*CHECK_W*"
+
+// The ripe bits of each store-buffer slot are the state the lane copies
+// mirror and are read by the checkers only, so synthesis removes them.
+lint_off -rule UNUSEDSIGNAL -file "*crw_stb.v" -match "*'fripe_q'*"
