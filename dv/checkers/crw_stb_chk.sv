@@ -86,7 +86,19 @@ module crw_stb_chk (
     merge,
     fill_gnt,
     write_gnt,
-    fill_next_own
+    fill_next_own,
+    lane_head_done_q,
+    lane_head_live_q,
+    lane_head_empty_q,
+    lane_head_dv_q,
+    lane_head_fdone_q,
+    lane_head_fripe_q,
+    lane_head_fown_q,
+    lane_head_slot_q,
+    lane_next_done_q,
+    lane_next_ok_q,
+    lane_next_fdone_q,
+    lane_next_fripe_q
 );
 
   `include "crw_geometry.vh"
@@ -186,6 +198,20 @@ module crw_stb_chk (
   input logic [2*DEPTH-1:0]                fill_gnt;
   input logic [2*DEPTH-1:0]                write_gnt;
   input logic [2*DEPTH-1:0]                fill_next_own;
+
+  // ---------------------------------------------------------------- lane request copies
+  input logic [1:0]                        lane_head_done_q;
+  input logic                              lane_head_live_q;
+  input logic                              lane_head_empty_q;
+  input logic                              lane_head_dv_q;
+  input logic [1:0]                        lane_head_fdone_q;
+  input logic [1:0]                        lane_head_fripe_q;
+  input logic [1:0]                        lane_head_fown_q;
+  input logic [DEPTH-1:0]                  lane_head_slot_q;
+  input logic [1:0]                        lane_next_done_q;
+  input logic                              lane_next_ok_q;
+  input logic [1:0]                        lane_next_fdone_q;
+  input logic [1:0]                        lane_next_fripe_q;
 
   `include "crw_chk_reset.svh"
 
@@ -661,6 +687,49 @@ module crw_stb_chk (
       && (nx_wdata_is & byte_bits(nx_wmask_is))
          === (data_q[second_idx*2*CRW_XLEN+:2*CRW_XLEN] & byte_bits(nx_wmask_is)))
     else $error("second write offer differs from the slot after the head");
+
+  // ---------------------------------------------------------------- lane request copies
+  // The request state of the lane is kept in copies of the slots at the
+  // head and after it, which must equal those slots in every cycle.
+  a_copy_head_done: assert property (lane_head_done_q == done_q[head_idx*2+:2])
+    else $error("head done copy differs from slot %0d", head_idx);
+
+  a_copy_head_live: assert property (
+      lane_head_live_q == (valid_q[head_idx] && committed_q[head_idx] && !dead_q[head_idx]))
+    else $error("head live copy differs from slot %0d", head_idx);
+
+  a_copy_head_empty: assert property (lane_head_empty_q == empty_q[head_idx])
+    else $error("head empty copy differs from slot %0d", head_idx);
+
+  a_copy_head_dv: assert property (lane_head_dv_q == dv_q[head_idx])
+    else $error("head data copy differs from slot %0d", head_idx);
+
+  a_copy_head_fdone: assert property (lane_head_fdone_q == fdone_q[head_idx*2+:2])
+    else $error("head fill copy differs from slot %0d", head_idx);
+
+  a_copy_head_fripe: assert property (lane_head_fripe_q == fripe_q[head_idx*2+:2])
+    else $error("head ripe copy differs from slot %0d", head_idx);
+
+  a_copy_head_fown: assert property (lane_head_fown_q == fown_q[head_idx*2+:2])
+    else $error("head owner copy differs from slot %0d", head_idx);
+
+  a_copy_head_slot: assert property (lane_head_slot_q == DEPTH'(1) << head_idx)
+    else $error("head slot copy does not name slot %0d", head_idx);
+
+  a_copy_next_done: assert property (lane_next_done_q == done_q[second_idx*2+:2])
+    else $error("second done copy differs from slot %0d", second_idx);
+
+  a_copy_next_ok: assert property (
+      lane_next_ok_q == (valid_q[second_idx] && committed_q[second_idx] && !dead_q[second_idx]
+                         && !empty_q[second_idx] && dv_q[second_idx]
+                         && kind_q[second_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE))
+    else $error("second ready copy differs from slot %0d", second_idx);
+
+  a_copy_next_fdone: assert property (lane_next_fdone_q == fdone_q[second_idx*2+:2])
+    else $error("second fill copy differs from slot %0d", second_idx);
+
+  a_copy_next_fripe: assert property (lane_next_fripe_q == fripe_q[second_idx*2+:2])
+    else $error("second ripe copy differs from slot %0d", second_idx);
 
   // A usable head fill merges over the register it is granted with.
   a_offer_freg: assert property (
