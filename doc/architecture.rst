@@ -261,6 +261,11 @@ three groups of signals, listed in the table below.
    ``pf_gnt``                   to stb    per candidate half: FILL grant
    ============================ ========= ==================================================
 
+The head and second signals to the crossbar are formed without a
+multiplexer on the head pointer (section 6.4), except ``st_freg`` and
+``st_frel``, which are chosen in the cycle. The candidate signals still
+select their slots by the head pointer.
+
 Up to ``CRW_PF_DEPTH`` (4) entries after the head are fill-ahead
 candidates. Entry head + 1 + c is candidate c while every entry from head + 1
 up to it is a merged slot or a plain store that is not dead and whose whole
@@ -728,16 +733,23 @@ the register that the other holder at that bank does not keep. A candidate
 requests its FILL from the state of the cycle before, a holding bit and an
 index per half, so the request does not wait for the choice of the holders.
 
-The store buffer keeps the write offers of the head and of the entry after
-it in offer registers, which it loads at every clock edge from the next
-state of the two slots that are the head and the second after that edge.
+The store buffer keeps the write offers and the request state of the head
+and of the entry after it in offer registers, which it loads at every clock
+edge from the next state of the two slots that are the head and the second
+after that edge. The store-lane requests (``st_valid``, ``st_fill``,
+``st_ripe``, ``st_fwait`` and ``nx_valid``) are formed from these registers,
+so no multiplexer on the head pointer lies before the bank arbitration. Only
+the atomic slot, the hold and the grants of the cycle act on them as late
+terms.
 The register index of a half is taken from the state before the edge, so
 for a half that takes a new register in the cycle it lags by one cycle,
 in which that half has no usable fill.
 The three possible next heads (the head stays, the head leaves, the head
 and the second leave, each with the merged slots behind them) are formed
 from registers, and the grants of the cycle only select among them. The
-offer registers are listed below.
+fill kind of a head or second half is taken from the offer mask, because
+only a store half is paired and a partial store half is exactly a half that
+needs a fill. The offer registers are listed below.
 
 .. table:: Offer registers of the store buffer
 
@@ -754,6 +766,18 @@ offer registers are listed below.
    lane_head_dwaddr_q 14      64-bit word address of the head slot
    lane_head_kind_q   2       Kind of the head slot
    lane_next_dwaddr_q 14      64-bit word address of the slot after the head
+   lane_head_done_q   2       Written or empty flag of each head half
+   lane_head_live_q   1       Head slot valid, committed and not dead
+   lane_head_empty_q  1       Head slot emptied by a merge
+   lane_head_dv_q     1       Store data of the head slot present
+   lane_head_fdone_q  2       Fill held by each head half
+   lane_head_fripe_q  2       Fill of each head half usable for a write
+   lane_head_fown_q   2       Fill register owned by each head half
+   lane_head_slot_q   8       Head slot, one bit per slot
+   lane_next_done_q   2       Written or empty flag of each half of the second
+   lane_next_ok_q     1       Second is a valid, committed, live plain store with data
+   lane_next_fdone_q  2       Fill held by each half of the second
+   lane_next_fripe_q  2       Fill of each half of the second usable for a write
    ================== ======= =====================================================
 
 The store-buffer checker compares the offer registers with the head and
