@@ -265,6 +265,7 @@ module crw_stb (
   reg  [        CRW_DW_WORDS-1:0] lane_head_fdone_q;
   reg  [        CRW_DW_WORDS-1:0] lane_head_fripe_q;
   reg  [        CRW_DW_WORDS-1:0] lane_head_fown_q;
+  reg  [        CRW_DW_WORDS-1:0] lane_head_freg_q;
   reg  [               DEPTH-1:0] lane_head_slot_q;
   reg  [        CRW_DW_WORDS-1:0] lane_next_done_q;
   reg                             lane_next_ok_q;
@@ -407,6 +408,7 @@ module crw_stb (
   reg  [DEPTH-1:0] ent_store;
   reg  [HALVES-1:0] fill_kind;
   reg  [HALVES-1:0] need;
+  reg  [HALVES-1:0] need_any;
   reg  [HALVES-1:0] shadow;
   reg  [HALVES-1:0] own_now;
   reg  [HALVES-1:0] freg_now;
@@ -476,7 +478,8 @@ module crw_stb (
         end
       end
     end
-    need = need & ~shadow;
+    need_any = need;
+    need     = need & ~shadow;
 
     // two oldest holders per bank
     own_now  = {HALVES{1'b0}};
@@ -527,7 +530,48 @@ module crw_stb (
 
   assign st_fill_is  = lane_head_fdone_q;
   assign st_ripe_is  = lane_head_fripe_q;
-  assign st_freg_is  = freg_now[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS];
+  // ---------------------------------------------------------------- head fill register
+  // A head half that fills or merges holds a register of its bank. One it
+  // held in the cycle before is kept, so its index comes from the copy. A new
+  // holder takes the register its mate does not keep, the mate being the
+  // first half after the head at that bank which needs a fill and does not
+  // wait for the head or another older half of its word. This search stands
+  // in for the generic choice of the window, which lies too deep for the
+  // grant. The two agree whenever the head half needs a fill, and the index
+  // is used by the banks only then.
+  reg [CRW_DW_WORDS-1:0] head_new_reg;
+
+  always @(*) begin : head_register
+    integer             p;
+    integer             q;
+    integer             e;
+    reg     [IDX_W-1:0] slot;
+    reg     [IDX_W-1:0] other;
+    reg                 found;
+    reg                 covered;
+    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+      head_new_reg[e] = 1'b0;
+      found           = 1'b0;
+      for (p = 1; p < WINDOW; p = p + 1) begin
+        slot    = head_idx + p[IDX_W-1:0];
+        covered = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W] == lane_head_dwaddr_q;
+        for (q = 1; q < p; q = q + 1) begin
+          other = head_idx + q[IDX_W-1:0];
+          if (need_any[other*CRW_DW_WORDS+e] &&
+              dwaddr_q[other*CRW_DWADDR_W+:CRW_DWADDR_W] == dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W]) begin
+            covered = 1'b1;
+          end
+        end
+        if (!found && need_any[slot*CRW_DW_WORDS+e] && !covered &&
+            dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W] == lane_head_dwaddr_q[PAIR_W-1:0]) begin
+          found           = 1'b1;
+          head_new_reg[e] = fown_q[slot*CRW_DW_WORDS+e] & ~freg_q[slot*CRW_DW_WORDS+e];
+        end
+      end
+    end
+  end
+
+  assign st_freg_is  = (lane_head_fown_q & lane_head_freg_q) | (~lane_head_fown_q & head_new_reg);
 
   // ---------------------------------------------------------------- FILL requests
   // A FILL is requested from registers and the squash inputs only, so that it
@@ -1067,6 +1111,7 @@ module crw_stb (
   reg  [CRW_DW_WORDS-1:0] lane_head_fdone_d;
   reg  [CRW_DW_WORDS-1:0] lane_head_fripe_d;
   reg  [CRW_DW_WORDS-1:0] lane_head_fown_d;
+  reg  [CRW_DW_WORDS-1:0] lane_head_freg_d;
   reg  [       DEPTH-1:0] lane_head_slot_d;
   reg  [CRW_DW_WORDS-1:0] lane_next_done_d;
   reg                     lane_next_ok_d;
@@ -1127,6 +1172,7 @@ module crw_stb (
     lane_head_fdone_d = fdone_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_head_fripe_d = fripe_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_head_fown_d  = fown_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
+    lane_head_freg_d  = freg_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_head_slot_d  = {{DEPTH - 1{1'b0}}, 1'b1} << head;
     lane_next_done_d  = done_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_next_ok_d    = valid_d[second] & committed_d[second] & ~dead_d[second] & ~empty_d[second]
@@ -1176,6 +1222,7 @@ module crw_stb (
       lane_head_fdone_q  <= {CRW_DW_WORDS{1'b0}};
       lane_head_fripe_q  <= {CRW_DW_WORDS{1'b0}};
       lane_head_fown_q   <= {CRW_DW_WORDS{1'b0}};
+      lane_head_freg_q   <= {CRW_DW_WORDS{1'b0}};
       lane_head_slot_q   <= {{DEPTH - 1{1'b0}}, 1'b1};
       lane_next_done_q   <= {CRW_DW_WORDS{1'b0}};
       lane_next_ok_q     <= 1'b0;
@@ -1220,6 +1267,7 @@ module crw_stb (
       lane_head_fdone_q  <= lane_head_fdone_d;
       lane_head_fripe_q  <= lane_head_fripe_d;
       lane_head_fown_q   <= lane_head_fown_d;
+      lane_head_freg_q   <= lane_head_freg_d;
       lane_head_slot_q   <= lane_head_slot_d;
       lane_next_done_q   <= lane_next_done_d;
       lane_next_ok_q     <= lane_next_ok_d;
