@@ -94,6 +94,7 @@ module crw_stb_chk (
     lane_head_fdone_q,
     lane_head_fripe_q,
     lane_head_fown_q,
+    lane_head_freg_q,
     lane_head_slot_q,
     lane_next_done_q,
     lane_next_ok_q,
@@ -207,6 +208,7 @@ module crw_stb_chk (
   input logic [1:0]                        lane_head_fdone_q;
   input logic [1:0]                        lane_head_fripe_q;
   input logic [1:0]                        lane_head_fown_q;
+  input logic [1:0]                        lane_head_freg_q;
   input logic [DEPTH-1:0]                  lane_head_slot_q;
   input logic [1:0]                        lane_next_done_q;
   input logic                              lane_next_ok_q;
@@ -713,6 +715,9 @@ module crw_stb_chk (
   a_copy_head_fown: assert property (lane_head_fown_q == fown_q[head_idx*2+:2])
     else $error("head owner copy differs from slot %0d", head_idx);
 
+  a_copy_head_freg: assert property (lane_head_freg_q == freg_q[head_idx*2+:2])
+    else $error("head register copy differs from slot %0d", head_idx);
+
   a_copy_head_slot: assert property (lane_head_slot_q == DEPTH'(1) << head_idx)
     else $error("head slot copy does not name slot %0d", head_idx);
 
@@ -730,6 +735,18 @@ module crw_stb_chk (
 
   a_copy_next_fripe: assert property (lane_next_fripe_q == fripe_q[second_idx*2+:2])
     else $error("second ripe copy differs from slot %0d", second_idx);
+
+  // The lane names the register of the window's choice for every head half
+  // that asks for a FILL or holds a fill.
+  for (genvar e = 0; e < 2; e++) begin : g_head_freg
+    a_head_freg_choice: assert property (
+        (st_fill_is[e] || (st_valid_is[e]
+                           && (st_kind_is == CRW_KIND_AMO
+                               || (lane_store && st_wmask_is[e*HALF+:HALF] != '1))))
+        |-> st_freg_is[e] == freg_now[head_idx*2+e])
+      else $error("head half %0d names register %0d, the window chose %0d", e, st_freg_is[e],
+                  freg_now[head_idx*2+e]);
+  end
 
   // A usable head fill merges over the register it is granted with.
   a_offer_freg: assert property (
