@@ -265,7 +265,6 @@ module crw_stb (
   reg  [        CRW_DW_WORDS-1:0] lane_head_fdone_q;
   reg  [        CRW_DW_WORDS-1:0] lane_head_fripe_q;
   reg  [        CRW_DW_WORDS-1:0] lane_head_fown_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_head_freg_q;
   reg  [               DEPTH-1:0] lane_head_slot_q;
   reg  [        CRW_DW_WORDS-1:0] lane_next_done_q;
   reg                             lane_next_ok_q;
@@ -532,7 +531,9 @@ module crw_stb (
   assign st_ripe_is  = lane_head_fripe_q;
   // ---------------------------------------------------------------- head fill register
   // A head half that fills or merges holds a register of its bank. One it
-  // held in the cycle before is kept, so its index comes from the copy. A new
+  // held in the cycle before is kept, so its index is read from its slot. A
+  // copy loaded from the next state would put the whole window choice and
+  // the grants before one register, which misses the clock. A new
   // holder takes the register its mate does not keep, the mate being the
   // first half after the head at that bank which needs a fill and does not
   // wait for the head or another older half of its word. This search stands
@@ -571,7 +572,8 @@ module crw_stb (
     end
   end
 
-  assign st_freg_is  = (lane_head_fown_q & lane_head_freg_q) | (~lane_head_fown_q & head_new_reg);
+  assign st_freg_is  = (lane_head_fown_q & freg_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS])
+                       | (~lane_head_fown_q & head_new_reg);
 
   // ---------------------------------------------------------------- FILL requests
   // A FILL is requested from registers and the squash inputs only, so that it
@@ -1111,7 +1113,6 @@ module crw_stb (
   reg  [CRW_DW_WORDS-1:0] lane_head_fdone_d;
   reg  [CRW_DW_WORDS-1:0] lane_head_fripe_d;
   reg  [CRW_DW_WORDS-1:0] lane_head_fown_d;
-  reg  [CRW_DW_WORDS-1:0] lane_head_freg_d;
   reg  [       DEPTH-1:0] lane_head_slot_d;
   reg  [CRW_DW_WORDS-1:0] lane_next_done_d;
   reg                     lane_next_ok_d;
@@ -1172,7 +1173,6 @@ module crw_stb (
     lane_head_fdone_d = fdone_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_head_fripe_d = fripe_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_head_fown_d  = fown_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_head_freg_d  = freg_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_head_slot_d  = {{DEPTH - 1{1'b0}}, 1'b1} << head;
     lane_next_done_d  = done_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
     lane_next_ok_d    = valid_d[second] & committed_d[second] & ~dead_d[second] & ~empty_d[second]
@@ -1222,7 +1222,6 @@ module crw_stb (
       lane_head_fdone_q  <= {CRW_DW_WORDS{1'b0}};
       lane_head_fripe_q  <= {CRW_DW_WORDS{1'b0}};
       lane_head_fown_q   <= {CRW_DW_WORDS{1'b0}};
-      lane_head_freg_q   <= {CRW_DW_WORDS{1'b0}};
       lane_head_slot_q   <= {{DEPTH - 1{1'b0}}, 1'b1};
       lane_next_done_q   <= {CRW_DW_WORDS{1'b0}};
       lane_next_ok_q     <= 1'b0;
@@ -1267,7 +1266,6 @@ module crw_stb (
       lane_head_fdone_q  <= lane_head_fdone_d;
       lane_head_fripe_q  <= lane_head_fripe_d;
       lane_head_fown_q   <= lane_head_fown_d;
-      lane_head_freg_q   <= lane_head_freg_d;
       lane_head_slot_q   <= lane_head_slot_d;
       lane_next_done_q   <= lane_next_done_d;
       lane_next_ok_q     <= lane_next_ok_d;
