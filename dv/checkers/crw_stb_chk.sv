@@ -94,7 +94,6 @@ module crw_stb_chk (
     lane_head_fdone_q,
     lane_head_fripe_q,
     lane_head_fown_q,
-    lane_head_freg_q,
     lane_head_slot_q,
     lane_next_done_q,
     lane_next_ok_q,
@@ -208,7 +207,6 @@ module crw_stb_chk (
   input logic [1:0]                        lane_head_fdone_q;
   input logic [1:0]                        lane_head_fripe_q;
   input logic [1:0]                        lane_head_fown_q;
-  input logic [1:0]                        lane_head_freg_q;
   input logic [DEPTH-1:0]                  lane_head_slot_q;
   input logic [1:0]                        lane_next_done_q;
   input logic                              lane_next_ok_q;
@@ -714,9 +712,6 @@ module crw_stb_chk (
 
   a_copy_head_fown: assert property (lane_head_fown_q == fown_q[head_idx*2+:2])
     else $error("head owner copy differs from slot %0d", head_idx);
-
-  a_copy_head_freg: assert property (lane_head_freg_q == freg_q[head_idx*2+:2])
-    else $error("head register copy differs from slot %0d", head_idx);
 
   a_copy_head_slot: assert property (lane_head_slot_q == DEPTH'(1) << head_idx)
     else $error("head slot copy does not name slot %0d", head_idx);
