@@ -262,9 +262,9 @@ three groups of signals, listed in the table below.
    ============================ ========= ==================================================
 
 The head and second signals to the crossbar are formed without a
-multiplexer on the head pointer (section 6.4), except ``st_frel`` and the
-register of a new head holder in ``st_freg``. The candidate signals still
-select their slots by the head pointer.
+multiplexer on the head pointer (section 6.4), except ``st_frel`` and
+``st_freg``, which a bank takes only after its grant. The candidate
+signals still select their slots by the head pointer.
 
 Up to ``CRW_PF_DEPTH`` (4) entries after the head are fill-ahead
 candidates. Entry head + 1 + c is candidate c while every entry from head + 1
@@ -750,7 +750,7 @@ from registers, and the grants of the cycle only select among them. The
 fill kind of a head or second half is taken from the offer mask, because
 only a store half is paired and a partial store half is exactly a half that
 needs a fill. A head half that held its register in the cycle before
-names it from ``lane_head_freg_q``. A new holder names the register that
+names it from its slot, a multiplexer that settles long before the grant. A new holder names the register that
 its mate at the bank does not keep, where the mate is the first half after
 the head that needs a fill and does not wait for an older half of its word.
 This matches the choice of the window whenever the head half needs a fill,
@@ -779,7 +779,6 @@ are listed below.
    lane_head_fdone_q  2       Fill held by each head half
    lane_head_fripe_q  2       Fill of each head half usable for a write
    lane_head_fown_q   2       Fill register owned by each head half
-   lane_head_freg_q   2       Fill register index of each head half
    lane_head_slot_q   8       Head slot, one bit per slot
    lane_next_done_q   2       Written or empty flag of each half of the second
    lane_next_ok_q     1       Second is a valid, committed, live plain store with data
