@@ -13,13 +13,21 @@
 # is left free apart from two properties, which are all the bounds need of
 # it: it is written only at a bank with no other request, in the cycle in
 # which its head leaves, and a bank makes at most one macro access per cycle.
+# A head half that needs a FILL may hold it back (st_fwait) in its first
+# cycle as a holder only, and a ripe half merges over the register of its
+# grant. The store buffer releases only a register that its hart holds with a
+# FILL granted, and never one that its head or a candidate asks a FILL into
+# or that a filled head or second half names. The lane task proves these
+# rules too, and the grants task shows that every release reaches its bank
+# and never meets a FILL, MERGE or AMO of the same register.
 #
 # The reach task shows that the assumptions let a partial store merge with an
 # injection, an AMO past its fill be held, a DMA half be written poisoned, a
 # load and a drain half wait their longest, an LR answer with a UE on both
 # harts, the fourth candidate take a fill, a candidate fill the second
 # register while the head holds the first, a second be written as a MERGE
-# with its head, and the seconds of both harts meet at one bank.
+# with its head, the seconds of both harts meet at one bank, and a register
+# be released while the other register of the lane at that bank fills.
 
 [tasks]
 grants

@@ -17,6 +17,9 @@ module crw_bxb_formal (
     input logic [3:0]   st_fill,
     input logic [3:0]   st_ripe,
     input logic [3:0]   st_freg,
+    input logic [3:0]   st_wo_freg,
+    input logic [3:0]   st_fwait,
+    input logic [31:0]  st_frel,
     input logic [3:0]   nx_valid,
     input logic [27:0]  nx_dwaddr,
     input logic [127:0] nx_wdata,
@@ -91,6 +94,7 @@ module crw_bxb_formal (
   logic [39:0] bank_wsel;
   logic [7:0]  bank_inj;
   logic [7:0]  bank_hold;
+  logic [39:0] bank_frel;
 
   crw_bxb dut (
       .clk         (clk),
@@ -112,6 +116,9 @@ module crw_bxb_formal (
       .st_fill     (st_fill),
       .st_ripe     (st_ripe),
       .st_freg     (st_freg),
+      .st_wo_freg  (st_wo_freg),
+      .st_fwait    (st_fwait),
+      .st_frel     (st_frel),
       .nx_valid    (nx_valid),
       .nx_dwaddr   (nx_dwaddr),
       .nx_wdata    (nx_wdata),
@@ -167,6 +174,7 @@ module crw_bxb_formal (
       .bank_wo_func(),
       .bank_inj    (bank_inj),
       .bank_hold   (bank_hold),
+      .bank_frel   (bank_frel),
       .bank_rdata  (bank_rdata),
       .bank_rue    (bank_rue),
       .bank_fill_ue(bank_fill_ue)
@@ -194,6 +202,7 @@ module crw_bxb_formal (
   logic [7:0]  half_gnt;
   logic [7:0]  fill_of;
   logic [7:0]  ripe_of;
+  logic [7:0]  wait_of;
   logic [2:0]  half_bank [0:7];
   logic [11:0] half_row  [0:7];
   logic [2:0]  half_freg [0:7];
@@ -219,6 +228,7 @@ module crw_bxb_formal (
         half_gnt[i]   = 1'b0;
         fill_of[i]    = 1'b0;
         ripe_of[i]    = 1'b0;
+        wait_of[i]    = 1'b0;
         half_bank[i]  = 3'd0;
         half_row[i]   = 12'd0;
         half_freg[i]  = 3'd0;
@@ -232,6 +242,7 @@ module crw_bxb_formal (
         half_gnt[i]   = st_gnt[i];
         fill_of[i]    = st_fill[i];
         ripe_of[i]    = st_ripe[i];
+        wait_of[i]    = st_fwait[i];
         half_bank[i]  = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
         half_row[i]   = st_dwaddr[(i/2)*14+2+:12];
         half_freg[i]  = {2'(i / 2), st_freg[i]};
@@ -245,6 +256,7 @@ module crw_bxb_formal (
         half_gnt[i]   = dma_gnt[i%2];
         fill_of[i]    = dphase_q[i];
         ripe_of[i]    = dripe_q[i];
+        wait_of[i]    = 1'b0;
         half_bank[i]  = {dma_dwaddr[1:0], 1'(i % 2)};
         half_row[i]   = dma_dwaddr[13:2];
         half_freg[i]  = FREG_DMA;
@@ -280,9 +292,11 @@ module crw_bxb_formal (
   logic [7:0] half_offer;
   logic [1:0] leave;
 
+  // A head half that waits for its first FILL offers nothing.
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      half_offer[i] = half_valid[i] && !half_held[i] && (!fill_of[i] || ripe_of[i]);
+      half_offer[i] = half_valid[i] && !half_held[i] &&
+                      (fill_of[i] ? ripe_of[i] : !(half_fill[i] && wait_of[i]));
     end
     // the head leaves when its remaining halves are all granted
     for (int h = 0; h < 2; h++) begin
@@ -612,6 +626,93 @@ module crw_bxb_formal (
     end
   end
 
+  // ---------------------------------------------------------------- head FILL wait and offer register
+  // A head half holds back its FILL in its first cycle as a holder only, so
+  // a half that keeps waiting offers from the next cycle on. A ripe half
+  // merges over the register of its grant.
+  logic [3:0] fwait_q;
+  logic [3:0] fwait_now;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      fwait_now[i] = st_valid[i] && half_fill[i] && !st_fill[i] && st_fwait[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) fwait_q <= '0;
+    else         fwait_q <= fwait_now;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume ((fwait_q & st_wait_q & fwait_now) == 4'b0000);
+      assume ((st_ripe & (st_wo_freg ^ st_freg)) == 4'b0000);
+    end
+  end
+
+  // ---------------------------------------------------------------- fill register release
+  // A hart register at a bank is held from its FILL grant up to the MERGE or
+  // AMO that names it or its release. The store buffer releases only a held
+  // register, and never one that its head or a candidate requests a FILL
+  // into, or that a filled head or second half names.
+  logic [4:0] hold_q [0:7];
+  logic [1:0] rel_of [0:1][0:7];
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int b = 0; b < 8; b++) begin
+        rel_of[h][b] = st_frel[(h*8+b)*2+:2];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 8; b++) begin
+      if (!rst_ni) begin
+        hold_q[b] <= '0;
+      end else begin
+        for (int r = 0; r < 4; r++) begin
+          if (bank_frel[b*5+r] ||
+              (bank_req[b] && (op_at[b] == OP_MERGE || op_at[b] == OP_AMO) && freg_at[b] == 3'(r))) begin
+            hold_q[b][r] <= 1'b0;
+          end else if (fill_at[b] && freg_at[b] == 3'(r)) begin
+            hold_q[b][r] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int b = 0; b < 8; b++) begin
+          for (int r = 0; r < 2; r++) begin
+            if (rel_of[h][b][r]) begin
+              assume (hold_q[b][h*2+r]);
+            end
+          end
+        end
+        for (int e = 0; e < 2; e++) begin
+          int i;
+          i = h * 2 + e;
+          if ((half_offer[i] && half_fill[i] && !fill_of[i]) || (half_valid[i] && fill_of[i])) begin
+            assume (!rel_of[h][half_bank[i]][st_freg[i]]);
+          end
+          if (nx_valid[i] && nx_fill[i]) begin
+            assume (!rel_of[h][nx_bank[i]][nx_freg[i]]);
+          end
+        end
+        for (int j = h * 8; j < h * 8 + 8; j++) begin
+          if (pf_valid[j]) begin
+            assume (!rel_of[h][cand_bank[j]][pf_freg[j]]);
+          end
+        end
+      end
+    end
+  end
+
   // ==========================================================================
   // Tracking state
   // ==========================================================================
@@ -837,6 +938,15 @@ module crw_bxb_formal (
                                 freg_at[b] == {lane_at[b][0], pf_freg[cand_of[b]]});
           a_cand_quiet: assert (!ld_offer[b][bank_lane[b*2]] && !st_offer[b][bank_lane[b*2]]);
         end
+
+        // ---------------------------------------------------------------- fill register release
+        // The release of each hart register goes to its bank, and the DMA
+        // register is never released. No FILL goes into a register released
+        // in the same cycle, and no MERGE or AMO names one.
+        a_frel_route: assert (bank_frel[b*5+:4] == {rel_of[1][b], rel_of[0][b]} && !bank_frel[b*5+4]);
+        a_frel_fill:  assert (!(fill_at[b] && freg_at[b] <= FREG_DMA && bank_frel[b*5+freg_at[b]]));
+        a_frel_write: assert (!(bank_req[b] && (op_at[b] == OP_MERGE || op_at[b] == OP_AMO) &&
+                                freg_at[b] <= FREG_DMA && bank_frel[b*5+freg_at[b]]));
 
         // ---------------------------------------------------------------- injection
         if (bank_inj[b]) begin
@@ -1081,6 +1191,7 @@ module crw_bxb_formal (
       c_cand_reg:  cover (cand_fill_at[2] && freg_at[2] == 3'd1 && st_fill[0] && st_freg[0] == 1'b0);
       c_pair:      cover (nx_gnt[1] && op_at[nx_bank[1]] == OP_MERGE && st_gnt[0]);
       c_pair_both: cover (nx_offer[4] == 2'b11 && nx_gnt[2] && !nx_gnt[0]);
+      c_release:   cover (bank_frel[2*5+0] && fill_at[2] && freg_at[2] == 3'd1);
     end
   end
 

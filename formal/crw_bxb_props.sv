@@ -19,6 +19,8 @@ module crw_bxb_props (
     input logic [3:0]   st_fill,
     input logic [3:0]   st_ripe,
     input logic [3:0]   st_freg,
+    input logic [3:0]   st_fwait,
+    input logic [31:0]  st_frel,
     input logic [3:0]   nx_valid,
     input logic [27:0]  nx_dwaddr,
     input logic [3:0]   nx_fill,
@@ -59,6 +61,7 @@ module crw_bxb_props (
     input logic [39:0]  bank_wsel,
     input logic [7:0]   bank_inj,
     input logic [7:0]   bank_hold,
+    input logic [39:0]  bank_frel,
     input logic [7:0]   bank_rue,
     input logic [39:0]  bank_fill_ue,
     input logic [1:0]   dma_fill_q,
@@ -112,6 +115,7 @@ module crw_bxb_props (
   logic [7:0]  half_gnt;
   logic [7:0]  fill_of;
   logic [7:0]  ripe_of;
+  logic [7:0]  wait_of;
   logic [2:0]  half_bank [0:7];
   logic [11:0] half_row  [0:7];
   logic [2:0]  half_freg [0:7];
@@ -137,6 +141,7 @@ module crw_bxb_props (
         half_gnt[i]   = 1'b0;
         fill_of[i]    = 1'b0;
         ripe_of[i]    = 1'b0;
+        wait_of[i]    = 1'b0;
         half_bank[i]  = 3'd0;
         half_row[i]   = 12'd0;
         half_freg[i]  = 3'd0;
@@ -150,6 +155,7 @@ module crw_bxb_props (
         half_gnt[i]   = st_gnt[i];
         fill_of[i]    = st_fill[i];
         ripe_of[i]    = st_ripe[i];
+        wait_of[i]    = st_fwait[i];
         half_bank[i]  = {st_dwaddr[(i/2)*14+:2], 1'(i % 2)};
         half_row[i]   = st_dwaddr[(i/2)*14+2+:12];
         half_freg[i]  = {2'(i / 2), st_freg[i]};
@@ -163,6 +169,7 @@ module crw_bxb_props (
         half_gnt[i]   = dma_gnt[i%2];
         fill_of[i]    = dphase_q[i];
         ripe_of[i]    = dripe_q[i];
+        wait_of[i]    = 1'b0;
         half_bank[i]  = {dma_dwaddr[1:0], 1'(i % 2)};
         half_row[i]   = dma_dwaddr[13:2];
         half_freg[i]  = FREG_DMA;
@@ -200,7 +207,8 @@ module crw_bxb_props (
 
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      half_offer[i] = half_valid[i] && !half_held[i] && (!fill_of[i] || ripe_of[i]);
+      half_offer[i] = half_valid[i] && !half_held[i] &&
+                      (fill_of[i] ? ripe_of[i] : !(half_fill[i] && wait_of[i]));
     end
     // the head leaves when its remaining halves are all granted
     for (int h = 0; h < 2; h++) begin
@@ -570,6 +578,10 @@ module crw_bxb_props (
                                         freg_at[b] == {lane_at[b][0], pf_freg[cand_of[b]]});
     p_cand_quiet:  assert property (cand_fill_at[b] |-> !ld_offer[b][lane_at[b][0]] &&
                                                         !st_offer[b][lane_at[b][0]]);
+    p_frel_route:  assert property (bank_frel[b*5+:5] == {1'b0, st_frel[(8+b)*2+:2], st_frel[b*2+:2]});
+    p_frel_fill:   assert property (fill_at[b] && freg_at[b] <= FREG_DMA |-> !bank_frel[b*5+freg_at[b]]);
+    p_frel_write:  assert property (bank_req[b] && (op_at[b] == OP_MERGE || op_at[b] == OP_AMO) &&
+                                    freg_at[b] <= FREG_DMA |-> !bank_frel[b*5+freg_at[b]]);
     p_inj_grant:   assert property (bank_inj[b] |-> bank_req[b] && lane_at[b] <= 2'd1 &&
                                                     inj_armed[lane_at[b][0]] &&
                                                     (op_at[b] == OP_WRITE || op_at[b] == OP_MERGE ||
@@ -683,6 +695,8 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .st_fill     (st_fill),
     .st_ripe     (st_ripe),
     .st_freg     (st_freg),
+    .st_fwait    (st_fwait),
+    .st_frel     (st_frel),
     .nx_valid    (nx_valid),
     .nx_dwaddr   (nx_dwaddr),
     .nx_fill     (nx_fill),
@@ -723,6 +737,7 @@ bind crw_bxb crw_bxb_props u_bxb_props (
     .bank_wsel   (bank_wsel),
     .bank_inj    (bank_inj),
     .bank_hold   (bank_hold),
+    .bank_frel   (bank_frel),
     .bank_rue    (bank_rue),
     .bank_fill_ue(bank_fill_ue),
     .dma_fill_q  (dma_fill_q),

@@ -9,34 +9,38 @@
 # task is a complete proof by k-induction. The byte check builds on the
 # control invariants of bytes_ctrl, then the slot fields and merge target of
 # slots, then the merge groups of groups, each task taking the invariants
-# before it as assumptions. The bytes task proves the queue of committed
-# bytes and the byte properties on top of all of them.
+# before it as assumptions. The bytes task proves the queue of committed bytes
+# and the byte properties on top of all of them.
 #
-# The lane task proves the store-lane rules that the crossbar proof assumes
-# of each hart, with the control invariants of ctrl as assumptions. An entry
+# The lane task proves the store-lane rules that the crossbar proof assumes of
+# each hart, with the control invariants of ctrl as assumptions. An entry
 # leaves the head only with a grant and its mask only grows, an AMO shown on
 # the lane keeps its address and half up to its grant, a store half stays
 # until granted, a granted half stays off while the other waits, an atomic
-# uses one half, and a fill phase belongs to a store or AMO and ripens a
-# cycle after its fill. The task also proves the pair write and the fill
-# ownership. The second entry is the slot after the head, both are committed
-# plain stores that are neither dead nor merged, and it is shown only while
-# the head has one half left. The two oldest halves in the window that need a
-# fill register at a bank own one, no register is owned by two slots, a
-# holder keeps its register, and a store that merges at commit hands its
-# fill to its target. The byte tasks watch the writes of the head and the second in
-# program order, so the bytes task shows that the write order of the hart to
-# every word stays program order with the pair write.
+# uses one half, and a fill phase belongs to a store or AMO and ripens a cycle
+# after its fill. The task also proves the pair write and the fill ownership.
+# The second entry is the slot after the head, both are committed plain stores
+# that are neither dead nor merged, and it is shown only while the head has
+# one half left. The two oldest halves in the window that need a fill register
+# at a bank own one, no register is owned by two slots, a holder keeps its
+# register, and a store that merges at commit hands its fill to its target. A
+# candidate asks for a FILL only with the register it held since the cycle
+# before, the head holds back its FILL for one cycle at most, a ripe head half
+# offers the register of its grant, and a release names only a register held
+# with a FILL, never one that a FILL request, a filled head half or a filled
+# second half names. The byte tasks watch the writes of the head and the
+# second in program order, so the bytes task shows that the write order of the
+# hart to every word stays program order with the pair write.
 #
-# The reach tasks show that the assumptions let the buffer fill after its
-# head has passed the last slot, let a squash remove entries of a full
-# buffer, let a shown head take merged bytes, let a held AMO come back to the
-# lane, let a second be written without leaving, let the first and fourth
-# candidates be shown together, let the head hold the second register, let
-# a merge hand a fill over, and let the byte check see a full wrapped buffer
-# with queued bytes, a drain that passes over merged bytes, a pair that
-# writes both watched bytes in one cycle, and a squash next to a dead entry
-# while bytes are queued.
+# The reach tasks show that the assumptions let the buffer fill after its head
+# has passed the last slot, let a squash remove entries of a full buffer, let
+# a shown head take merged bytes, let a held AMO come back to the lane, let a
+# second be written without leaving, let the first and fourth candidates be
+# shown together, let the head hold the second register, let a merge hand a
+# fill over, let a head half hold back its FILL, let a register be released,
+# and let the byte check see a full wrapped buffer with queued bytes, a drain
+# that passes over merged bytes, a pair that writes both watched bytes in one
+# cycle, and a squash next to a dead entry while bytes are queued.
 
 [tasks]
 ctrl        ctrl_side
@@ -74,9 +78,9 @@ ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top
 bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 prep -top crw_stb_formal
 ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
-ctrl: chformal -remove c:*.a_fill_live c:h_* c:*.h_*
+ctrl: chformal -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
 reach: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
-reach: chformal -assert -remove c:*.a_fill_live c:h_* c:*.h_*
+reach: chformal -assert -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
 lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
 slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:*.a_slot_*

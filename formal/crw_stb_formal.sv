@@ -69,6 +69,9 @@ module crw_stb_formal #(
   logic [1:0]  st_fill_is;
   logic [1:0]  st_ripe_is;
   logic [1:0]  st_freg_is;
+  logic [1:0]  st_wo_freg_is;
+  logic [1:0]  st_fwait_is;
+  logic [15:0] st_frel_is;
   logic [1:0]  nx_valid_is;
   logic [13:0] nx_dwaddr_is;
   logic [63:0] nx_wdata_is;
@@ -136,6 +139,9 @@ module crw_stb_formal #(
       .st_fill_is     (st_fill_is),
       .st_ripe_is     (st_ripe_is),
       .st_freg_is     (st_freg_is),
+      .st_wo_freg_is  (st_wo_freg_is),
+      .st_fwait_is    (st_fwait_is),
+      .st_frel_is     (st_frel_is),
       .st_gnt_is      (st_gnt_is),
       .st_fgnt_is     (st_fgnt_is),
       .st_held_is     (st_held_is),
@@ -591,13 +597,13 @@ module crw_stb_formal #(
       assume ((st_gnt_is & ~st_valid_is) == 2'b00);
 
       // Grants of the crossbar, as its proof shows them: a FILL only for a
-      // half that needs one and has none, a writing grant of a filled half
+      // half that needs one, has none and does not wait, a writing grant of a filled half
       // only when ripe, candidate fills only for candidates shown, one grant
       // per bank, and a second half only with the head's last half.
       assume ((st_fgnt_is & ~st_valid_is) == 2'b00 && (st_fgnt_is & st_gnt_is) == 2'b00);
       for (int e = 0; e < 2; e++) begin
         if (st_fgnt_is[e]) begin
-          assume (!st_fill_is[e] && (st_kind_is == KIND_AMO_K ||
+          assume (!st_fill_is[e] && !st_fwait_is[e] && (st_kind_is == KIND_AMO_K ||
                                      (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf)));
         end
         if (st_gnt_is[e] && (st_fill_is[e] || st_kind_is == KIND_AMO_K ||
@@ -946,9 +952,68 @@ module crw_stb_formal #(
 
       always_comb begin
         if (rst_ni && pf_valid_is[c*2+e]) begin
-          a_cand_owns: assert (dut.own_now[slot*2+e] && !dut.fdone_q[slot*2+e] &&
-                               pf_freg_is[c*2+e] == dut.freg_now[slot*2+e] &&
+          a_cand_owns: assert (dut.fown_q[slot*2+e] && dut.own_now[slot*2+e] && !dut.fdone_q[slot*2+e] &&
+                               pf_freg_is[c*2+e] == dut.freg_q[slot*2+e] &&
+                               dut.freg_now[slot*2+e] == dut.freg_q[slot*2+e] &&
                                pf_dwaddr_is[c*14+:14] == dut.dwaddr_q[slot*14+:14]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- head FILL wait and release
+  // Release index {pair, half, register} is the bank and the hart register
+  // there.
+  logic [1:0]  head_needs;
+  logic [1:0]  fwait_now;
+  logic [1:0]  fwait_q;
+  logic [15:0] fill_held;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      head_needs[e] = st_kind_is == KIND_AMO || (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf);
+      fwait_now[e]  = st_valid_is[e] && head_needs[e] && !st_fill_is[e] && st_fwait_is[e];
+    end
+    fill_held = '0;
+    for (int i = 0; i < DEPTH * 2; i++) begin
+      if (dut.fdone_q[i] && dut.fown_q[i]) begin
+        fill_held[{dut.dwaddr_q[(i/2)*14+:2], 1'(i % 2), dut.freg_q[i]}] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_ni) fwait_q <= 2'b00;
+    else         fwait_q <= fwait_now;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      a_rel_held:   assert ((st_frel_is & ~fill_held) == 16'h0000);
+      a_fwait_once: assert ((fwait_q & st_wait_q & fwait_now) == 2'b00);
+      a_wo_reg:     assert ((st_ripe_is & (st_wo_freg_is ^ st_freg_is)) == 2'b00);
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_release
+    always_comb begin
+      if (rst_ni) begin
+        if (st_valid_is[e] && head_needs[e] && !st_fill_is[e] && !st_fwait_is[e]) begin
+          a_rel_fill:  assert (!st_frel_is[{st_dwaddr_is[1:0], 1'(e), st_freg_is[e]}]);
+        end
+        if (st_valid_is[e] && st_fill_is[e]) begin
+          a_rel_write: assert (!st_frel_is[{st_dwaddr_is[1:0], 1'(e), st_freg_is[e]}]);
+        end
+        if (nx_valid_is[e] && nx_fill_is[e]) begin
+          a_rel_nx:    assert (!st_frel_is[{nx_dwaddr_is[1:0], 1'(e), nx_freg_is[e]}]);
+        end
+      end
+    end
+
+    for (genvar c = 0; c < 4; c++) begin : g_cand
+      always_comb begin
+        if (rst_ni && pf_valid_is[c*2+e]) begin
+          a_rel_cand: assert (!st_frel_is[{pf_dwaddr_is[c*14+:2], 1'(e), pf_freg_is[c*2+e]}]);
         end
       end
     end
@@ -973,12 +1038,15 @@ module crw_stb_formal #(
     for (genvar k = i + 2; k < DEPTH * 2; k += 2) begin : g_pair
       localparam int T = k / 2;
 
-      // no register is owned by two slots at one bank
+      // no register is owned or held by two slots at one bank
       always_comb begin
         if (rst_ni) begin
           a_own_unique: assert (!(dut.own_now[i] && dut.own_now[k] &&
                                   dut.dwaddr_q[S*14+:2] == dut.dwaddr_q[T*14+:2] &&
                                   dut.freg_now[i] == dut.freg_now[k]));
+          a_own_held:   assert (!(dut.fown_q[i] && dut.fown_q[k] &&
+                                  dut.dwaddr_q[S*14+:2] == dut.dwaddr_q[T*14+:2] &&
+                                  dut.freg_q[i] == dut.freg_q[k]));
         end
       end
     end
@@ -1128,6 +1196,8 @@ module crw_stb_formal #(
       c_cand_both:   cover (pf_valid_is[1:0] != 2'b00 && pf_valid_is[7:6] != 2'b00);
       c_two_regs:    cover (dut.fdone_q != '0 && (st_fill_is & st_freg_is) != 2'b00);
       c_hand_over:   cover (hand_q != 2'b00);
+      c_fwait:       cover (fwait_now != 2'b00);
+      c_release:     cover (st_frel_is != 16'h0000);
     end
   end
 `endif

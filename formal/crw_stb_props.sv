@@ -38,6 +38,9 @@ module crw_stb_props (
     input logic [1:0]  st_fill_is,
     input logic [1:0]  st_ripe_is,
     input logic [1:0]  st_freg_is,
+    input logic [1:0]  st_wo_freg_is,
+    input logic [1:0]  st_fwait_is,
+    input logic [15:0] st_frel_is,
     input logic [1:0]  nx_valid_is,
     input logic [13:0] nx_dwaddr_is,
     input logic [63:0] nx_wdata_is,
@@ -551,9 +554,52 @@ module crw_stb_props (
       assign slot = head_idx + 3'(c + 1);
 
       p_cand_owns: assert property (pf_valid_is[c*2+e]
-                                    |-> own_now[slot*2+e] && !fdone_q[slot*2+e] &&
-                                        pf_freg_is[c*2+e] == freg_now[slot*2+e] &&
+                                    |-> fown_q[slot*2+e] && own_now[slot*2+e] && !fdone_q[slot*2+e] &&
+                                        pf_freg_is[c*2+e] == freg_q[slot*2+e] &&
+                                        freg_now[slot*2+e] == freg_q[slot*2+e] &&
                                         pf_dwaddr_is[c*14+:14] == dwaddr_q[slot*14+:14]);
+    end
+  end
+
+  // ---------------------------------------------------------------- head FILL wait and release
+  logic [1:0]  head_needs;
+  logic [1:0]  fwait_now;
+  logic [1:0]  fwait_q;
+  logic [15:0] fill_held;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      head_needs[e] = st_kind_is == KIND_AMO || (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf);
+      fwait_now[e]  = st_valid_is[e] && head_needs[e] && !st_fill_is[e] && st_fwait_is[e];
+    end
+    fill_held = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (fdone_q[i] && fown_q[i]) begin
+        fill_held[{dwaddr_q[(i/2)*14+:2], 1'(i % 2), freg_q[i]}] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) fwait_q <= 2'b00;
+    else         fwait_q <= fwait_now;
+  end
+
+  p_rel_held:   assert property ((st_frel_is & ~fill_held) == 16'h0000);
+  p_fwait_once: assert property ((fwait_q & st_wait_q & fwait_now) == 2'b00);
+  p_wo_reg:     assert property ((st_ripe_is & (st_wo_freg_is ^ st_freg_is)) == 2'b00);
+
+  for (genvar e = 0; e < 2; e++) begin : g_release
+    p_rel_fill:  assert property (st_valid_is[e] && head_needs[e] && !st_fill_is[e] && !st_fwait_is[e]
+                                  |-> !st_frel_is[{st_dwaddr_is[1:0], 1'(e), st_freg_is[e]}]);
+    p_rel_write: assert property (st_valid_is[e] && st_fill_is[e]
+                                  |-> !st_frel_is[{st_dwaddr_is[1:0], 1'(e), st_freg_is[e]}]);
+    p_rel_nx:    assert property (nx_valid_is[e] && nx_fill_is[e]
+                                  |-> !st_frel_is[{nx_dwaddr_is[1:0], 1'(e), nx_freg_is[e]}]);
+
+    for (genvar c = 0; c < 4; c++) begin : g_cand
+      p_rel_cand: assert property (pf_valid_is[c*2+e]
+                                   |-> !st_frel_is[{pf_dwaddr_is[c*14+:2], 1'(e), pf_freg_is[c*2+e]}]);
     end
   end
 
@@ -647,6 +693,9 @@ bind crw_stb crw_stb_props u_stb_props (
     .st_fill_is     (st_fill_is),
     .st_ripe_is     (st_ripe_is),
     .st_freg_is     (st_freg_is),
+    .st_wo_freg_is  (st_wo_freg_is),
+    .st_fwait_is    (st_fwait_is),
+    .st_frel_is     (st_frel_is),
     .nx_valid_is    (nx_valid_is),
     .nx_dwaddr_is   (nx_dwaddr_is),
     .nx_wdata_is    (nx_wdata_is),
