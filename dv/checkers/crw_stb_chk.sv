@@ -739,8 +739,8 @@ module crw_stb_chk (
                            && (st_kind_is == CRW_KIND_AMO
                                || (lane_store && st_wmask_is[e*HALF+:HALF] != '1))))
         |-> st_freg_is[e] == freg_now[head_idx*2+e])
-      else $error("head half %0d names register %0d, the window chose %0d", e, st_freg_is[e],
-                  freg_now[head_idx*2+e]);
+      else $error("head half %0d names register %0d, the window chose %0d", e,
+                  $sampled(st_freg_is[e]), $sampled(freg_now[head_idx*2+e]));
   end
 
   // A usable head fill merges over the register it is granted with.
