@@ -128,13 +128,18 @@ full.
                                                                           meets it with +1.03 ns at 104,838 cells. The size at which
                                                                           synthesis changes over is not documented, so a larger design can
                                                                           miss again
-   26   Synthesis misses the clock of 15.6 ns: worst slack -3.33 ns in    Missed target. Two attempts were made after the write offers came
-        the path report of make synth, best of four runs -2.99 ns. The    from registers (-2.99 ns): FILL requests from held registers and
-        worst paths run from the head pointer of a store buffer through   releases without the grants (-3.53 ns), then copies of the head's
-        the bank requests, the arbitration and the grant into the fill    address and kind (-3.33 ns). The path from the lane registers to
-        registers of the banks                                            the check-bit macro input went from -2.40 ns to -0.01 ns. The
-                                                                          netlist keeps no net names, so the share of the second entry's
-                                                                          grant at another bank is not known
+   26   Synthesis misses the clock of 15.6 ns: worst slack -0.55 ns in    Missed target. Two attempts were made. With copies of the request
+        the path report of make synth, best of two complete runs on the   state of the head and second the worst slack stayed at -0.46 ns,
+        store-lane copies -0.46 ns. The last change, which removes the    because the fill register named by the head still came from the
+        failing register, has not been through make synth                 window's choice of holders, which the grant only selects. With
+                                                                          that index read from the slot or found by a search for the mate,
+                                                                          the paths from the store buffers to the bank registers left the
+                                                                          400 worst endpoints (slack above +1.15 ns), and the worst path
+                                                                          ended in a new copy of the index loaded from the next state after
+                                                                          the grants (-0.55 ns). That copy was replaced by a read of the
+                                                                          slot, which settles before the mate search timed in that run. The
+                                                                          fill-ahead candidates and the releases still select their slots
+                                                                          by the head pointer
    27   A fill-ahead candidate fills from the cycle after it takes its    Deviation from section 5.6 of the interface specification, which
         register, so from C3 of its store at the earliest, and not while  allows a fill from C2. The request is formed from registers so
         an older half of its bank without a register needs a fill         that it reaches the bank arbitration early. With every store
