@@ -529,6 +529,7 @@ module crw_stb (
 
   assign st_fill_is  = lane_head_fdone_q;
   assign st_ripe_is  = lane_head_fripe_q;
+
   // ---------------------------------------------------------------- head fill register
   // A head half that fills or merges holds a register of its bank. One it
   // held in the cycle before is kept, so its index is read from its slot. A
@@ -536,10 +537,9 @@ module crw_stb (
   // the grants before one register, which misses the clock. A new
   // holder takes the register its mate does not keep, the mate being the
   // first half after the head at that bank which needs a fill and does not
-  // wait for the head or another older half of its word. This search stands
-  // in for the generic choice of the window, which lies too deep for the
-  // grant. The two agree whenever the head half needs a fill, and the index
-  // is used by the banks only then.
+  // wait for the head or another older half of its word. The search agrees
+  // with the window's choice whenever the head half needs a fill, which is
+  // the only case in which a bank uses the index.
   reg [CRW_DW_WORDS-1:0] head_new_reg;
 
   always @(*) begin : head_register
