@@ -597,9 +597,10 @@ module crw_stb_formal #(
       assume ((st_gnt_is & ~st_valid_is) == 2'b00);
 
       // Grants of the crossbar, as its proof shows them: a FILL only for a
-      // half that needs one, has none and does not wait, a writing grant of a filled half
-      // only when ripe, candidate fills only for candidates shown, one grant
-      // per bank, and a second half only with the head's last half.
+      // half that needs one, has none and does not wait, a writing grant of
+      // a filled half only when ripe, candidate fills only for candidates
+      // shown, one grant per bank, and a second half only with the head's
+      // last half.
       assume ((st_fgnt_is & ~st_valid_is) == 2'b00 && (st_fgnt_is & st_gnt_is) == 2'b00);
       for (int e = 0; e < 2; e++) begin
         if (st_fgnt_is[e]) begin
@@ -1097,6 +1098,35 @@ module crw_stb_formal #(
                                slot_tag_q[i] != slot_tag_q[Next] || slot_cmt_q[i] ||
                                slot_dead_q[i] == slot_dead_q[Next]);
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- offer registers
+  // The offers and lane copies hold the head slot and the slot after it.
+  // Data is compared under the mask only, because store bytes carry no
+  // reset.
+  logic [IDX_W-1:0] after_head;
+  logic [63:0]      head_bits;
+  logic [63:0]      after_bits;
+
+  always_comb begin
+    after_head = head_idx + IDX_W'(1);
+    for (int k = 0; k < 8; k++) begin
+      head_bits[k*8+:8]  = {8{dut.mask_q[head_idx*8+k]}};
+      after_bits[k*8+:8] = {8{dut.mask_q[after_head*8+k]}};
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      h_offer_head: assert (((st_wdata_is ^ dut.data_q[head_idx*64+:64]) & head_bits) == 64'h0 &&
+                            st_wmask_is == dut.mask_q[head_idx*8+:8] &&
+                            st_dwaddr_is == dut.dwaddr_q[head_idx*14+:14] &&
+                            st_kind_is == dut.kind_q[head_idx*2+:2] &&
+                            dut.wo_head_func_q == dut.func_q[head_idx*4+:4]);
+      h_offer_next: assert (((nx_wdata_is ^ dut.data_q[after_head*64+:64]) & after_bits) == 64'h0 &&
+                            nx_wmask_is == dut.mask_q[after_head*8+:8] &&
+                            nx_dwaddr_is == dut.dwaddr_q[after_head*14+:14]);
     end
   end
 
