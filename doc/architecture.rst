@@ -67,27 +67,32 @@ logic is split into sub-modules of its unit. The units are listed below.
    ========= ======= ====================================================================
    crw_agu   hart    Request port, slot select, address decode, split of misaligned
                      accesses into two word requests, IS, BK and WB stage registers
-   crw_mpu   hart    PMP registers and CSR path, check of both words of an access in BK
+   crw_mpu   hart    32-entry PMP with Smepmp, CSR path, rule registers, check of both
+                     words of an access in BK
    crw_ldq   hart    8-entry load queue, replay select, same-word order, waits
    crw_stb   hart    8-entry store buffer, store-data alignment, forwarding, merge,
-                     in-order drain, fill-ahead candidates, atomics at the head, dead
-                     entries
+                     in-order drain of the head and second entry, fill phases and fill
+                     registers per slot, fill-ahead candidates, write offers, atomics
+                     at the head, dead entries
    crw_ord   hart    FENCE and aq barrier, fault cause
    crw_wb    hart    Return select, forwarding merge, lane select, sign extension,
                      misaligned join, one response per cycle
    crw_bxb   block   Per-bank request select, drain-first rules and own-drain turn,
-                     3-agent round robin, fill and write phases, fill-ahead, guard
-                     hold, injection select, return routing
-   crw_bank  bank    SRAM wrapper control, encoder and decoder, fill and write-back
-                     registers, scrub and initialization writes, output register
-   crw_amo   block   AMO ALU per bank, LR/SC reservations and guards of both harts
+                     3-agent round robin, effective grant of second entries, DMA fill
+                     phases, guard hold, injection select, return routing
+   crw_bank  bank    SRAM wrapper control, codewords of every write source formed before
+                     the grant, AMO ALUs, decoder, five fill registers and write-back
+                     register, scrub and initialization writes, output register
+   crw_amo   block   LR/SC reservations and guards of both harts
    crw_axs   block   AXI4 slave, burst address generation, DMA lane, read buffer
    crw_ecc   block   ECC registers, error record and counters, scrubber, initialization,
                      injection registers, interrupt
    ========= ======= ====================================================================
 
 crw_hart holds the units of one hart and crw_top the rest. crw_stb_fwd and
-crw_axs_agen are sub-modules of crw_stb and crw_axs, and the combinational
+crw_axs_agen are sub-modules of crw_stb and crw_axs, crw_mpu_rules,
+crw_mpu_match and crw_mpu_pick of crw_mpu, and crw_amo_alu, the AMO ALU of
+which each bank holds one per hart, of crw_bank. The combinational
 encoder and decoder (``crw_ecc_enc``, ``crw_ecc_dec``) are modules of their
 own used by crw_bank. The SRAM and the reset synchronizer sit behind wrappers
 (``crw_ram_4096x39``, ``crw_rst_sync``). The SRAM wrapper of each bank holds
@@ -1185,53 +1190,44 @@ one partial, is about 0.88.
 15.2 Streams of stores
 ----------------------
 
-The store lane writes one store at a time in program order. Without
-fill-ahead a partial word holds the lane for at least three cycles (FILL,
-the cycle after it and MERGE), so a stream in which a share p of the words
-written is partial drains at about 1/(1 + 2p) stores per cycle once the
-store buffer is full. Release 1.0 wrote a partial word in one grant through
-the bit mask of the macro and drained one store per cycle in such a stream.
-Fill-ahead (section 4) makes the FILLs of the next two entries while the
-head waits for its write, so a partial store whose fill is ready writes in
-the cycle after the previous write.
+A partial word takes a fill grant and a write grant, and a hart writes its
+stores in program order. With both harts issuing stores to uniformly random
+banks, each hart needs about 1.7 grants per cycle when every store is
+partial, the banks are about half busy, and a head that writes one store per
+cycle tops out near 0.8 stores per cycle. The drain therefore does three
+things (section 4):
 
-The rates measured by ``make test`` with the test ``throughput_widths``
-(seed 516) before and after fill-ahead are listed below, for hart 0 and
-hart 1. The stores are aligned bytes, halfwords and words in equal shares,
-or bytes and halfwords only in the last row. The specification's target is
-0.85 accesses per cycle per hart.
+* the second entry is written in the cycle of the head's last half, at a
+  bank where nothing else is requested, so a hart can write two stores in a
+  cycle;
+* up to four entries after the head fill ahead from the cycle after they
+  take a register, committed or not, once their checks passed;
+* each hart lane has two fill registers at every bank, so two entries with
+  partial words at one bank can both fill ahead.
 
-.. table:: Measured throughput
+The rates measured by ``make test`` are listed below, for hart 0 and
+hart 1. The mixes are those of the test ``throughput_widths`` (seed 516),
+in which the stores are aligned bytes, halfwords and words in equal shares,
+or bytes and halfwords only in the last row. Release 1.1 wrote one store per
+cycle with two candidates and one register per lane and bank. The
+specification's target is 0.85 accesses per cycle per hart.
 
-   ================================= ================= ===================
-   Mix                               Before fill-ahead Fill-ahead, depth 2
-   ================================= ================= ===================
-   Loads                             0.891 / 0.891     0.891 / 0.891
-   30% stores                        0.908 / 0.904     0.913 / 0.911
-   Stores only                       0.395 / 0.400     0.705 / 0.704
-   Stores only, every store partial  0.314 / 0.313     0.620 / 0.635
-   ================================= ================= ===================
+.. table:: Measured throughput (``make test``)
 
-Release 1.0 measured 0.897 for the stores-only mix of the test
-``throughput``, whose partial words then took one grant.
+   ================================= ================= ==================
+   Mix                               Release 1.1       Pair drain
+   ================================= ================= ==================
+   Loads                             0.891 / 0.891     @LOADS@
+   30% stores                        0.913 / 0.911     @S30@
+   Stores only                       0.705 / 0.704     @S100@
+   Stores only, every store partial  0.620 / 0.635     @P100@
+   ================================= ================= ==================
 
-A second attempt was measured on a copy of the design and is not part of
-it. With two fill registers per lane and bank and four candidates, the
-stores-only mix reached 0.816 / 0.810 and the mix of partial stores
-0.770 / 0.782. It costs about 1,100 flops (about 0.11 mm2) and one more
-multiplexer level, about 0.3 ns, on the write-grant path, and it still
-misses the target. Three candidates with one register per lane and bank
-gave 0.728 / 0.714 for the stores-only mix. The product keeps two
-candidates and one register.
-
-The target is therefore met for loads and for the mix with 30% stores, and
-missed for streams of stores only with partial stores. What limits such a
-stream is the following:
-
-* a hart writes at most one store per cycle, in program order;
-* a head whose FILL is made late, because another agent took the bank,
-  costs its wait in full;
-* the other agents take the banks of the FILLs and MERGEs.
+The stream with every store partial has the least margin. Its candidates
+fill from the cycle after they take a register, because the request is
+formed from registers so that it reaches the arbitration early. A fill
+from the cycle in which the register is taken gave 0.891 / 0.900 in
+simulation of an earlier form of the design that missed the clock.
 
 16. Protocol models
 ===================

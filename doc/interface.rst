@@ -1763,43 +1763,14 @@ the others to the hart. The response valids are ORed, and data and error
 are taken from crw_ecc in a cycle in which it answers. crw_axs takes
 ``dma_rue`` with ``dma_rvalid`` and ``dma_poison`` with ``dma_gnt``.
 
-11.6 Fill-ahead
+11.6 Store lane
 ---------------
 
-Each store buffer presents the next ``CRW_PF_DEPTH`` entries after its head
-(2, from ``crw_geometry.vh``) to the crossbar as fill-ahead candidates.
-Candidate ``i`` is entry head + 1 + ``i``. The signals are listed below.
-
-.. table:: crw_stb through crw_hart to crw_bxb (per hart)
-
-   ============ ====== ================================ ==============================================
-   Signal       Dir    Width                            Meaning
-   ============ ====== ================================ ==============================================
-   pf_valid     out    CRW_PF_DEPTH*2                   Half ``w`` of candidate ``i`` has bytes, bit
-                                                        ``2i + w``
-   pf_dwaddr    out    CRW_PF_DEPTH*CRW_DWADDR_W        64-bit word address of each candidate
-   pf_wmask     out    CRW_PF_DEPTH*CRW_DW_BYTES        Byte mask of each candidate
-   ============ ====== ================================ ==============================================
-
-crw_stb drives them as ``pf_valid_is``, ``pf_dwaddr_is`` and
-``pf_wmask_is`` from registered state, crw_hart passes them out under the
-same names, and crw_top joins the two harts into the crossbar inputs
-``pf_valid``, ``pf_dwaddr`` and ``pf_wmask``, hart 0 in the low bits. A
-candidate is valid only when it and every entry after the head up to it
-are committed plain stores that are neither dead nor merged slots. The head
-itself may be of any kind. The fields follow later merges into the
-candidate.
-
-The crossbar keeps a fill phase for every half of every candidate, like
-that of the head. The fill register of a lane at a bank belongs to the
-earliest entry, in the order head, candidate 0, candidate 1, that has a half
-at that bank that needs or holds a fill (a partial mask, an AMO, or a half
-filled before a merge made it whole) and is not yet written, and only that
-entry may request a FILL there. A candidate half
-requests a FILL only while the head of its hart is presented on the store
-lane, when neither a load nor the head of the hart requests that bank and no
-initialization runs. When the head leaves (its remaining halves are all
-granted in one cycle, whatever its kind), the phases move up by one entry
-and the last candidate starts with none. A head half whose FILL was granted
-two or more cycles before is requested as a MERGE at once. Reset clears
-every phase.
+Each store buffer presents its head, its second entry and up to
+``CRW_PF_DEPTH`` (4) fill-ahead candidates to the crossbar. It keeps the fill
+phase and the fill register of every half per slot, so the crossbar needs
+no state of its own for the hart lanes. The signals, their timing and the
+rules by which the store buffer forms them are given in the Crowthorne-LSU
+microarchitecture document, section 4. crw_hart passes them out unchanged,
+and crw_top joins the two harts into the crossbar inputs, hart 0 in the low
+bits.
