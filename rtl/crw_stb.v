@@ -576,13 +576,15 @@ module crw_stb (
                        | (~lane_head_fown_q & head_new_reg);
 
   // ---------------------------------------------------------------- FILL requests
-  // A FILL is requested from registers and the squash inputs only, so that it
-  // reaches the bank arbitration early. A candidate asks from the cycle after
-  // it took its register, with that register, and only while no older half
-  // at its bank that holds no register could take it from the candidate in
-  // this cycle. The head asks with the register chosen now, but in its first
-  // cycle as a holder not while another half at its bank holds a fill, which
-  // it could give up to the head in this cycle.
+  // A candidate asks from the cycle in which it takes its register, and only
+  // while no older half at its bank that holds no register could take it
+  // from the candidate in this cycle. In its first cycle as a holder it asks
+  // with the register chosen now, and only if no half at its bank holds a
+  // fill in that register, because such a fill is released in this cycle.
+  // Later it asks from registers and the squash inputs alone.
+  // The head asks with the register chosen now, but in its first cycle as a
+  // holder not while another half at its bank holds a fill, which it could
+  // give up to the head in this cycle.
   reg  [HALVES-1:0] fill_threat;
   reg  [CRW_DW_WORDS-1:0] head_wait;
 
@@ -624,6 +626,7 @@ module crw_stb (
   // ---------------------------------------------------------------- fill-ahead candidates
   // Candidate c is the slot head + 1 + c. A candidate squashed in this cycle
   // asks for no FILL, because it gives its register up now.
+  reg [     FREL_W-1:0] fill_held;
   reg [  PF_HALVES-1:0] pf_valid;
   reg [PF_DWADDR_W-1:0] pf_dwaddr;
   reg [  PF_HALVES-1:0] pf_freg;
@@ -631,15 +634,29 @@ module crw_stb (
   always @(*) begin : fill_ahead
     integer             c;
     integer             e;
+    integer             i;
     reg     [IDX_W-1:0] slot;
+    reg                 take;
+
+    // registers holding a fill
+    fill_held = {FREL_W{1'b0}};
+    for (i = 0; i < HALVES; i = i + 1) begin
+      slot = i[IDX_W:1];
+      if (fdone_q[i]) begin
+        fill_held[{dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], i[0], freg_q[i]}] = 1'b1;
+      end
+    end
+
     for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
       slot = head_idx + c[IDX_W-1:0] + 1'b1;
       pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
       for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & fown_q[slot*CRW_DW_WORDS+e]
-                                     & fill_kind[slot*CRW_DW_WORDS+e] & ~fdone_q[slot*CRW_DW_WORDS+e]
-                                     & ~fill_threat[slot*CRW_DW_WORDS+e] & ~squash_kept[slot];
-        pf_freg[c*CRW_DW_WORDS+e]  = freg_q[slot*CRW_DW_WORDS+e];
+        i    = slot * CRW_DW_WORDS + e;
+        take = own_now[i] & ~fill_held[{dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], e[0], freg_now[i]}];
+        pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & (fown_q[i] | take)
+                                     & fill_kind[i] & ~fdone_q[i]
+                                     & ~fill_threat[i] & ~squash_kept[slot];
+        pf_freg[c*CRW_DW_WORDS+e]  = fown_q[i] ? freg_q[i] : freg_now[i];
       end
     end
   end

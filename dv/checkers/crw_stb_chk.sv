@@ -511,13 +511,15 @@ module crw_stb_chk (
   // ---------------------------------------------------------------- fill-ahead candidates
   // Candidate c is the slot head + 1 + c. It may ask for a FILL only for a
   // partial half, once its whole op passed the BK-stage checks, while it is
-  // not dead or squashed, has held a fill register since the cycle before,
-  // still holds it and has no fill yet, and only when every slot from
-  // head + 1 up to it is a merged slot or such a plain store.
+  // not dead or squashed, holds a fill register now and has no fill yet, and
+  // only when every slot from head + 1 up to it is a merged slot or such a
+  // plain store. In the cycle in which it takes the register, no other half
+  // of its bank may hold a fill in that register.
   logic [IDX_W-1:0] pf_slot [PF];
   logic [PF-1:0]    pf_run;
   logic [PF-1:0]    pf_any;
   logic [1:0]       pf_partial [PF];
+  logic [1:0]       pf_taken_busy [PF];
 
   always_comb begin
     logic run;
@@ -531,6 +533,15 @@ module crw_stb_chk (
       pf_run[c]  = run && !empty_q[pf_slot[c]];
       pf_any[c]  = |pf_valid_is[c*2+:2];
       for (int e = 0; e < 2; e++) begin
+        pf_taken_busy[c][e] = 1'b0;
+        for (int i = 0; i < DEPTH; i++) begin
+          if (IDX_W'(i) != pf_slot[c] && fdone_q[i*2+e] && freg_q[i*2+e] == freg_now[pf_slot[c]*2+e]
+              && dwaddr_q[i*CRW_DWADDR_W+:CRW_BANK_W-1]
+                 == dwaddr_q[pf_slot[c]*CRW_DWADDR_W+:CRW_BANK_W-1])
+            pf_taken_busy[c][e] = 1'b1;
+        end
+      end
+      for (int e = 0; e < 2; e++) begin
         logic [HALF-1:0] m;
         m = mask_q[pf_slot[c]*CRW_DW_BYTES+e*HALF+:HALF];
         pf_partial[c][e] = m != '0 && m != '1;
@@ -543,13 +554,15 @@ module crw_stb_chk (
       a_pf_legal: assert property (
           pf_valid_is[c*2+e]
           |-> pf_run[c] && pf_partial[c][e] && !done_q[pf_slot[c]*2+e]
-           && !fdone_q[pf_slot[c]*2+e] && fown_q[pf_slot[c]*2+e] && own_now[pf_slot[c]*2+e]
+           && !fdone_q[pf_slot[c]*2+e] && own_now[pf_slot[c]*2+e]
+           && (fown_q[pf_slot[c]*2+e] || !pf_taken_busy[c][e])
            && !squashed[pf_slot[c]])
         else $error("candidate %0d half %0d asks for a fill it may not take", c, e);
 
       a_pf_register: assert property (
           pf_valid_is[c*2+e]
-          |-> pf_freg_is[c*2+e] == freg_q[pf_slot[c]*2+e] && pf_freg_is[c*2+e] == freg_now[pf_slot[c]*2+e])
+          |-> pf_freg_is[c*2+e] == freg_now[pf_slot[c]*2+e]
+           && (!fown_q[pf_slot[c]*2+e] || pf_freg_is[c*2+e] == freg_q[pf_slot[c]*2+e]))
         else $error("candidate %0d half %0d names another register than its own", c, e);
 
       a_pf_gnt: assert property (
@@ -775,6 +788,16 @@ module crw_stb_chk (
 
   a_release: assert property (st_frel_is == release_ref)
     else $error("release %b, registers given up %b", st_frel_is, release_ref);
+
+  // A candidate FILL never goes to a register released in the same cycle.
+  for (genvar c = 0; c < PF; c++) begin : g_pf_free
+    for (genvar e = 0; e < 2; e++) begin : g_half
+      a_pf_not_released: assert property (
+          pf_gnt_is[c*2+e] && pf_valid_is[c*2+e]
+          |-> !st_frel_is[{dwaddr_q[pf_slot[c]*CRW_DWADDR_W+:CRW_BANK_W-1], 1'(e), pf_freg_is[c*2+e]}])
+        else $error("candidate %0d half %0d is granted a FILL into a register released now", c, e);
+    end
+  end
 
   c_release: cover property (st_frel_is != '0);
 
