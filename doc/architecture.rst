@@ -289,13 +289,16 @@ gives up its register and its phase, and fills again once it is among the
 two oldest. A candidate half of a word that an older half in the window
 still needs asks for no register, because it usually merges into the older
 entry at commit, which then writes both with one fill. A candidate half
-requests a FILL while it has held a register since the cycle before, has a
-partial mask, has no fill yet and is not squashed in the cycle, and while no
-older half of its bank that holds no register needs a fill (such a half
-could take the register in this cycle). Its request and register
-(``pf_freg``) therefore come from registers of the store buffer and the
-squash inputs, and a candidate fills from the cycle after it takes a
-register. The crossbar offers the oldest such candidate of a hart at a bank
+requests a FILL while it holds a register, has a partial mask, has no fill
+yet and is not squashed in the cycle, and while no older half of its bank
+that holds no register needs a fill (such a half could take the register in
+this cycle). It can request in the cycle in which it takes the register,
+with the register chosen in that cycle (``pf_freg``), when no half of the
+hart at that bank holds a fill in that register at the start of the cycle.
+A fill there could be released in this cycle, and no FILL goes to a register
+in the cycle of its release. From the next cycle on, the request and
+register come from registers of the store buffer and the squash inputs.
+The crossbar offers the oldest such candidate of a hart at a bank
 when no load or head half of the hart requests that bank, so the FILL of a
 candidate is the lowest request of its hart there. In the round robin it is
 an ordinary grant of the hart. It is not gated by a guard, because it writes
@@ -752,8 +755,10 @@ register drops its phase and releases the register when a FILL was granted
 into it (section 4). A squashed candidate gives its register back in the
 squash cycle. A holder keeps its register index, and a new holder takes
 the register that the other holder at that bank does not keep. A candidate
-requests its FILL from the state of the cycle before, a holding bit and an
-index per half, so the request does not wait for the choice of the holders.
+that holds a register requests its FILL from the state of the cycle before,
+a holding bit and an index per half. A new holder requests with the choice
+of the holders made in the cycle, when the register it takes holds no fill
+of another half at the start of the cycle (section 4).
 
 The store buffer keeps the write offers and the request state of the head
 and of the entry after it in offer registers, which it loads at every clock
