@@ -1104,7 +1104,7 @@ module crw_stb_formal #(
   // ---------------------------------------------------------------- offer registers
   // The offers and lane copies hold the head slot and the slot after it.
   // Data is compared under the mask only, because store bytes carry no
-  // reset.
+  // reset. The request copies are compared in full.
   logic [IDX_W-1:0] after_head;
   logic [63:0]      head_bits;
   logic [63:0]      after_bits;
@@ -1127,6 +1127,22 @@ module crw_stb_formal #(
       h_offer_next: assert (((nx_wdata_is ^ dut.data_q[after_head*64+:64]) & after_bits) == 64'h0 &&
                             nx_wmask_is == dut.mask_q[after_head*8+:8] &&
                             nx_dwaddr_is == dut.dwaddr_q[after_head*14+:14]);
+      h_copy_head:  assert (dut.lane_head_done_q == dut.done_q[head_idx*2+:2] &&
+                            dut.lane_head_live_q == (dut.valid_q[head_idx] && dut.committed_q[head_idx] &&
+                                                     !dut.dead_q[head_idx]) &&
+                            dut.lane_head_empty_q == dut.empty_q[head_idx] &&
+                            dut.lane_head_dv_q == dut.dv_q[head_idx] &&
+                            dut.lane_head_fdone_q == dut.fdone_q[head_idx*2+:2] &&
+                            dut.lane_head_fripe_q == dut.fripe_q[head_idx*2+:2] &&
+                            dut.lane_head_fown_q == dut.fown_q[head_idx*2+:2] &&
+                            dut.lane_head_slot_q == DEPTH'(1) << head_idx);
+      h_copy_next:  assert (dut.lane_next_done_q == dut.done_q[after_head*2+:2] &&
+                            dut.lane_next_ok_q == (dut.valid_q[after_head] && dut.committed_q[after_head] &&
+                                                   !dut.dead_q[after_head] && !dut.empty_q[after_head] &&
+                                                   dut.dv_q[after_head] &&
+                                                   dut.kind_q[after_head*2+:2] == KIND_STORE) &&
+                            dut.lane_next_fdone_q == dut.fdone_q[after_head*2+:2] &&
+                            dut.lane_next_fripe_q == dut.fripe_q[after_head*2+:2]);
     end
   end
 
