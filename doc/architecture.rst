@@ -1205,7 +1205,7 @@ things (section 4):
 * the second entry is written in the cycle of the head's last half, at a
   bank where nothing else is requested, so a hart can write two stores in a
   cycle;
-* up to four entries after the head fill ahead from the cycle after they
+* up to four entries after the head fill ahead from the cycle in which they
   take a register, committed or not, once their checks passed;
 * each hart lane has two fill registers at every bank, so two entries with
   partial words at one bank can both fill ahead.
@@ -1228,11 +1228,11 @@ specification's target is 0.85 accesses per cycle per hart.
    Stores only, every store partial  0.620 / 0.635     @P100@
    ================================= ================= ==================
 
-The stream with every store partial has the least margin. Its candidates
-fill from the cycle after they take a register, because the request is
-formed from registers so that it reaches the arbitration early. A fill
-from the cycle in which the register is taken gave 0.891 / 0.900 in
-simulation of an earlier form of the design that missed the clock.
+The stream with every store partial has the least margin. Over seeds 1 to 6
+of the same test it measured 0.873 to 0.905 accesses per cycle per hart. A
+form of the design in which a candidate filled only from the cycle after it
+took its register measured 0.834 to 0.864 over those seeds and missed the
+target at four of them.
 
 16. Protocol models
 ===================

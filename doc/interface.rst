@@ -775,8 +775,10 @@ word, in a cycle in which all of these hold:
 
 * neither a load of the hart nor the oldest operation of the hart requests
   that bank, and no older candidate requests a fill there;
-* the word has no fill yet and has held one of the two fill registers of
-  its hart at that bank since the cycle before;
+* the word has no fill yet and holds one of the two fill registers of its
+  hart at that bank, taken in an earlier cycle or in this one; a register
+  taken in this cycle must hold no fill of another word at the start of
+  the cycle;
 * no older word of the hart at that bank that holds no register needs a
   fill (such a word could take the register in this cycle);
 * no older operation of the hart in the window of candidates writes the
@@ -787,7 +789,7 @@ word, in a cycle in which all of these hold:
 
 Neither the commit of the candidate nor the offer of the oldest operation
 is needed. A candidate takes a register at the earliest in C2 of its store,
-so its fill can be granted from C3. The oldest operation can fill in the
+so its fill can be granted from C2. The oldest operation can fill in the
 cycle in which it takes a register, except that in that first cycle it
 does not fill while another word of the hart at that bank holds a fill.
 
