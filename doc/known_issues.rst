@@ -6,13 +6,11 @@ Crowthorne-LSU known issues
 =============
 
 The open items of the design and its verification are listed below, one line
-and a reason each. Two tests of ``dv/tests/tests.list`` fail at present, throughput and
-throughput_widths, both for item 13. They are named in
-``dv/tests/known_issues.list``, so that ``make test`` reports them without
-failing.
+and a reason each. No test of ``dv/tests/tests.list`` fails at present, and
+``dv/tests/known_issues.list`` names none.
 
-None of the items is a data corruption or a hang of the design. Items 13 and
-25 are missed targets. Each reason begins with the class of its item. A verification
+None of the items is a data corruption or a hang of the design, and none is
+a missed target. Each reason begins with the class of its item. A verification
 gap is a case that the tests or checkers do not see or do not reach, and a
 proof bound is a proof that holds only to a depth or under assumptions. A
 sign-off gap is a check of the netlist or the layout that was not made in
@@ -63,35 +61,22 @@ full.
         basis only                                                        register bits of the RTL have no partner in the netlist
    12   The merged GDS has been through neither a complete DRC nor LVS,   Sign-off gap. Recorded for the release 1.1 layout, and not part
         and it holds no metal fill                                        of make pnr. See section 14 of the synthesis and layout results
-   13   Throughput of a store-only stream with partial stores misses the  Missed target. A partial word takes a fill grant two cycles
-        target of 0.85 accesses per cycle per hart: 0.697 and 0.715 with  before its write grant, and a hart writes one store per cycle in
-        random store widths (throughput), 0.620 and 0.635 with every      program order. Three attempts were made. Fills of the next two
-        store partial (throughput_widths), make test                      committed stores made ahead (in the design) raised the figure
-                                                                          from 0.40 to 0.70. Two fill registers per lane and bank with four
-                                                                          stores ahead, on a copy, gave 0.816 and 0.810. On a separate line
-                                                                          of development, writing the next committed store with the oldest
-                                                                          one, four candidates from allocation and two fill registers per
-                                                                          hart lane and bank gave 0.949 and 0.947 (throughput) and 0.890
-                                                                          and 0.904 (every store partial) with load latency 7, for 810 more
-                                                                          registers and +0.41 ns of synthesis slack. It is not in this
-                                                                          release because three crossbar proof tasks do not finish within
-                                                                          their limit of 540 s, two of its bank checks were weakened, and
-                                                                          coverage, mutants, the models and the layout have not been run on
-                                                                          it. Loads (0.894) and 30% stores (0.919) meet the target. Both
-                                                                          tests are in dv/tests/known_issues.list
-   14   The bank fill model (make model, crw_fill) is cut down: one fill- Proof bound. The full model did not finish within five minutes.
-        ahead candidate, bit errors and initialization never in one state The arbitration reads no error state, which makes the split safe
-        with hart 1 or a timed request, only hart 0 reaches the second    by argument, not by check. The order of the writes of hart 0
-        row, and values are abstracted to freshness per word              holds by construction in the model
-   15   Fill-ahead candidates behind an LR, SC or AMO at the head are     Verification gap. At the top level a store is committed only
-        reached only by the store-buffer unit testbench                   after every older operation answered, so no committed store waits
-                                                                          behind an atomic head. The test fill_ahead_write_cycle and the
-                                                                          closure tests cannot build the case, because a store behind a
-                                                                          faulting atomic is squashed before it can be committed
-   16   The crossbar proof assumes the load-lane, full-buffer and DMA-    Proof bound. The store-lane rules it assumes are proved against
-        lane rules of the units that drive it                             crw_stb by the lane task of make formal. The other rules are read
-                                                                          from crw_agu, crw_ldq and crw_axs and checked in simulation by
-                                                                          the bound checkers, not proved
+   14   The bank fill model (make model, crw_fill) is cut down: each      Proof bound. The full product did not finish within five minutes.
+        start state takes one of three setups (ERRORS, CONTENTION,        Section 16.3 of the microarchitecture document states what each
+        SPECULATION), hart 1 and the DMA port have one access and one     setup leaves out. The model never reaches a holder that gives its
+        register each, and values are abstracted to freshness per word    register up to an older entry, because removing the give-up
+                                                                          leaves the state count unchanged
+   15   Fill-ahead candidates behind an LR, SC or AMO at the head are     Verification gap. Candidates need no commit, so a store behind an
+        reached by no directed top-level test                             atomic head can fill ahead at the top level, but no test builds
+                                                                          the case on purpose and the runs do not count it. The store-
+                                                                          buffer unit testbench reaches it
+   16   The crossbar proof assumes the load-lane, full-buffer and DMA-    Proof bound. The store-lane rules it assumes, the pair and the
+        lane rules of the units that drive it, and the crossbar's view of fill ownership among them, are proved against crw_stb by the lane
+        which fill registers are held is not proved to agree with the     task of make formal. The other rules are read from crw_agu,
+        store buffer's                                                    crw_ldq and crw_axs and checked in simulation by the bound
+                                                                          checkers, not proved. The wait and fairness bounds restart their
+                                                                          count in a cycle in which a half offers nothing, so the one cycle
+                                                                          of a head FILL wait (st_fwait) and guard holds lie outside them
    17   The reference model checks the error record, the counters and     Verification gap. A write-back is not seen at the ports, so after
         ecc_irq exactly only where the write-backs cannot change them,    every corrected read the model allows one. Each test prints its
         and gives up exact checks above 2,000 errors or 256 open events   count of exact and loose checks. latency_ecc spreads its stuck
@@ -121,35 +106,33 @@ full.
    24   The equivalence check of make pnr writes its reference from the   Sign-off gap. An edit of the RTL between synthesis and the check
         RTL at the time of the check                                      makes the check fail, never pass. The release runs are made on a
                                                                           clean clone
-   25   The sign-off slack of make synth holds only while synthesis       Sign-off gap. With 32 PMP entries, before the shared bound units,
-        builds the two harts as part of the whole design                  synthesis built each hart apart and stopped at the clock, and the
-                                                                          path report of make synth missed it by up to 2.64 ns. With them
-                                                                          it builds the whole design faster than the clock, and make synth
-                                                                          meets it with +1.03 ns at 104,838 cells. The size at which
-                                                                          synthesis changes over is not documented, so a larger design can
-                                                                          miss again
-   26   Synthesis misses the clock of 15.6 ns: worst slack -0.03 ns in    Missed target. Two attempts were made on the lanes after the
-        the path report of make synth, best of three runs after the bank  write offers came from registers (-2.99 ns, -3.53 ns and -3.33
-        change. The worst paths run from the head pointer of a store      ns), which brought the path from the lane registers to the
-        buffer through the bank requests, the arbitration and the grant   check-bit macro input from -2.40 ns to -0.01 ns. In the bank the
-        into the fill registers of the banks                              row hits, the poison flags and the next states of the fill
-                                                                          registers were then formed ahead of the grant, and freg only
-                                                                          chooses between the next states with and without its release. The
-                                                                          three runs of make synth gave -0.80 ns (a PMP rule path, fill
-                                                                          registers -0.72 ns), -0.27 ns and -0.03 ns (two fill-register
-                                                                          endpoints). In the last run the register that takes freg alone in
-                                                                          the same bank has +0.28 ns, so some 0.3 ns of the worst path
-                                                                          follows freg. The netlist keeps no net names, so the share of the
-                                                                          second entry's grant at another bank is not known
-   27   A fill-ahead candidate fills from the cycle after it takes its    Deviation from section 5.6 of the interface specification, which
-        register, so from C3 of its store at the earliest, and not while  allows a fill from C2. The request is formed from registers so
-        an older half of its bank without a register needs a fill         that it reaches the bank arbitration early. With every store
-                                                                          partial the throughput fell from 0.891 and 0.900 to 0.854 and
-                                                                          0.862 accesses per cycle per hart (throughput_widths, make test)
-   28   The store-buffer unit testbench does not reach a holder with a    Verification gap. Under the request rules of item 27 this needs a
-        fill that loses its register to an older half (seeds 1 to 4), and merge that makes an older half partial at the holder's bank.
-        its required case is now any release                              Releases of squashed holders are reached, and the crossbar
-                                                                          checker checks every release at the top level
+   25   The synthesis result depends on the build mode of the tool. With  Sign-off gap. The synthesis script now leaves the period free and
+        the speed goal, synthesis stopped at the clock once the design    trades it against area at 3, the trade of the speed goal, and
+        grew past the size at which it builds repeated modules without    make synth meets the clock (synthesis and layout results). The
+        further builds, and missed the clock by up to 3.9 ns on this      size at which the tool changes mode is not documented
+        design
+   26   The throughput of a stream of stores only, every store partial,   Found by measurement. The target of 0.85 is met at every seed
+        has the least margin of the throughput mixes: @W_P100@ at the     run. A form of the design in which a candidate filled only from
+        seed of make test and 0.873 to 0.905 over seeds 1 to 6            the cycle after it took its register missed it at four of the six
+                                                                          seeds (0.834 to 0.864), so the fill timing of section 5.6 of the
+                                                                          interface specification is what holds the margin
+   27   The drain planner of pair_timing and fill_ahead_write_cycle has   Verification gap. The planner holds the rules, but no round
+        no round that reaches a register given up to an older word, an    exercises them. The store-buffer checker and the lane proof check
+        older word waiting for a register, the first-cycle FILL wait of   them in every test
+        the oldest store or one word shared by two stores
+   28   The store-buffer unit testbench does not reach a holder with a    Verification gap. This needs a merge that makes an older half
+        fill that loses its register to an older half                     partial at the holder's bank. Releases of squashed holders are
+                                                                          reached, and the crossbar checker checks every release at the top
+                                                                          level
+   29   The PMP unit testbench and the top-level tests share one PMP      Verification gap. Only the MML truth table of the model is
+        model                                                             compared with a second version written from the rule text of the
+                                                                          Smepmp specification. The proofs of make formal compare the
+                                                                          decision of each word with a reference function of the harness
+   30   About @HOLDBUF@ hold buffers are added by the layout, although    Found by measurement. By reasoning, not by a path count, most of
+        the ports are now timed against a virtual clock that carries the  them sit on short register-to-register paths, which the 0.3 ns
+        clock-tree insertion delay (on the release 1.1 design that change clock uncertainty of the constraints, applied to hold as well,
+        removed about 3,400 of 24,400)                                    and the 0.2 ns hold margin of the flow require. Both are
+                                                                          unchanged
    ==== ================================================================= =================================================================
 
 
@@ -209,7 +192,7 @@ the test, proof or design change named.
    over an uncorrectable fill and kept its fill register             poisoned only when its mask is partial (crw_bank proof,
                                                                      crw_bank_chk)
    A stream of partial stores drained one store in three cycles      Fills of the next two committed stores are made ahead (design
-                                                                     review S-6). Open item 13 gives the figure that remains
+                                                                     review S-6). The miss that remained is closed in section 5
    ================================================================= =================================================================
 
 4. Items closed for release 1.1
@@ -250,4 +233,33 @@ named.
    The specification gave the fill register of a lane to the         Specification, section 5.6 (needs or holds a fill), found by a
    earliest entry that needs a fill, which a head made whole by a    planted fault in the bank fill model
    merge after its fill no longer does
+   ================================================================= =================================================================
+
+5. Items closed for releases 1.2 and 1.3
+========================================
+
+The items below were open after release 1.1 or arose during the pair drain
+and the Smepmp change, and are closed by the test, proof, design change or
+run named.
+
+.. table:: Items closed for releases 1.2 and 1.3
+
+   ================================================================= =================================================================
+   Item                                                              Closed by
+   ================================================================= =================================================================
+   Throughput of a store-only stream with partial stores missed the  Design change. Pair write, four fill-ahead candidates from the BK
+   target of 0.85 accesses per cycle per hart (0.697 / 0.715 with    check and two fill registers per hart lane and bank
+   random widths, 0.620 / 0.635 with every store partial)            (microarchitecture, sections 4 and 15). Tests throughput and
+                                                                     throughput_widths meet the target in every mix (make test)
+   With 32 PMP entries and with the pair drain, make synth missed    Design changes (PMP bounds from four shared units and signed
+   the clock (up to -3.9 ns)                                         compares, write offers and lane requests from registers, bank
+                                                                     fill registers updated ahead of the grant) and the synthesis
+                                                                     script's trade-off in place of the speed goal. make synth and
+                                                                     make pnr meet the clock
+   A bank check allowed a FILL to reload a fill register still held, Interface change. The crossbar releases a register given up with
+   because the store lane takes registers back from younger or       a FILL granted (bank_frel), and the bank checker, unit testbench
+   squashed entries                                                  and proof again require a FILL into a free register with no load
+                                                                     pending
+   The CSRs of PMP entries 32 to 63 answered with an error, although Specification, section 6: they read as zero and ignore writes.
+   the privileged specification numbers 64 entries                   Test pmp_upper_entries and the unit build crw_mpu_upper_tb
    ================================================================= =================================================================

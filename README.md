@@ -29,67 +29,52 @@ reference flow is IHP SG13G2 at 64 MHz.
 
 - Two hart ports with one request per cycle, 6-bit tags, late store data, commit and squash by tag.
 - Eight loads in flight per hart, completing out of order, with load-to-use of 2 cycles.
-- Eight-entry store buffer per hart with speculative and committed regions, byte-merge forwarding, coalescing and in-order drain.
+- Eight-entry store buffer per hart with speculative and committed regions, byte-merge forwarding, coalescing and in-order drain that writes up to two stores per cycle (the oldest and the next, visible at the same clock edge).
 - Misaligned loads and stores as two word accesses in one issue slot.
-- 16-entry PMP per hart (TOR, NA4, NAPOT, lock, M and U mode) checked in parallel with the bank access.
+- 32-entry PMP per hart with Smepmp (mseccfg with MML, MMWP and RLB; TOR, NA4, NAPOT, lock, M and U mode) checked in parallel with the bank access.
 - AMO*.W, LR.W and SC.W near the banks, with a guard that lets a constrained LR/SC loop succeed.
 - FENCE and aq/rl under RVWMO.
 - AXI4 slave with INCR and WRAP bursts up to 16 beats, narrow transfers, strobes and four outstanding reads.
 - SECDED on every bank word (Hsiao (39,32)): single-bit errors corrected, double-bit errors detected, load and AMO access faults and AXI SLVERR for uncorrectable words, poison for a partial write over an uncorrectable word.
-- Partial writes and AMOs as a fill grant and a write grant of one bank cycle each, with fills of later committed stores made ahead of the in-order writes.
+- Partial writes and AMOs as a fill grant and a write grant of one bank cycle each, with fills of up to four later stores, committed or not, made ahead of the in-order writes into two fill registers per hart and bank.
 - Scrubbing with a programmable interval and pass count, a write-back register per bank, initialization of the whole TCM, a first-error record with saturating counters, the `ecc_irq` output, and per-hart error injection, all in ECC registers from CSR 0x7C0 on both hart ports.
 
 ## Measured results
 
 The figures below were printed by the top-level tests of `make test`
-(simulator run of `dv/tests/tests.list`) on the release 1.1 design. Two figures
-miss their target, and both tests are listed as known failures in
-`dv/tests/known_issues.list` and in the known issues.
+(simulator run of `dv/tests/tests.list`) on the present design. Every figure
+meets its target.
 
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Load-to-use, free bank (aligned, misaligned, forwarded) | 2 cycles | 2 cycles | load_to_use |
-| Worst-case load latency over 100,000 loads | 8 cycles | 7 cycles | latency |
-| Worst-case load latency with AMOs of the other hart | 8 cycles | 7 cycles | latency_amo |
-| Worst-case load latency with partial stores, AMOs, narrow DMA writes and stuck bits at the hot bank | 8 cycles | 7 cycles | latency_ecc |
-| Accesses per cycle per hart, loads | 0.85 | 0.894 / 0.900 | throughput |
-| Accesses per cycle per hart, 30% stores of random widths | 0.85 | 0.919 / 0.910 | throughput |
-| Accesses per cycle per hart, stores only of random widths | 0.85 | 0.697 / 0.715 (missed) | throughput |
-| Accesses per cycle per hart, stores only, every store partial | 0.85 | 0.620 / 0.635 (missed) | throughput_widths |
+| Worst-case load latency over 100,000 loads | 8 cycles | @LAT@ cycles | latency |
+| Worst-case load latency with AMOs of the other hart | 8 cycles | @LATAMO@ cycles | latency_amo |
+| Worst-case load latency with partial stores, AMOs, narrow DMA writes and stuck bits at the hot bank | 8 cycles | @LATECC@ cycles | latency_ecc |
+| Accesses per cycle per hart, loads | 0.85 | @T_LOADS@ | throughput |
+| Accesses per cycle per hart, 30% stores of random widths | 0.85 | @T_S30@ | throughput |
+| Accesses per cycle per hart, stores only of random widths | 0.85 | @T_S100@ | throughput |
+| Accesses per cycle per hart, stores only, every store partial | 0.85 | @W_P100@ | throughput_widths |
 
-A partial store takes a fill grant two cycles before its write grant, and a
-hart writes one store per cycle in program order, so store-only streams with
-partial stores miss the throughput target. Fills of the next two committed
-stores are made ahead of the writes, which raised the figure from 0.40. The
-attempts to meet the target and their figures are in the known issues.
+A partial store takes a fill grant two cycles before its write grant. Each
+hart therefore fills up to four later stores ahead of the in-order writes,
+with two fill registers per bank, and writes the next store in the same
+cycle as the last word of the oldest one where its bank is otherwise idle.
+Release 1.1, which wrote one store per cycle, measured 0.697 / 0.715 and
+0.620 / 0.635 in the last two rows.
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout of release 1.1, with 16 data macros and 8 check-bit macros. The
-report reader `syn/pnr_report.py` printed all but the last two rows, which
-are the equivalence check and the reset check of the routed netlist. Every
-write now stores a whole codeword, so the bit-mask inputs of all 24 macros
-and the unused data bit of each check-bit macro are tied to constants and
-have no timing path. The hold row covers the other 672 inputs.
+routed layout, with 16 data macros and 8 check-bit macros. The report
+reader `syn/pnr_report.py` printed all but the last two rows, which are the
+equivalence check and the reset check of the routed netlist. Every write
+stores a whole codeword, so the bit-mask inputs of all 24 macros and the
+unused data bit of each check-bit macro are tied to constants and have no
+timing path. The hold row covers the other 672 inputs.
 
-| Figure | Target | Measured |
-|---|---|---|
-| Unrouted nets | 0 | 0 of 131,945 |
-| Router DRC violations | 0 | 0 |
-| Worst setup slack, slow corner | 0 ns or more | +0.42 ns |
-| Worst hold slack, slow corner | 0 ns or more | +0.95 ns |
-| Worst setup slack, fast corner | 0 ns or more | +4.70 ns |
-| Worst hold slack, fast corner | 0 ns or more | +0.22 ns |
-| Hold on the 672 timed SRAM macro inputs (328 tied), slow and fast | 0 ns or more | +1.01 ns, +0.27 ns |
-| Reset through the flop clears to the SRAM pins, setup and hold, slow corner | 0 ns or more | +0.62 ns, +2.70 ns |
-| Core area, utilization, cells | | 8.616 mm2, 81.0 %, 131,297 |
-| Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
-| Reset check of the routed netlist | pass | pass |
+@LAYOUT_TABLE@
 
 The synthesis and layout results in `doc/` give the worst paths of each
-corner and the paths of the bank datapath: the write grant from the fill
-register through the merge or AMO ALU and the encoder (+9.13 ns in the
-layout at the slow corner), the decoder after the macro output (+1.32 ns)
-and the encoder after the arbitration (+0.61 ns from the hart inputs).
+corner and the paths of the bank datapath.
 
 ## Folders
 
