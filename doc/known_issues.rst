@@ -133,6 +133,10 @@ full.
         clock-tree insertion delay (on the release 1.1 design that change clock uncertainty of the constraints, applied to hold as well,
         removed about 3,400 of 24,400)                                    and the 0.2 ns hold margin of the flow require. Both are
                                                                           unchanged
+   31   Mutant M43 is waived: no test grants the guarding hart's LR after Verification gap. That window is where the wait record of a held
+        its guard ends and before the last word of the write the guard    write keeps a new guard from arming (design review DR-6). The
+        held                                                              lock hand-off tests pass with the fault, because the held write
+                                                                          is granted in the cycle after the guard ends
    ==== ================================================================= =================================================================
 
 
