@@ -135,8 +135,9 @@ full.
                                                                           unchanged
    31   Mutant M43 is waived: no test grants the guarding hart's LR after Verification gap. That window is where the wait record of a held
         its guard ends and before the last word of the write the guard    write keeps a new guard from arming (design review DR-6). The
-        held                                                              lock hand-off tests pass with the fault, because the held write
-                                                                          is granted in the cycle after the guard ends
+        held                                                              lock hand-off tests pass with the fault. By reasoning, not by a
+                                                                          trace, their held write is granted before the next LR of the
+                                                                          guarding hart
    ==== ================================================================= =================================================================
 
 
