@@ -138,6 +138,10 @@ full.
         held                                                              lock hand-off tests pass with the fault. By reasoning, not by a
                                                                           trace, their held write is granted before the next LR of the
                                                                           guarding hart
+   32   crw_stb.v holds some 900 lines of logic and crw_bxb.v some 650,   Style. The pair drain and the per-slot fill state grew both
+        past the size at which the house style splits a unit into sub-    files. A split of the fill-register ownership and the lane copies
+        modules                                                           of crw_stb into a sub-module of their own is the natural cut; it
+                                                                          was not made in this change
    ==== ================================================================= =================================================================
 
 
