@@ -25,10 +25,11 @@
 # at a bank own one, no register is owned by two slots, a holder keeps its
 # register, and a store that merges at commit hands its fill to its target. A
 # candidate asks for a FILL only with the register it held since the cycle
-# before, the head holds back its FILL for one cycle at most, a ripe head half
-# offers the register of its grant, and a release names only a register held
-# with a FILL, never one that a FILL request, a filled head half or a filled
-# second half names. The byte tasks watch the writes of the head and the
+# before, or with one it takes in this cycle that holds no fill at its bank.
+# The head holds back its FILL for one cycle at most, a ripe head half offers
+# the register of its grant, and a release names only a register held with a
+# FILL, never one that a FILL request, a filled head half or a filled second
+# half names. The byte tasks watch the writes of the head and the
 # second in program order, so the bytes task shows that the write order of the
 # hart to every word stays program order with the pair write.
 #

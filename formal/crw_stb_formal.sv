@@ -927,8 +927,24 @@ module crw_stb_formal #(
     end
   end
 
+  // ---------------------------------------------------------------- registers holding a fill
+  // Release index {pair, half, register} is the bank and the hart register
+  // there.
+  logic [15:0] fill_held;
+
+  always_comb begin
+    fill_held = '0;
+    for (int i = 0; i < DEPTH * 2; i++) begin
+      if (dut.fdone_q[i] && dut.fown_q[i]) begin
+        fill_held[{dut.dwaddr_q[(i/2)*14+:2], 1'(i % 2), dut.freg_q[i]}] = 1'b1;
+      end
+    end
+  end
+
   // A FILL of the head, of a candidate or a MERGE of the second uses the
   // register that the half owns, so the register always holds its own row.
+  // A candidate asks with a register held since the cycle before, or with
+  // one taken now that holds no fill at its bank.
   for (genvar e = 0; e < 2; e++) begin : g_lane_reg
     always_comb begin
       if (rst_ni) begin
@@ -953,33 +969,26 @@ module crw_stb_formal #(
 
       always_comb begin
         if (rst_ni && pf_valid_is[c*2+e]) begin
-          a_cand_owns: assert (dut.fown_q[slot*2+e] && dut.own_now[slot*2+e] && !dut.fdone_q[slot*2+e] &&
-                               pf_freg_is[c*2+e] == dut.freg_q[slot*2+e] &&
-                               dut.freg_now[slot*2+e] == dut.freg_q[slot*2+e] &&
+          a_cand_owns: assert (dut.own_now[slot*2+e] && !dut.fdone_q[slot*2+e] &&
+                               pf_freg_is[c*2+e] == dut.freg_now[slot*2+e] &&
                                pf_dwaddr_is[c*14+:14] == dut.dwaddr_q[slot*14+:14]);
+          a_cand_kept: assert (!dut.fown_q[slot*2+e] || dut.freg_now[slot*2+e] == dut.freg_q[slot*2+e]);
+          a_cand_take: assert (dut.fown_q[slot*2+e] ||
+                               !fill_held[{dut.dwaddr_q[slot*14+:2], 1'(e), dut.freg_now[slot*2+e]}]);
         end
       end
     end
   end
 
   // ---------------------------------------------------------------- head FILL wait and release
-  // Release index {pair, half, register} is the bank and the hart register
-  // there.
   logic [1:0]  head_needs;
   logic [1:0]  fwait_now;
   logic [1:0]  fwait_q;
-  logic [15:0] fill_held;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       head_needs[e] = st_kind_is == KIND_AMO || (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf);
       fwait_now[e]  = st_valid_is[e] && head_needs[e] && !st_fill_is[e] && st_fwait_is[e];
-    end
-    fill_held = '0;
-    for (int i = 0; i < DEPTH * 2; i++) begin
-      if (dut.fdone_q[i] && dut.fown_q[i]) begin
-        fill_held[{dut.dwaddr_q[(i/2)*14+:2], 1'(i % 2), dut.freg_q[i]}] = 1'b1;
-      end
     end
   end
 

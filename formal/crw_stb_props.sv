@@ -536,8 +536,21 @@ module crw_stb_props (
 
   p_own_oldest:  assert property (own_now == owner_ref);
 
+  // ---------------------------------------------------------------- registers holding a fill
+  logic [15:0] fill_held;
+
+  always_comb begin
+    fill_held = '0;
+    for (int i = 0; i < 16; i++) begin
+      if (fdone_q[i] && fown_q[i]) begin
+        fill_held[{dwaddr_q[(i/2)*14+:2], 1'(i % 2), freg_q[i]}] = 1'b1;
+      end
+    end
+  end
+
   // A FILL of the head, of a candidate or a MERGE of the second uses the
-  // register that the half owns.
+  // register that the half owns. A candidate asks with a register held since
+  // the cycle before, or with one taken now that holds no fill at its bank.
   for (genvar e = 0; e < 2; e++) begin : g_lane_reg
     p_head_owns:  assert property (st_valid_is[e] && !st_fill_is[e] &&
                                    (st_kind_is == KIND_AMO ||
@@ -554,10 +567,13 @@ module crw_stb_props (
       assign slot = head_idx + 3'(c + 1);
 
       p_cand_owns: assert property (pf_valid_is[c*2+e]
-                                    |-> fown_q[slot*2+e] && own_now[slot*2+e] && !fdone_q[slot*2+e] &&
-                                        pf_freg_is[c*2+e] == freg_q[slot*2+e] &&
-                                        freg_now[slot*2+e] == freg_q[slot*2+e] &&
+                                    |-> own_now[slot*2+e] && !fdone_q[slot*2+e] &&
+                                        pf_freg_is[c*2+e] == freg_now[slot*2+e] &&
                                         pf_dwaddr_is[c*14+:14] == dwaddr_q[slot*14+:14]);
+      p_cand_kept: assert property (pf_valid_is[c*2+e] && fown_q[slot*2+e]
+                                    |-> freg_now[slot*2+e] == freg_q[slot*2+e]);
+      p_cand_take: assert property (pf_valid_is[c*2+e] && !fown_q[slot*2+e]
+                                    |-> !fill_held[{dwaddr_q[slot*14+:2], 1'(e), freg_now[slot*2+e]}]);
     end
   end
 
@@ -565,18 +581,11 @@ module crw_stb_props (
   logic [1:0]  head_needs;
   logic [1:0]  fwait_now;
   logic [1:0]  fwait_q;
-  logic [15:0] fill_held;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       head_needs[e] = st_kind_is == KIND_AMO || (st_kind_is == KIND_STORE && st_wmask_is[e*4+:4] != 4'hf);
       fwait_now[e]  = st_valid_is[e] && head_needs[e] && !st_fill_is[e] && st_fwait_is[e];
-    end
-    fill_held = '0;
-    for (int i = 0; i < 16; i++) begin
-      if (fdone_q[i] && fown_q[i]) begin
-        fill_held[{dwaddr_q[(i/2)*14+:2], 1'(i % 2), freg_q[i]}] = 1'b1;
-      end
     end
   end
 
