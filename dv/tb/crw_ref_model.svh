@@ -1660,6 +1660,8 @@ class crw_drain_word;
   longint    fill  = -1;
   longint    write = -1;
   longint    held_since = -1;
+  int        register = -1;
+  bit        took_loaded;
   bit        second;
 endclass
 
@@ -1718,6 +1720,14 @@ class crw_drain_plan;
   bit [31:0]      fill_addr[$];
   int             seconds;
   bit             finished;
+
+  // Holder of each fill register of the hart, per bank
+  crw_drain_word  holder[8][REGISTERS];
+
+  // New holders that could take either of two free registers of which only
+  // one held a fill. The specification leaves that choice open, so such a
+  // plan is not exact and the test must not pass on it.
+  int             undecided;
 
   function int add(bit [31:0] addr, int size, longint issue, longint commit, longint held_to = -1);
     crw_drain_store s = new();
@@ -1831,6 +1841,31 @@ class crw_drain_plan;
     return 0;
   endfunction
 
+  function void give_up(crw_drain_word x);
+    if (x.register >= 0 && holder[x.bank][x.register] == x) holder[x.bank][x.register] = null;
+    x.register = -1;
+  endfunction
+
+  // A holder keeps its register and a new one takes a free register. The
+  // candidate may fill in this cycle only if that register held no fill of
+  // another word at the start of the cycle.
+  function void take(crw_drain_word x, bit loaded[8][REGISTERS]);
+    int free[$];
+    for (int r = 0; r < REGISTERS; r++) if (holder[x.bank][r] == null) free.push_back(r);
+    if (free.size() == 0) begin
+      $error("drain plan: no free fill register at bank %0d", x.bank);
+      undecided++;
+      return;
+    end
+    if (free.size() > 1 && loaded[x.bank][free[0]] != loaded[x.bank][free[1]]) begin
+      undecided++;
+      if (!loaded[x.bank][free[0]]) free.delete(0);
+    end
+    x.register                 = free[0];
+    x.took_loaded              = loaded[x.bank][free[0]];
+    holder[x.bank][x.register] = x;
+  endfunction
+
   function void grant_fill(crw_drain_word x, longint t);
     x.fill = t;
     fill_at.push_back(t);
@@ -1859,6 +1894,16 @@ class crw_drain_plan;
       if (same == null) into.words.push_back(x);
       else begin
         same.mask |= x.mask;
+
+        // The fill and its register go over to the older word, or the
+        // needless one is released in the merge cycle.
+        if (same.fill < 0 && x.fill >= 0 && x.register >= 0) begin
+          give_up(same);
+          same.register            = x.register;
+          same.held_since          = x.held_since;
+          holder[x.bank][x.register] = same;
+          x.register               = -1;
+        end else give_up(x);
         if (same.fill < 0) same.fill = x.fill;
         foreach (s.words[m]) if (s.words[m] == x) s.words[m] = same;
       end
@@ -1874,12 +1919,16 @@ class crw_drain_plan;
     longint done_at = -1;
     int     accepted = 0;
     foreach (stores[i]) if (stores[i].issue < first) first = stores[i].issue;
-    finished = 0;
+    finished  = 0;
+    undecided = 0;
+    foreach (holder[b, r]) holder[b][r] = null;
     for (longint t = first; t < first + LIMIT; t++) begin
       crw_drain_entry head;
       crw_drain_entry second;
       bit             oldest[int];
       bit             filling[int];
+      bit             loaded[8][REGISTERS];
+      crw_drain_word  fresh[$];
       bit             ends = 0;
       int             left;
 
@@ -1897,20 +1946,33 @@ class crw_drain_plan;
         continue;
       end
 
+      // fill registers loaded at the start of the cycle
+      foreach (holder[b, r])
+        loaded[b][r] = holder[b][r] != null && holder[b][r].fill >= 0 && holder[b][r].write < 0;
+      foreach (holder[b, r]) if (holder[b][r] != null && holder[b][r].write >= 0) give_up(holder[b][r]);
+
       // fill registers taken, and given up with their fills
+      fresh.delete();
       foreach (entries[i]) begin
         crw_drain_entry e = entries[i];
         foreach (e.words[k]) begin
           crw_drain_word x = e.words[k];
-          if (x.write >= 0) x.held_since = -1;
-          else if (owns(i, x.bank, t) && needs_register(i, x, t)) begin
-            if (x.held_since < 0) x.held_since = t;
+          if (x.write >= 0) begin
+            x.held_since = -1;
+            give_up(x);
+          end else if (owns(i, x.bank, t) && needs_register(i, x, t)) begin
+            if (x.held_since < 0) begin
+              x.held_since = t;
+              fresh.push_back(x);
+            end
           end else begin
             x.held_since = -1;
             x.fill       = -1;
+            give_up(x);
           end
         end
       end
+      foreach (fresh[k]) take(fresh[k], loaded);
 
       // oldest write
       head = entries[0];
@@ -1923,7 +1985,7 @@ class crw_drain_plan;
             x.write = t;
             oldest[x.bank] = 1;
             ends = left == 1;
-          end else if (x.fill < 0 && x.held_since >= 0 && !(x.held_since == t && other_filled(x))) begin
+          end else if (x.fill < 0 && x.held_since >= 0 && !(x.held_since == t && (x.took_loaded || other_filled(x)))) begin
             grant_fill(x, t);
             oldest[x.bank] = 1;
           end
@@ -1935,7 +1997,8 @@ class crw_drain_plan;
         if (e.empty) continue;
         foreach (e.words[k]) begin
           crw_drain_word x = e.words[k];
-          if (x.mask == 4'hf || x.fill >= 0 || x.write >= 0 || x.held_since < 0 || x.held_since >= t) continue;
+          if (x.mask == 4'hf || x.fill >= 0 || x.write >= 0 || x.held_since < 0) continue;
+          if (x.held_since == t && x.took_loaded) continue;
           if (oldest.exists(x.bank) || filling.exists(x.bank) || shares(i, x) || older_waits(i, x.bank)) continue;
           grant_fill(x, t);
           filling[x.bank] = 1;

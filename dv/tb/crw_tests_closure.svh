@@ -459,15 +459,15 @@ endclass
 // drain plan of the reference model, which applies the write timing, pair
 // write and fill-ahead rules at free banks to the acceptance and commit
 // cycles of the stores, with the head held up to E in the guard rounds.
-// A store behind the head takes a fill register in its C2 and its fill from
-// C3, with or without its commit and the head's offer, and the store after
-// the head can be written with the head's last word.
+// A store behind the head takes a fill register in its C2 and can fill in
+// that cycle, with or without its commit and the head's offer, and the
+// store after the head can be written with the head's last word.
 //
 // In the busy rounds hart 1 loads other rows of the second store's bank in
-// every cycle after its LR, and hart 0 loads one of them in the cycle in
-// which the second store is committed, its C3 and the first cycle of its
-// fill. Hart 0's load wins the bank by the round robin, so hart 1 has the
-// turn in the next cycle and the fill comes two cycles late. The rule allows
+// every cycle after its LR, and hart 0 loads one of them in C2 of the
+// second store, the first cycle of its fill. Hart 0's load wins the bank
+// by the round robin, so hart 1 has the turn in the next cycle and the
+// fill comes two cycles late. The rule allows
 // it two grants to the others, so a fill or write at that bank, and the
 // FENCE, may come up to two cycles later than at a free bank.
 //
@@ -509,7 +509,7 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
     foreach (s[i]) begin
       crw_drain_word x = p.word(i, s[i].word);
       s[i].fill  = x.fill;
-      s[i].write  = p.finished ? x.write : -1;
+      s[i].write  = (p.finished && p.undecided == 0) ? x.write : -1;
       s[i].second = x.second;
     end
   endfunction
@@ -634,7 +634,6 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
     end
     foreach (s[i]) h[0].push(s[i].op);
     if (busy) begin
-      h[0].push(nop());
       h[0].push(ld(CRW_OP_LW, word_at(s[1].bank, ROW0 + 8 * VARIANTS * PER_VARIANT)));
     end
     h[0].push(fe);

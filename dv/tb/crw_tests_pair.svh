@@ -1272,6 +1272,9 @@ class crw_test_pair_timing extends crw_test_pair;
     if (!p.finished)
       crw_log::fail({what, ": drain plan"}, hart, s[0].tag, s[0].name(), s[0].addr, "every store planned",
                     $sformatf("not finished within %0d cycles", crw_drain_plan::LIMIT));
+    if (p.undecided > 0)
+      crw_log::fail({what, ": drain plan"}, hart, s[0].tag, s[0].name(), s[0].addr, "one register for every new holder",
+                    $sformatf("%0d choices left open", p.undecided));
     foreach (p.stores[i]) foreach (p.stores[i].words[k]) begin
       crw_drain_word x    = p.stores[i].words[k];
       longint        seen = written_at.exists(x.addr) ? written_at[x.addr] : -1;
