@@ -443,6 +443,43 @@ module crw_stb_tb;
     end
   endfunction
 
+  // A candidate may ask in its first cycle as a holder when the register it
+  // takes holds no fill of another half at the start of the cycle. With a
+  // kept holder at the bank it takes the other register, so any fill held by
+  // a half that is not kept is in that register. With none kept the choice
+  // is open, and open[h] is set when exactly one register holds such a fill.
+  function automatic bit [1:0] first_clean(int n, output bit [1:0] open, output bit [1:0] dirty_reg);
+    int p = (m_head + n) & 7;
+    first_clean = 0;
+    open        = 0;
+    dirty_reg   = 0;
+    for (int h = 0; h < 2; h++) begin
+      bit       kept = 0;
+      bit       loser_fill = 0;
+      bit [1:0] dirty = 0;
+      for (int k = 0; k <= PF && k < 8; k++) begin
+        int q = (m_head + k) & 7;
+        if (q == p || m_ent[q].dwaddr[1:0] != m_ent[p].dwaddr[1:0]) continue;
+        if (m_owner[q][h] && m_ent[q].fown[h]) kept = 1;
+      end
+      for (int i = 0; i < 8; i++) begin
+        bit q_kept = 0;
+        if (i == p || !m_ent[i].valid || !m_ent[i].fdone[h] || m_ent[i].dwaddr[1:0] != m_ent[p].dwaddr[1:0])
+          continue;
+        dirty[m_ent[i].freg[h]] = 1;
+        for (int k = 0; k <= PF && k < 8; k++)
+          if (((m_head + k) & 7) == i && m_owner[i][h] && m_ent[i].fown[h]) q_kept = 1;
+        if (!q_kept) loser_fill = 1;
+      end
+      if (kept) first_clean[h] = !loser_fill;
+      else if (dirty == 2'b00) first_clean[h] = 1;
+      else if (dirty != 2'b11) begin
+        open[h]      = 1;
+        dirty_reg[h] = dirty[1];
+      end
+    end
+  endfunction
+
   // The head asks for no FILL in its first cycle as a holder while another
   // half of its bank holds a fill.
   function automatic bit [1:0] head_waits();
@@ -469,7 +506,15 @@ module crw_stb_tb;
     for (int c = 0; c < PF; c++) begin
       int       p = (m_head + 1 + c) & 7;
       entry_t   e = m_ent[p];
-      bit [1:0] want = e.fown & fill_kind(e) & ~e.fdone & ~threatened(1 + c);
+      bit [1:0] open;
+      bit [1:0] dirty_reg;
+      bit [1:0] clean = first_clean(1 + c, open, dirty_reg);
+      bit [1:0] held;
+      bit [1:0] want;
+      for (int h = 0; h < 2; h++)
+        if (open[h]) clean[h] = pf_freg_is[c*2+h] != dirty_reg[h];
+      held = e.fown | (m_owner[p] & clean);
+      want = held & fill_kind(e) & ~e.fdone & ~threatened(1 + c);
       if (!in_use(m_head + 1 + c) || squashed_now(p)) want = 0;
       if (pf_valid_is[c*2+:2] !== want) begin
         fail($sformatf("pf_valid_is[%0d]=%b, expected %b (head %0d, entry %0d, held %b, fill %b, older %b)", c,
@@ -480,6 +525,10 @@ module crw_stb_tb;
       for (int h = 0; h < 2; h++) m_reg_now[p][h] = pf_freg_is[c*2+h];
       if (in_use(m_head + 1 + c) && (m_owner[p] & ~e.fown & fill_kind(e) & ~e.fdone) != 0)
         pf_cases["first cycle as a holder"]++;
+      if (in_use(m_head + 1 + c) && (want & ~e.fown) != 0)
+        pf_cases["asks in its first cycle as a holder"]++;
+      if (in_use(m_head + 1 + c) && (m_owner[p] & ~e.fown & ~clean & fill_kind(e) & ~e.fdone) != 0)
+        pf_cases["takes a register that holds another fill"]++;
       if (in_use(m_head + 1 + c) && (e.fown & fill_kind(e) & ~e.fdone & threatened(1 + c)) != 0)
         pf_cases["waits for an older half without a register"]++;
       if (want != 0) begin
@@ -497,13 +546,12 @@ module crw_stb_tb;
     for (int n = 0; n <= PF && n < 8; n++) begin
       int p = (m_head + n) & 7;
       for (int h = 0; h < 2; h++) begin
-        // A candidate names its register from the cycle after it took it.
-        if (!m_owner[p][h] || (n > 0 && !m_ent[p].fown[h])) continue;
+        if (!m_owner[p][h]) continue;
         if (m_ent[p].fdone[h] && m_reg_now[p][h] !== m_ent[p].freg[h])
           fail($sformatf("entry %0d half %0d changed its fill register while holding a fill", p, h));
         for (int k = 0; k < n; k++) begin
           int q = (m_head + k) & 7;
-          if (m_owner[q][h] && (k == 0 || m_ent[q].fown[h]) && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
+          if (m_owner[q][h] && m_ent[q].dwaddr[1:0] == m_ent[p].dwaddr[1:0] &&
               m_reg_now[q][h] === m_reg_now[p][h])
             fail($sformatf("entries %0d and %0d share fill register %0d at one bank", q, p, m_reg_now[p][h]));
         end
@@ -1143,13 +1191,18 @@ module crw_stb_tb;
         end
       nx_gnt_is <= nx_g;
 
+      // No grant to a new holder whose register the specification leaves open
       plan_owners(owner, need_of);
+      m_owner = owner;
       for (int c = 0; c < PF; c++) begin
-        int     p = (m_head + 1 + c) & 7;
-        entry_t e = m_ent[p];
+        int       p = (m_head + 1 + c) & 7;
+        entry_t   e = m_ent[p];
+        bit [1:0] open;
+        bit [1:0] dirty_reg;
+        bit [1:0] held = e.fown | (owner[p] & first_clean(1 + c, open, dirty_reg) & ~open);
         for (int h = 0; h < 2; h++) begin
           bit [2:0] b = {e.dwaddr[1:0], 1'(h)};
-          if (in_use(m_head + 1 + c) && e.fown[h] && fill_kind(e)[h] && !e.fdone[h] && !busy[b] &&
+          if (in_use(m_head + 1 + c) && held[h] && fill_kind(e)[h] && !e.fdone[h] && !busy[b] &&
               !sq && !threatened(1 + c)[h] && $urandom_range(99) < gnt_pct) begin
             pf_g[c*2+h] = 1;
             busy[b]     = 1;
@@ -1265,6 +1318,7 @@ module crw_stb_tb;
         !pf_cases.exists("behind an atomic") || !pf_cases.exists("filled before commit") ||
         !pf_cases.exists("fill handed over") || !pf_cases.exists("register released") ||
         !pf_cases.exists("squashed holder") || !pf_cases.exists("waits for an older half of its word") ||
+        !pf_cases.exists("asks in its first cycle as a holder") ||
         !lane_cases.exists("pair") || !lane_cases.exists("pair, second stays"))
       fail("a required case was never exercised");
     if (errors == 0) begin
