@@ -148,8 +148,11 @@ full.
                                                                           0.862 accesses per cycle per hart (throughput_widths, make test)
    28   The store-buffer unit testbench does not reach a holder with a    Verification gap. Under the request rules of item 27 this needs a
         fill that loses its register to an older half (seeds 1 to 4), and merge that makes an older half partial at the holder's bank.
-        its required case is now any release                              Releases of squashed holders are reached, and the crossbar
-                                                                          checker checks every release at the top level
+        its required case is now any release. A candidate that takes a    Releases of squashed holders are reached, and the crossbar
+        register holding the fill of another half, and so must not ask in checker checks every release at the top level. Where no holder at
+        that cycle, is not reached either (count 0 at seeds 1 to 4)       the bank keeps its register, the specification leaves open which
+                                                                          register a new holder takes, and the unit model then takes the
+                                                                          register the design names
    ==== ================================================================= =================================================================
 
 

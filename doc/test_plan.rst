@@ -371,10 +371,11 @@ The top-level tests are listed below with the seed they run at.
                                  early or late: response cycle, barrier end, slot, re-issue
                                  (4.2, 4.6, 10.5)
    fill_ahead_write_cycle  702   Partial stores with fills made ahead at free banks, held heads,
-                                 shared banks, a late commit and a busy bank: fill grants seen
-                                 through the error counter, the write cycle through loads of the
-                                 other hart and FENCE W against the drain plan of the reference
-                                 model, with candidate fills from C3 and pair writes (5.6)
+                                 shared banks, a late commit and a bank busy in the first cycle
+                                 of a fill: fill grants seen through the error counter, the
+                                 write cycle through loads of the other hart and FENCE W against
+                                 the drain plan of the reference model, with candidate fills
+                                 from C2 and pair writes (5.6)
    lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
                                  and without a store of the other hart accepted during it (10.8)
    pair_merge              800   A word store held by an LR guard or waiting at a busy bank, a
@@ -428,8 +429,9 @@ The top-level tests are listed below with the seed they run at.
    pair_timing             820   Write and fill cycles of two or three stores at idle banks,
                                  with merges and a store over a 64-bit boundary, and of the
                                  seconds of both harts at one bank, against the drain plan of
-                                 the reference model, seen in the RAM, in ecccnt over planted
-                                 CEs and through FENCE W (5.6)
+                                 the reference model, in which a candidate fills in the cycle
+                                 it takes a register that holds no other fill, seen in the RAM,
+                                 in ecccnt over planted CEs and through FENCE W (5.6)
    pair_timing             821   The same at another seed
    smepmp_modes            720   Every L R W X row in 32 entries under the four MML and MMWP
                                  pairs, both harts with different pairs at once, M and U loads,
@@ -471,7 +473,8 @@ model and fails if a required case was never reached.
    ================ ========== ============================================================
    crw_stb_tb       1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
                                squash, atomics at the head, fill-ahead candidates (also
-                               behind an atomic head and moving to the head), reset
+                               behind an atomic head, moving to the head and in the cycle
+                               they take a register), reset
    crw_mpu_tb       1 to 4     32 entries with TOR, NA4, NAPOT and random rows, both words
                                of a split access, every truth-table row in M and U mode
                                with MML clear and set (the model's table also compared
