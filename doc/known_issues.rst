@@ -120,10 +120,12 @@ full.
         no round that reaches a register given up to an older word, an    exercises them. The store-buffer checker and the lane proof check
         older word waiting for a register, the first-cycle FILL wait of   them in every test
         the oldest store or one word shared by two stores
-   28   The store-buffer unit testbench does not reach a holder with a    Verification gap. This needs a merge that makes an older half
-        fill that loses its register to an older half                     partial at the holder's bank. Releases of squashed holders are
-                                                                          reached, and the crossbar checker checks every release at the top
-                                                                          level
+   28   The store-buffer unit testbench does not reach a holder with a    Verification gap. The first needs a merge that makes an older
+        fill that loses its register to an older half, nor a candidate    half partial at the holder's bank. Releases of squashed holders
+        that takes a register holding the fill of another half and so     are reached, and the crossbar checker checks every release at the
+        must not ask in that cycle (count 0 at seeds 1 to 4)              top level. Where no holder at the bank keeps its register, the
+                                                                          specification leaves open which register a new holder takes, and
+                                                                          the unit model then takes the register the design names
    29   The PMP unit testbench and the top-level tests share one PMP      Verification gap. Only the MML truth table of the model is
         model                                                             compared with a second version written from the rule text of the
                                                                           Smepmp specification. The proofs of make formal compare the
