@@ -520,7 +520,7 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
     longint w    = s[last].write;
     for (int i = 0; i < last; i++) begin
       if (s[i].bank != s[last].bank) continue;
-      if (s[i].fill inside {w - 1, w + 1} || s[i].write inside {w - 1, w + 1}) return 0;
+      if (s[i].fill == w - 1 || s[i].fill == w + 1 || s[i].write == w - 1 || s[i].write == w + 1) return 0;
     end
     return 1;
   endfunction
