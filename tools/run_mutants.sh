@@ -68,7 +68,10 @@ simulate() {
   if ! "$POPPY" sim -f "$flist" --top "$top" --lint-only >"$log.build" 2>&1; then
     echo build-error; return
   fi
-  timeout "$limit" "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" "${args[@]}" >"$log" 2>&1 || status=$?
+  # A fault that fires an assertion every cycle slows the run by its output,
+  # so the run ends at the 50th error, which the test has failed by then.
+  timeout "$limit" "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" --stop-after-errors 50 "${args[@]}" \
+    >"$log" 2>&1 || status=$?
   if [ "$status" -eq 124 ]; then
     echo timeout
   elif [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
