@@ -395,7 +395,8 @@ class crw_test_pair_lost_half extends crw_test_pair;
     new_lower = written_value(lower, first);
     new_upper = written_value(upper, first);
     new_next  = written_value(next, second);
-    pattern   = (n % 2) ? '{upper, lower + 2, upper, next} : '{lower + 2, upper, next, upper, lower};
+    if (n % 2) pattern = '{upper, lower + 2, upper, next};
+    else pattern = '{lower + 2, upper, next, upper, lower};
     reads.delete();
     watching = 1;
     fork
@@ -828,6 +829,7 @@ class crw_test_pair_split extends crw_test_pair;
     bit [31:0] upper = pair_word(n, 2);
     bit [31:0] next  = pair_word(n, 5);
     bit [31:0] words[$] = '{lower, upper, next};
+    bit [31:0] order[$];
     string     what  = $sformatf("round %0d", n);
     crw_op     split = fresh_store((n % 3 == 1) ? CRW_OP_SH : CRW_OP_SW, lower + ((n % 3 == 1) ? 3 : 2));
     crw_op     second = fresh_store((n % 4 == 3) ? CRW_OP_SB : CRW_OP_SW, next + ((n % 4 == 3) ? 1 : 0));
@@ -837,13 +839,15 @@ class crw_test_pair_split extends crw_test_pair;
     bit [31:0] new_next;
 
     settle_words(words);
+    if (n % 2) order = '{next, upper, lower};
+    else order = '{upper, lower, next, lower};
     new_lower = written_value(lower, split);
     new_upper = written_value(upper, split);
     new_next  = written_value(next, second);
     reads.delete();
     watching = 1;
     fork
-      reader(1, (n % 2) ? '{next, upper, lower} : '{upper, lower, next, lower});
+      reader(1, order);
       watch_words('{lower, upper, next}, '{new_lower, new_upper, new_next});
     join_none
     if (n % 2) fork dma_noise(1); join_none
@@ -1061,7 +1065,8 @@ class crw_test_pair_fault_fill extends crw_test_pair;
     expect_clean({what, ": word above the faulting store"}, HIGH, known[HIGH]);
     if (held) apply(head);
     apply(tail);
-    check_final(what, held ? '{head_w, lr_w, tail_w} : '{tail_w});
+    if (held) check_final(what, '{head_w, lr_w, tail_w});
+    else check_final(what, '{tail_w});
     env.bd_write_word(LOW, known[LOW]);
     count_case(held ? "faulting store behind a held one" : "faulting store as the oldest");
   endtask
