@@ -1222,10 +1222,10 @@ specification's target is 0.85 accesses per cycle per hart.
    ================================= ================= ==================
    Mix                               Release 1.1       Pair drain
    ================================= ================= ==================
-   Loads                             0.891 / 0.891     @LOADS@
-   30% stores                        0.913 / 0.911     @S30@
-   Stores only                       0.705 / 0.704     @S100@
-   Stores only, every store partial  0.620 / 0.635     @P100@
+   Loads                             0.891 / 0.891     0.891 / 0.891
+   30% stores                        0.913 / 0.911     0.910 / 0.917
+   Stores only                       0.705 / 0.704     0.947 / 0.943
+   Stores only, every store partial  0.620 / 0.635     0.891 / 0.900
    ================================= ================= ==================
 
 The stream with every store partial has the least margin. Over seeds 1 to 6

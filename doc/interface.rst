@@ -1015,19 +1015,16 @@ tests named.
    Worst-case load latency, partial stores,     8        7               latency_ecc
    AMOs, DMA writes and a stuck bit
    Accesses per cycle, loads                    0.85     0.891 / 0.891   throughput_widths
-   Accesses per cycle, 30% stores               0.85     0.913 / 0.911   throughput_widths
-   Accesses per cycle, stores only              0.85     0.705 / 0.704   throughput_widths
-   Accesses per cycle, stores only, every       0.85     0.620 / 0.635   throughput_widths
+   Accesses per cycle, 30% stores               0.85     0.910 / 0.917   throughput_widths
+   Accesses per cycle, stores only              0.85     0.947 / 0.943   throughput_widths
+   Accesses per cycle, stores only, every       0.85     0.891 / 0.900   throughput_widths
    store partial
    ============================================ ======== =============== ==========================
 
-The throughput target is met for loads and for the mix with 30% stores. It
-is missed for streams of stores only in which stores write partial words.
-This is a known issue of the design against the target of this section,
-which stays at 0.85. A partial word takes a fill grant and a write grant,
-and a hart writes its stores one at a time in program order (section 5.6),
-so such a stream is limited by the drain of the store buffer and not by the
-issue slot.
+The throughput target is met in every mix. A hart writes the next store
+together with the last word of its oldest one where the bank allows it, and
+fills up to four later stores ahead (section 5.6), so a stream of stores is
+limited by the banks and not by the in-order drain.
 
 8. AXI4 slave operation
 =======================

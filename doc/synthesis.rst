@@ -470,8 +470,8 @@ The worst paths are listed below.
 The routed netlist is proved equal to the RTL by the equivalence checker, with
 the 24 macros compared at their pins. The reference is the RTL as read by the
 synthesis tool at the time of the check, and only exit status 0 of the checker
-passes. The result of the check on this layout is not yet measured. What a
-pass claims is listed below.
+passes. The check proved the routed netlist of this layout equal to the RTL
+(exit 0). What a pass claims is listed below.
 
 .. table:: Claims of the equivalence check (``make pnr``)
 
@@ -495,8 +495,8 @@ clean clone for this reason. A proof with registers paired one to one was not
 tried on this design.
 
 The netlist reset check of section 6 is also run on the routed netlist, with
-the same testbench and both macro models of the PDK. Its result on this layout
-is not yet measured.
+the same testbench and both macro models of the PDK. It passed on this
+layout, with every control output known after reset (36 samples).
 
 14. Checks not run
 ==================

@@ -1040,8 +1040,8 @@ line with the figure and its target.
    F-60  Worst-case load latency of 8 (7)               latency, latency_amo,           --         crw_bxb          --
                                                         latency_ecc, r2_amo_window
    F-61  A waiting load keeps the issue slot (7)        latency, slot_busy              --         crw_ldq          --
-   F-62  0.85 accesses per cycle per hart (7), missed   throughput, throughput_widths   --         --               --
-         for stores only with partial stores
+   F-62  0.85 accesses per cycle per hart (7), every    throughput, throughput_widths   --         --               --
+         mix including stores only with partial stores
    ===== ============================================== =============================== ========== ================ ============
 
 3.10 AXI slave
@@ -1281,8 +1281,8 @@ bank, hart, half and candidate loops one per bank, hart or half. There are
 proof harnesses hold their own cover points (section 2.4). The simulator of
 ``make test`` does not report cover hits, so they are counted by the
 coverage run, which fails if a statement is never hit. A statement counts as
-hit when any of its instances is hit. The release run of section 7.1 hit
-every statement of C-01 to C-107. C-108 to C-117 were added with the 32-entry
+hit when any of its instances is hit. The release 1.1 run of section 7.2
+hit every statement of C-01 to C-107. C-108 to C-117 were added with the 32-entry
 PMP and have not been through a coverage run. A Verilator run of
 ``crw_mpu_tb`` at seed 1 with user coverage hit each of the 45 statements of
 ``crw_mpu_chk`` and ``crw_mpu_tb``. The PMP unit testbench also fails by
@@ -1453,7 +1453,62 @@ bound, and they were taken out of the list. Both tests, and ``latency``,
 7. Runs behind this plan
 ========================
 
-7.1 Release 1.1 run
+7.1 Run of the pair drain and Smepmp
+------------------------------------
+
+The pair drain and Smepmp with 32 PMP entries were run together on one
+commit, on a machine with 8 cores. ``.ci/run`` ran the six CI targets side
+by side on a clean clone with an empty HOME and only the search path in the
+environment. ``make pnr``, which runs ``make synth`` first, ran on a second
+clean clone of a commit with the same RTL while the CI run was under way,
+and ``make model`` on a third. The commits after the run fix two pair tests
+for the coverage build and stop a mutant simulation at its 50th error, and
+change documents. The result of each target is listed below. The layout
+misses setup at the slow corner, so the design is not a release.
+
+.. table:: Run of the pair drain and Smepmp
+
+   ================= =============================================================== ==========
+   Target            Result                                                          Time
+   ================= =============================================================== ==========
+   ``make lint``     Passed                                                          63 s
+   ``make elab``     Passed                                                          2 s
+   ``make test``     176 of 176 tests passed (157 top-level, 19 unit), none listed   543 s
+                     as a known failure, no order error
+   ``make formal``   25 of 25 tasks passed, each within its limit of 540 s           765 s
+   ``make coverage`` Failed in this run. Lines 99.9 % (1,940 of 1,941) and branches  2,866 s
+                     99.9 % (1,727 of 1,729) of ``rtl/``, 168 of 170 cover points.
+                     Seven of 176 runs did not finish: pair_split and
+                     pair_fault_fill (two seeds each) crashed in the coverage build
+                     (fixed after the run), and latency, latency_amo and latency_ecc
+                     ran into the 1,200 s guard under the load of the layout run.
+                     c_frel_refill and c_pair_with_lr were not hit (the latter is
+                     now known issue 34)
+   ``make mutants``  Stopped after 37 of 41 rows: 35 killed, M04 and M18 ran into    about
+                     the time limit under load (both killed when rerun with the      3,000 s
+                     error stop). M13, M35 (equivalent by their proofs in an earlier
+                     run of the same rows), M30 and M43 (waived) were not finished
+   ``make model``    crw_protocol passed with 87,273 states, crw_pipeline with       197 s
+                     113,489 states and crw_fill with 1,186,840 states, each within
+                     its limit of 300 s
+   ``make synth``    Worst slack +0.25 ns at the slow corner, 141,177 cells, netlist with pnr
+                     reset check and the five netlist tests passed
+   ``make pnr``      Every net routed, no router DRC violation, slow-corner setup    3,360 s
+                     missed (-0.49 ns, reset to the SRAM pins -0.23 ns), fast corner
+                     and hold at both corners met, equivalence proved (exit 0),
+                     routed reset check passed
+   ================= =============================================================== ==========
+
+In ``make test`` the reference model named the write behind 1,301,170
+reads in 9,045,559 order checks, with no order error. The worst-case load
+latency was 7 cycles in ``latency``, ``latency_amo`` and ``latency_ecc``,
+and the throughput figures were those of section 7 of the interface
+specification. Under the load of the layout run, two mutant rows whose
+fault fires an assertion every cycle (M04 and M18) ran into the time limit
+of their simulation in the CI run. Rerun alone with the error stop of the
+mutant runner, both were killed by their tests.
+
+7.2 Release 1.1 run
 -------------------
 
 Every target was run on the release commit of release 1.1, on a machine with
@@ -1510,7 +1565,7 @@ The following were not run for release 1.1:
   ``lrsc_across_init`` at seeds 704 to 706, ``ecc_gate`` at four seeds).
 - A complete rule check and LVS of the merged layout (known issues).
 
-7.2 Release 1.0 run
+7.3 Release 1.0 run
 -------------------
 
 Every target was run on the release commit of release 1.0, on a machine with
@@ -1545,7 +1600,7 @@ In ``make test`` the reference model named the write behind 974,549 of
 checks, with no order error. The layout figures of release 1.0 are given in
 the README.
 
-7.3 Other runs of release 1.0
+7.4 Other runs of release 1.0
 -----------------------------
 
 The netlist reset check and the netlist tests passed on the synthesized

@@ -48,13 +48,13 @@ meets its target.
 | Figure | Target | Measured | Test |
 |---|---|---|---|
 | Load-to-use, free bank (aligned, misaligned, forwarded) | 2 cycles | 2 cycles | load_to_use |
-| Worst-case load latency over 100,000 loads | 8 cycles | @LAT@ cycles | latency |
-| Worst-case load latency with AMOs of the other hart | 8 cycles | @LATAMO@ cycles | latency_amo |
-| Worst-case load latency with partial stores, AMOs, narrow DMA writes and stuck bits at the hot bank | 8 cycles | @LATECC@ cycles | latency_ecc |
-| Accesses per cycle per hart, loads | 0.85 | @T_LOADS@ | throughput |
-| Accesses per cycle per hart, 30% stores of random widths | 0.85 | @T_S30@ | throughput |
-| Accesses per cycle per hart, stores only of random widths | 0.85 | @T_S100@ | throughput |
-| Accesses per cycle per hart, stores only, every store partial | 0.85 | @W_P100@ | throughput_widths |
+| Worst-case load latency over 100,000 loads | 8 cycles | 7 cycles | latency |
+| Worst-case load latency with AMOs of the other hart | 8 cycles | 7 cycles | latency_amo |
+| Worst-case load latency with partial stores, AMOs, narrow DMA writes and stuck bits at the hot bank | 8 cycles | 7 cycles | latency_ecc |
+| Accesses per cycle per hart, loads | 0.85 | 0.894 / 0.900 | throughput |
+| Accesses per cycle per hart, 30% stores of random widths | 0.85 | 0.912 / 0.910 | throughput |
+| Accesses per cycle per hart, stores only of random widths | 0.85 | 0.948 / 0.945 | throughput |
+| Accesses per cycle per hart, stores only, every store partial | 0.85 | 0.891 / 0.900 | throughput_widths |
 
 A partial store takes a fill grant two cycles before its write grant. Each
 hart therefore fills up to four later stores ahead of the in-order writes,
@@ -64,14 +64,29 @@ Release 1.1, which wrote one store per cycle, measured 0.697 / 0.715 and
 0.620 / 0.635 in the last two rows.
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout, with 16 data macros and 8 check-bit macros. The report
+routed layout of the present design, with 16 data macros and 8 check-bit
+macros. The slow corner misses setup on the fill registers of the banks and
+on the reset path to the SRAM pins (known issues, item 33), so the present
+design is not a release. Synthesis meets the clock with +0.25 ns (`make
+synth`). The report
 reader `syn/pnr_report.py` printed all but the last two rows, which are the
 equivalence check and the reset check of the routed netlist. Every write
 stores a whole codeword, so the bit-mask inputs of all 24 macros and the
 unused data bit of each check-bit macro are tied to constants and have no
 timing path. The hold row covers the other 672 inputs.
 
-@LAYOUT_TABLE@
+| Figure | Target | Measured |
+|---|---|---|
+| Unrouted nets | 0 | 0 of 183,715 |
+| Router DRC violations | 0 | 0 |
+| Worst setup slack, slow corner | 0 ns or more | -0.49 ns (missed) |
+| Worst hold slack, slow corner | 0 ns or more | +0.37 ns |
+| Worst setup slack, fast corner | 0 ns or more | +4.60 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.20 ns |
+| Reset through the flop clears to the SRAM pins, setup, slow corner | 0 ns or more | -0.23 ns (missed) |
+| Core area, utilization, cells | | 8.616 mm2, 88.2 %, 182,995 |
+| Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
+| Reset check of the routed netlist | pass | pass |
 
 The synthesis and layout results in `doc/` give the worst paths of each
 corner and the paths of the bank datapath.
@@ -101,7 +116,7 @@ make lint test elab formal coverage mutants
 | lint | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | test | Unit and top-level tests in the simulator, with bound assertions on |
 | elab | Whole-design elaboration refusing latches, loops, undriven and multiply driven nets |
-| formal | SymbiYosys proofs of the SECDED code, banks, crossbar, AMO unit, load queue, store buffer and AXI slave |
+| formal | SymbiYosys proofs of the SECDED code, banks, crossbar, AMO unit, load queue, store buffer, PMP and AXI slave |
 | coverage | Line and branch coverage of the RTL over every test, built with Verilator |
 | mutants | The mutant table's rows of the enabled units, each against its catching test |
 | model | Murphi models of the protocol, the pipeline and the bank fill path (outside CI) |
@@ -139,11 +154,44 @@ CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
 `build/ci`, and prints every log when all have ended. The coverage and mutant
 runs take a lower priority, so that the proofs stay inside their time limit.
-In the release run on a machine with 8 cores the whole run took 1,284 s, set
-by the coverage run, whose slowest tests (latency, latency_amo and
-latency_ecc) take several minutes each in the Verilator build. The run
-leaves about 1.8 GB in `build/`. `make model` needs the Debian package
+In the release 1.1 run on a machine with 8 cores the whole run took 1,284 s,
+set by the coverage run, whose slowest tests (latency, latency_amo and
+latency_ecc) take several minutes each in the Verilator build. The run of
+the present design, with a layout run beside it, took 2,866 s for coverage,
+and its three latency tests ran into the 1,200 s guard of the coverage
+script. `make model` needs the Debian package
 `rumur`, which `.ci/run` does not install.
+
+## Pair drain and Smepmp
+
+The present design adds to release 1.1 the wider drain of the store buffer
+(pair write of the oldest and the next store, four fill-ahead candidates from
+the BK check, two fill registers per hart and bank with a release to the
+bank, write codewords formed before the grant) and Smepmp with 32 PMP
+entries per hart. It meets every target of the requirements in simulation
+and in synthesis, and has no known data corruption or hang. It is not a
+release, because its layout misses setup at the slow corner (known issues,
+item 33). The targets below were run on one commit on a machine with 8
+cores: the six CI targets by `.ci/run` on a clean clone, and `make pnr`
+(which runs `make synth` first) and `make model` on a second clean clone of
+a commit with the same RTL.
+
+| Target | Result | Time |
+|---|---|---|
+| lint | passed | 63 s |
+| elab | passed | 2 s |
+| test | 176 of 176 passed (157 top-level, 19 unit), none a known failure, no write-order error | 543 s |
+| formal | 25 of 25 proof tasks passed | 765 s |
+| coverage | failed in this run: lines 99.9 % (1,940 of 1,941), branches 99.9 % (1,727 of 1,729), 168 of 170 cover points; two pair tests crashed in the coverage build (fixed after the run) and the three latency tests ran into the 1,200 s guard under the load of the layout run | 2,866 s |
+| mutants | stopped after 37 of 41 rows, 35 killed; M04 and M18 ran into the time limit under load and were killed when rerun alone | about 3,000 s |
+| model | the three Murphi models passed (87,273, 113,489 and 1,186,840 states) | 197 s |
+| synth | slow-corner worst slack +0.25 ns, 141,177 cells, netlist reset check and 5 netlist tests passed | with pnr |
+| pnr | every net routed, no router DRC violation, slow-corner setup missed (-0.49 ns), fast corner and hold met, equivalence proved, routed reset check passed | 3,360 s |
+
+Not run: the whole top-level list on the netlist, netlist simulation with
+cell delays, an equivalence proof with paired registers, and a complete rule
+check and LVS of the merged layout. Section 7 of the test plan gives the
+runs in full.
 
 ## Release 1.1
 
