@@ -78,8 +78,9 @@ run_one() {
   fi
   local status=0
   # A wall-clock guard against a stuck simulator only. Every test has its own
-  # cycle watchdog.
-  timeout 1200 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
+  # cycle watchdog. The latency tests take over 20 minutes in this build on a
+  # loaded machine since the pair drain and its properties were added.
+  timeout 3600 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
      && ! grep -qE "^$top: FAIL|Assertion failed|%Error" "$log"; then
     echo "PASS $name $seed" >"$log.result"
