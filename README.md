@@ -159,7 +159,7 @@ set by the coverage run, whose slowest tests (latency, latency_amo and
 latency_ecc) take several minutes each in the Verilator build. The run of
 the present design, with a layout run beside it, took 2,866 s for coverage,
 and its three latency tests ran into the 1,200 s guard of the coverage
-script. `make model` needs the Debian package
+script, which is now 3,600 s. `make model` needs the Debian package
 `rumur`, which `.ci/run` does not install.
 
 ## Pair drain and Smepmp
