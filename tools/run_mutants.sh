@@ -130,6 +130,20 @@ run_row() {
     echo "$id $unit $kind line-gone -" >"$dir/result"; cat "$dir/result"; return
   fi
 
+  # A row with an equivalence proof is tried by the proof first, because no
+  # test can kill an equivalent fault and a row without a named test would
+  # otherwise run every test of both lists.
+  if [ "$test" = "-" ] && [ -e "$EQUIV/$id.eqy" ]; then
+    sed "s#@GATE@#$dir#g" "$EQUIV/$id.eqy" >"$dir/$id.eqy"
+    if eqy -f -j "$EQY_JOBS" -d "$dir/eqy" "$dir/$id.eqy" >"$dir/eqy.log" 2>&1; then
+      echo "$id $unit $kind equivalent eqy:$id.eqy" >"$dir/result"
+      cat "$dir/result"
+      rm -rf "$dir/eqy" "$dir/rtl"
+      return
+    fi
+    echo "$id: equivalence proof did not pass (see $dir/eqy.log), tests follow" >>"$dir/notes"
+  fi
+
   # tests to try
   if [ "$test" != "-" ]; then
     tests=("${test/:/ }")
@@ -161,7 +175,7 @@ run_row() {
   done
 
   # a survivor with an equivalence proof is equivalent only if eqy passes
-  if [ "$verdict" = survived ] && [ -e "$EQUIV/$id.eqy" ]; then
+  if [ "$verdict" = survived ] && [ -e "$EQUIV/$id.eqy" ] && [ ! -e "$dir/eqy.log" ]; then
     sed "s#@GATE@#$dir#g" "$EQUIV/$id.eqy" >"$dir/$id.eqy"
     if eqy -f -j "$EQY_JOBS" -d "$dir/eqy" "$dir/$id.eqy" >"$dir/eqy.log" 2>&1; then
       verdict=equivalent; caught="eqy:$id.eqy"
