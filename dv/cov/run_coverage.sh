@@ -71,6 +71,11 @@ run_one() {
   local log="$out/dat/$name.$seed.log"
   local args=(+verilator+seed+"$seed" +verilator+coverage+file+"$out/dat/$name.$seed.dat")
   [ "$kind" = top ] && args+=(+TEST="$name")
+  # The latency tests measure their bound over 100,000 loads in make test.
+  # Here they count coverage only, so a quarter of the loads is enough.
+  case $name in
+    latency*) args+=(+LOADS=25000) ;;
+  esac
   if [ "$start" = random-start ]; then
     args+=(+verilator+rand+reset+2)
   else
@@ -78,9 +83,8 @@ run_one() {
   fi
   local status=0
   # A wall-clock guard against a stuck simulator only. Every test has its own
-  # cycle watchdog. The latency tests take over 20 minutes in this build on a
-  # loaded machine since the pair drain and its properties were added.
-  timeout 3600 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
+  # cycle watchdog.
+  timeout 1200 "$out/obj_$top/sim" "${args[@]}" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
      && ! grep -qE "^$top: FAIL|Assertion failed|%Error" "$log"; then
     echo "PASS $name $seed" >"$log.result"
