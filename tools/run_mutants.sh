@@ -70,8 +70,10 @@ simulate() {
   fi
   # A fault that fires an assertion every cycle slows the run by its output,
   # so the run ends at the 50th error, which the test has failed by then.
-  timeout "$limit" "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" --stop-after-errors 50 "${args[@]}" \
-    >"$log" 2>&1 || status=$?
+  # The compiled model is cached beside the log, so the tests of one row
+  # build it once.
+  timeout "$limit" "$POPPY" sim -f "$flist" --top "$top" --seed "$seed" --stop-after-errors 50 \
+    --cache "$(dirname "$log")/cache" "${args[@]}" >"$log" 2>&1 || status=$?
   if [ "$status" -eq 124 ]; then
     echo timeout
   elif [ "$status" -eq 0 ] && grep -q "^$top: PASS" "$log" \
@@ -144,6 +146,14 @@ run_row() {
     echo "$id: equivalence proof did not pass (see $dir/eqy.log), tests follow" >>"$dir/notes"
   fi
 
+  # A waived row keeps its verdict whatever the tests do, so it is not run.
+  if [ "$test" = "-" ] && [ "$waiver" != "-" ]; then
+    echo "$id $unit $kind waived -" >"$dir/result"
+    cat "$dir/result"
+    rm -rf "$dir/rtl"
+    return
+  fi
+
   # tests to try
   if [ "$test" != "-" ]; then
     tests=("${test/:/ }")
@@ -190,7 +200,7 @@ run_row() {
   # The RTL copy and the proof folder are dropped once decided, and the logs
   # are compressed, to keep a whole-table run within a few hundred megabytes.
   if [ "$verdict" = equivalent ]; then rm -rf "$dir/eqy"; fi
-  rm -rf "$dir/rtl"
+  rm -rf "$dir/rtl" "$dir/cache"
   find "$dir" -name '*.log' -size +1M -exec gzip -f {} + || true
 }
 export -f run_row simulate point_lists test_list baseline
