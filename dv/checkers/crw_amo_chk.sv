@@ -170,6 +170,7 @@ module crw_amo_chk (
   c_tie : cover property (lr_gnt[0] && lr_gnt[1] && st_dwaddr[0+:DW] == st_dwaddr[DW+:DW]);
   c_same_cycle_write : cover property (lr_gnt[0] && wr_gnt[2] && wr_dwaddr[2*DW+:DW] == st_dwaddr[0+:DW]);
   c_pair_breaks : cover property (wr2_gnt[1] && resv[0] && wr2_dwaddr[DW+:DW] == resv_addr[0]);
+  c_pair_with_lr : cover property (lr_gnt[0] && wr2_gnt[1] && wr2_dwaddr[DW+:DW] == st_dwaddr[0+:DW]);
 
 endmodule
 
