@@ -454,6 +454,22 @@ The top-level tests are listed below with the seed they run at.
                                  pmpaddr63 without error, read-back of every PMP register and
                                  accesses that such a write would change if it reached entry
                                  0, 16 or 31, MML clear on one hart and set on the other
+   frel_refill             900   Bytes P and S of one word and Z of another row at one bank
+                                 behind a store held by an LR guard, S committed late so that it
+                                 merges into P after both have filled. The fills of P, S and Z
+                                 are counted in ecccnt over a planted UE and CE against the
+                                 drain plan, and Z fills in the cycle after the merge releases
+                                 S's register (5.6)
+   pair_with_lr            901   A store of hart 1 held by hart 0's guard until it runs out in E,
+                                 and the next store written with it as the second of a pair into
+                                 the other word of the granule of hart 0's LR, granted around
+                                 E + 1. Write cycles are read in the RAM, and the SC succeeds
+                                 (5.4, 5.6)
+   guard_held_lr           902   Hart 0's next LR granted after its guard ran out or was ended by
+                                 its own store, before the last word of a held DMA beat or store
+                                 of hart 1, whole or partial. The held write is granted by the
+                                 bound of the held-write table, and the SC fails when that write
+                                 came after the LR and succeeds otherwise (5.4)
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -1286,8 +1302,11 @@ hit every statement of C-01 to C-107. C-108 to C-117 were added with the 32-entr
 PMP and have not been through a coverage run. A Verilator run of
 ``crw_mpu_tb`` at seed 1 with user coverage hit each of the 45 statements of
 ``crw_mpu_chk`` and ``crw_mpu_tb``. The PMP unit testbench also fails by
-itself if one of its points is never reached. The cover points are listed
-below.
+itself if one of its points is never reached. C-118 was taken out after a
+coverage run that did not hit it and is back with ``pair_with_lr``. It has
+not been through a run of ``make coverage``, and a Verilator build with the
+flags of the coverage script hit it 12 times in ``pair_with_lr`` alone at
+seed 901. The cover points are listed below.
 
 .. table:: Cover points
 
@@ -1413,6 +1432,8 @@ below.
    C-115 crw_mpu_tb   c_rlb_refused          1     mseccfg write of RLB = 1 refused with an entry locked
    C-116 crw_mpu_tb   c_refused              1     pmpcfg byte refused under MML without RLB
    C-117 crw_mpu_tb   c_split31              1     Split access with a word decided by entry 31
+   C-118 crw_amo_chk  c_pair_with_lr         1     LR of hart 0 and the second of a pair of hart 1 to its granule
+                                                   granted in one cycle (pair_with_lr)
    ===== ============ ====================== ===== =============================================================
 
 5. Features without a test
@@ -1442,7 +1463,17 @@ section 3.14 the following has no top-level test that aims at it:
 6. Known failures
 =================
 
-No top-level test is listed in ``dv/tests/known_issues.list`` at present.
+One top-level test is listed in ``dv/tests/known_issues.list``. The test
+``frel_refill`` fails because the design does not fill a store's copy of a
+word while an older buffered store of the same word is unwritten, also
+after the older store's fill has been granted. The drain plan of the
+reference model reads section 5.6 of the interface specification as
+requiring that fill once the older fill is granted. On the design the
+merge therefore releases no register with a fill, the later store's fill
+is missing from UECOUNT in every round, and a Verilator build with the
+flags of the coverage script counted no hit of ``c_frel_refill`` in the
+test.
+
 The tests ``throughput`` and ``throughput_widths`` were listed there while
 their mixes of stores only missed the throughput target of section 7 of the
 interface specification. On the design with the pair write and fill-ahead
