@@ -782,7 +782,9 @@ word, in a cycle in which all of these hold:
 * no older word of the hart at that bank that holds no register needs a
   fill (such a word could take the register in this cycle);
 * no older operation of the hart in the window of candidates writes the
-  same 32-bit word with a fill still needed, because the candidate usually
+  same 32-bit word and needs or holds a fill of it, that is from the
+  older operation's entry into the window until its write grant of that
+  word, also after its fill was granted, because the candidate usually
   merges into that operation at its commit and then shares its fill;
 * the store is not squashed in the cycle;
 * no initialization runs.
