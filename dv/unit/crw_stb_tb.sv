@@ -641,7 +641,7 @@ module crw_stb_tb;
     // FILL hold and write register of the head
     if (st_fwait_is !== head_waits())
       fail($sformatf("st_fwait_is=%b, expected %b (head %0d)", st_fwait_is, head_waits(), m_head));
-    else if (st_valid_is != 0 && (st_fwait_is & fill_kind(m_ent[m_head&7]) & ~m_ent[m_head&7].fdone) != 0)
+    else if ((st_valid_is & st_fwait_is & fill_kind(m_ent[m_head&7]) & ~m_ent[m_head&7].fdone) != 0)
       pf_cases["head waits for its FILL"]++;
     for (int h = 0; h < 2; h++)
       if (m_ent[m_head&7].fripe[h] && st_wo_freg_is[h] !== m_ent[m_head&7].freg[h])
@@ -714,6 +714,15 @@ module crw_stb_tb;
     if (m_fg[i][h]) fail($sformatf("entry %0d half %0d gave up its register in the cycle of its FILL", i, h));
   endfunction
 
+  function automatic int older_owners(int i, int h);
+    int n = (i - m_head) & 7;
+    older_owners = 0;
+    for (int k = 0; k < n; k++) begin
+      int q = (m_head + k) & 7;
+      if (m_owner[q][h] && m_ent[q].dwaddr[1:0] == m_ent[i].dwaddr[1:0]) older_owners++;
+    end
+  endfunction
+
   task automatic update_fills(lane_t l, bit [1:0] nx);
     bit [1:0] fg[8];
     m_rel_now = 0;
@@ -729,7 +738,9 @@ module crw_stb_tb;
       m_prev_fdone[i] = m_ent[i].fdone;
       m_fg[i]         = fg[i];
       for (int h = 0; h < 2; h++) begin
-        if (m_ent[i].fdone[h] && !keep[h] && !written[h] && m_ent[i].valid) pf_cases["register given up"]++;
+        if (m_ent[i].fdone[h] && !keep[h] && !written[h] && m_ent[i].valid)
+          pf_cases[older_owners(i, h) >= 2 ? "holder with a fill gives up to an older half" :
+                   "holder with a fill leaves the window"]++;
         if (fg[i][h] && !m_ent[i].committed && i != (m_head & 7)) pf_cases["filled before commit"]++;
         if (fg[i][h]) m_ent[i].freg[h] = m_reg_now[i][h];
         if (!keep[h] && !written[h] && m_ent[i].valid) give_up(i, h, m_ent[i].freg);
@@ -740,6 +751,15 @@ module crw_stb_tb;
       m_ent[i].fripe &= m_ent[i].fdone;
     end
   endtask
+
+  // A half younger than slot i at the same bank that holds a fill
+  function automatic bit younger_filled(int i, int h);
+    for (int n = ((i - m_head) & 7) + 1; n < occupancy(); n++) begin
+      int q = (m_head + n) & 7;
+      if (m_ent[q].valid && m_ent[q].fdone[h] && m_ent[q].dwaddr[1:0] == m_ent[i].dwaddr[1:0]) return 1;
+    end
+    return 0;
+  endfunction
 
   task automatic advance();
     lane_t  l = expect_lane(atom_slot_is);
@@ -889,6 +909,12 @@ module crw_stb_tb;
               t.valid) begin
             for (int b = 0; b < 8; b++)
               if (m_ent[p&7].mask[b]) t.data[b*8+:8] = m_ent[p&7].data[b*8+:8];
+            for (int h = 0; h < 2; h++)
+              if (t.mask[h*4+:4] == 4'h0 && fill_kind(m_ent[p&7])[h]) begin
+                pf_cases["merge makes an older half partial"]++;
+                if (!m_ent[p&7].fdone[h] && younger_filled(target & 7, h))
+                  pf_cases["merge makes an older half partial, younger holder filled"]++;
+              end
             t.mask |= m_ent[p&7].mask;
             // the merging store hands a fill over to the target
             for (int h = 0; h < 2; h++) begin
@@ -1270,6 +1296,134 @@ module crw_stb_tb;
       end
   endtask
 
+  // ================================================================ merge over a filled holder
+  // Store p merges at its commit into the older store t of the same 64-bit
+  // word and gives t a partial half at a bank where the younger store y
+  // already holds a fill. t is the head (variant 0) or the first candidate
+  // behind a head at other banks (variant 1). p holds its register without
+  // a FILL until it commits, and y is granted its FILL first. Only this
+  // testbench can grant in that order, because the crossbar offers the older
+  // candidate of a bank first.
+  int merge_rounds;
+
+  task automatic present_store(bit [13:0] dwaddr, bit [7:0] mask, output int slot);
+    op_t o;
+    int  first = 0;
+    while (!mask[first]) first++;
+    slot        = m_tail & 7;
+    o.tag       = next_tag;
+    o.kind      = K_STORE;
+    o.two       = 0;
+    o.slot      = slot;
+    o.data      = $urandom;
+    o.data_sent = 1;
+    o.data_at   = cycle + 1;
+    o.alloc_at  = cycle + 1;
+    o.dead      = 0;
+    ops.push_back(o);
+    alloc_valid_is  <= 1'b1;
+    alloc_two_is    <= 1'b0;
+    alloc_tag_is    <= next_tag;
+    alloc_kind_is   <= K_STORE;
+    alloc_func_is   <= 4'd0;
+    alloc_aq_is     <= 1'b0;
+    alloc_rl_is     <= 1'b0;
+    alloc_dwaddr_is <= dwaddr;
+    alloc_mask0_is  <= mask;
+    alloc_mask1_is  <= 8'($urandom);
+    alloc_off_is    <= 2'(first);
+    sd_valid        <= 1'b1;
+    sd_tag          <= next_tag;
+    sd_data         <= o.data;
+    next_tag        = next_tag + 1;
+    n_alloc++;
+  endtask
+
+  task automatic commit_oldest();
+    cmt_valid <= 1'b1;
+    cmt_tag   <= ops[0].tag;
+    void'(ops.pop_front());
+    n_commit++;
+  endtask
+
+  // FILL request the model expects of candidate c in the coming cycle
+  function automatic bit [1:0] expected_ask(int c);
+    int       p = (m_head + 1 + c) & 7;
+    entry_t   e = m_ent[p];
+    bit [1:0] owner[8];
+    bit [1:0] need_of[8];
+    bit [1:0] open;
+    bit [1:0] dirty_reg;
+    bit [1:0] held;
+    plan_owners(owner, need_of);
+    m_owner = owner;
+    held = e.fown | (owner[p] & first_clean(1 + c, open, dirty_reg) & ~open);
+    return held & fill_kind(e) & ~e.fdone & ~threatened(1 + c);
+  endfunction
+
+  task automatic merge_over_holder(int variant);
+    bit [13:0] word_t = 14'($urandom);
+    bit [13:0] word_y = word_t + 14'(4 * $urandom_range(1, 1000));
+    bit [13:0] word_h = word_t + 14'(4 * $urandom_range(1, 1000) + $urandom_range(1, 3));
+    bit [7:0]  mask_t = $urandom_range(1) ? 8'h0f : 8'(1 << $urandom_range(3));
+    bit [7:0]  mask_p = 8'(1 << $urandom_range(4, 7));
+    bit [7:0]  mask_y = $urandom_range(1) ? 8'(1 << $urandom_range(4, 7)) : 8'h30;
+    bit [13:0] words[$];
+    bit [7:0]  masks[$];
+    int        slots[$];
+    int        last;
+    int        slot_y;
+    int        c;
+
+    if (variant == 1) begin
+      words.push_back(word_h);
+      masks.push_back(8'(1 << $urandom_range(7)));
+    end
+    words.push_back(word_t);
+    masks.push_back(mask_t);
+    words.push_back(word_t);
+    masks.push_back(mask_p);
+    words.push_back(word_y);
+    masks.push_back(mask_y);
+    last = words.size() - 1;
+
+    // allocate in consecutive cycles, each checked in the next, every store
+    // older than p committed two cycles after its allocation
+    quiet = 1;
+    for (int k = 0; k <= last + 1; k++) begin
+      drive_idle();
+      if (k <= last) begin
+        int slot;
+        present_store(words[k], masks[k], slot);
+        slots.push_back(slot);
+      end
+      if (k >= 1) begin
+        pass_valid_bk <= 1'b1;
+        pass_idx_bk   <= 3'(slots[k-1]);
+        pass_two_bk   <= 1'b0;
+      end
+      if (k >= 2 && k - 2 < last - 1) commit_oldest();
+      run_cycles(1);
+    end
+
+    // y takes its FILL while p waits without one
+    slot_y = slots[last];
+    c      = ((slot_y - m_head) & 7) - 1;
+    for (int n = 0; n < 8 && m_ent[slot_y].fdone == 2'b00; n++) begin
+      drive_idle();
+      pf_gnt_is[c*2+:2] <= expected_ask(c);
+      run_cycles(1);
+    end
+    if (m_ent[slot_y].fdone == 2'b00) fail($sformatf("merge over a holder: slot %0d never asked for its FILL", slot_y));
+
+    // p merges, then t holds the new half for a cycle with no grant
+    drive_idle();
+    commit_oldest();
+    run_cycles(2);
+    quiet = 0;
+    merge_rounds++;
+  endtask
+
   task automatic draw_knobs();
     alloc_pct = $urandom_range(90, 20);
     gnt_pct   = $urandom_range(90, 10);
@@ -1280,6 +1434,14 @@ module crw_stb_tb;
     kill_pct  = $urandom_range(8);
     addr_span = $urandom_range(1) ? 7 : 16383;
   endtask
+
+  // A candidate asks for no FILL while an older half of its bank needs one
+  // without a register, and a merging half passes its place among the
+  // holders to its target. No holder with a fill therefore loses its
+  // register to an older half, and no new holder takes a register that holds
+  // a fill. These counts are printed, not required.
+  string unreached[$] = '{"holder with a fill gives up to an older half", "holder with a fill leaves the window",
+                          "takes a register that holds another fill"};
 
   initial begin
     int phases;
@@ -1297,6 +1459,8 @@ module crw_stb_tb;
       draw_knobs();
       run_cycles(400);
       drain_all($sformatf("phase %0d", ph));
+      merge_over_holder(ph % 2);
+      drain_all($sformatf("phase %0d, merge over a holder", ph));
       if (ph % 10 == 9) begin
         draw_knobs();
         run_cycles($urandom_range(100, 10));
@@ -1312,13 +1476,17 @@ module crw_stb_tb;
     foreach (fwd_cases[s]) $display("crw_stb_tb: forward %s: %0d", s, fwd_cases[s]);
     foreach (lane_cases[s]) $display("crw_stb_tb: lane %s: %0d", s, lane_cases[s]);
     foreach (pf_cases[s]) $display("crw_stb_tb: fill-ahead %s: %0d", s, pf_cases[s]);
+    foreach (unreached[k])
+      if (!pf_cases.exists(unreached[k])) $display("crw_stb_tb: fill-ahead %s: 0", unreached[k]);
+    $display("crw_stb_tb: %0d merges over a filled holder", merge_rounds);
     if (merges == 0 || sq_with_cmt == 0 || sq_same_tag == 0 || n_kill == 0 || !fwd_cases.exists("several entries") ||
         !fwd_cases.exists("wait") || !lane_cases.exists("atomic") || !lane_cases.exists("held atomic") ||
         !pf_cases.exists("candidate 3") || !pf_cases.exists("uncommitted") ||
         !pf_cases.exists("behind an atomic") || !pf_cases.exists("filled before commit") ||
         !pf_cases.exists("fill handed over") || !pf_cases.exists("register released") ||
         !pf_cases.exists("squashed holder") || !pf_cases.exists("waits for an older half of its word") ||
-        !pf_cases.exists("asks in its first cycle as a holder") ||
+        !pf_cases.exists("asks in its first cycle as a holder") || !pf_cases.exists("head waits for its FILL") ||
+        !pf_cases.exists("merge makes an older half partial, younger holder filled") ||
         !lane_cases.exists("pair") || !lane_cases.exists("pair, second stays"))
       fail("a required case was never exercised");
     if (errors == 0) begin
