@@ -1729,6 +1729,13 @@ class crw_drain_plan;
   // plan is not exact and the test must not pass on it.
   int             undecided;
 
+  // Cases of the ownership rules met by the plan, in cycles
+  int             given_up_to_older;
+  int             older_waiting;
+  int             oldest_fill_wait;
+  int             word_shared;
+  int             word_merged;
+
   function int add(bit [31:0] addr, int size, longint issue, longint commit, longint held_to = -1);
     crw_drain_store s = new();
     s.addr    = addr;
@@ -1779,15 +1786,16 @@ class crw_drain_plan;
     end
   endfunction
 
-  // A word whose 32-bit word an older entry of the window still needs a
-  // fill for takes no register
+  // A word that an older entry of the window, the oldest included, still
+  // writes with a fill it needs or holds takes no register. Its store
+  // usually merges into that entry at its commit and shares the fill.
   function bit shares(int i, crw_drain_word x);
-    for (int j = 1; j < i && j < entries.size(); j++) begin
+    for (int j = 0; j < i && j < entries.size(); j++) begin
       crw_drain_entry e = entries[j];
       if (e.empty) continue;
       foreach (e.words[k]) begin
         crw_drain_word y = e.words[k];
-        if (y.addr == x.addr && y.mask != 4'hf && y.fill < 0 && y.write < 0) return 1;
+        if (y.addr == x.addr && y.write < 0 && (y.mask != 4'hf || y.fill >= 0)) return 1;
       end
     end
     return 0;
@@ -1893,6 +1901,7 @@ class crw_drain_plan;
       foreach (into.words[m]) if (into.words[m].addr == x.addr) same = into.words[m];
       if (same == null) into.words.push_back(x);
       else begin
+        word_merged++;
         same.mask |= x.mask;
 
         // The fill and its register go over to the older word, or the
@@ -1919,8 +1928,13 @@ class crw_drain_plan;
     longint done_at = -1;
     int     accepted = 0;
     foreach (stores[i]) if (stores[i].issue < first) first = stores[i].issue;
-    finished  = 0;
-    undecided = 0;
+    finished          = 0;
+    undecided         = 0;
+    given_up_to_older = 0;
+    older_waiting     = 0;
+    oldest_fill_wait  = 0;
+    word_shared       = 0;
+    word_merged       = 0;
     foreach (holder[b, r]) holder[b][r] = null;
     for (longint t = first; t < first + LIMIT; t++) begin
       crw_drain_entry head;
@@ -1966,6 +1980,8 @@ class crw_drain_plan;
               fresh.push_back(x);
             end
           end else begin
+            if (x.held_since >= 0 && needs_register(i, x, t)) given_up_to_older++;
+            if (i >= 1 && i <= WINDOW && t >= x.ready && x.fill < 0 && x.mask != 4'hf && shares(i, x)) word_shared++;
             x.held_since = -1;
             x.fill       = -1;
             give_up(x);
@@ -1988,6 +2004,8 @@ class crw_drain_plan;
           end else if (x.fill < 0 && x.held_since >= 0 && !(x.held_since == t && (x.took_loaded || other_filled(x)))) begin
             grant_fill(x, t);
             oldest[x.bank] = 1;
+          end else if (x.fill < 0 && x.held_since >= 0) begin
+            oldest_fill_wait++;
           end
         end
 
@@ -1998,6 +2016,7 @@ class crw_drain_plan;
         foreach (e.words[k]) begin
           crw_drain_word x = e.words[k];
           if (x.mask == 4'hf || x.fill >= 0 || x.write >= 0 || x.held_since < 0) continue;
+          if (older_waits(i, x.bank)) older_waiting++;
           if (x.held_since == t && x.took_loaded) continue;
           if (oldest.exists(x.bank) || filling.exists(x.bank) || shares(i, x) || older_waits(i, x.bank)) continue;
           grant_fill(x, t);

@@ -42,6 +42,26 @@ class crw_test_closure extends crw_test_ecc;
                     rb.rresp.size() ? $sformatf("resp %0d data 0x%016h", rb.rresp[0], rb.data[0]) : "none");
   endtask
 
+  // Ownership cases met by the drain plans of a test
+  localparam int PLAN_CASES = 5;
+
+  string plan_case_name[PLAN_CASES] = '{"register given up to an older word", "older word waiting for a register",
+                                        "FILL wait of the oldest store", "word waiting for an older store of its word",
+                                        "word merged into an older store's word"};
+  int    plan_case_count[PLAN_CASES];
+
+  function void count_plan(crw_drain_plan p);
+    plan_case_count[0] += p.given_up_to_older;
+    plan_case_count[1] += p.older_waiting;
+    plan_case_count[2] += p.oldest_fill_wait;
+    plan_case_count[3] += p.word_shared;
+    plan_case_count[4] += p.word_merged;
+  endfunction
+
+  function void note_plan_cases();
+    foreach (plan_case_name[k]) crw_log::note($sformatf("drain plan, %s: %0d", plan_case_name[k], plan_case_count[k]));
+  endfunction
+
   // First request cycle of a counter trace at which (value & m) >= n, or -1
   function longint count_reached(crw_csr_trace tr, bit [31:0] m, int shift, int n);
     longint c = tr.first;
@@ -502,10 +522,11 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
     super.new(env);
   endfunction
 
-  function void plan(crw_ahead_store s[$], longint held_to);
+  function void plan(crw_ahead_store s[$], longint held_to, bit counted = 0);
     crw_drain_plan p = new();
     foreach (s[i]) void'(p.add(s[i].op.addr, crw_size(s[i].op.op), s[i].issue, s[i].commit, (i == 0) ? held_to : -1));
     p.run();
+    if (counted) count_plan(p);
     foreach (s[i]) begin
       crw_drain_word x = p.word(i, s[i].word);
       s[i].fill  = x.fill;
@@ -681,7 +702,7 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
       s[i].issue  = s[i].op.t_issue;
       s[i].commit = s[i].op.t_commit;
     end
-    plan(s, held_to);
+    plan(s, held_to, 1);
     expected = s[last].write + 1;
     check_op({what, ": FENCE W accepted in the cycle after the last write"}, fe,
              s[last].write >= 0 && fe.t_issue >= expected && fe.t_issue <= expected + (busy ? 2 : 0),
@@ -759,6 +780,7 @@ class crw_test_fill_ahead_write_cycle extends crw_test_closure;
                             probes_dropped));
     crw_log::note($sformatf("%0d of %0d busy rounds had a fill or a write later than at a free bank", contended,
                             variant_rounds[10]));
+    note_plan_cases();
   endtask
 
   // Known values in every row the rounds use, from hart 0

@@ -1203,15 +1203,25 @@ endclass
 // counts a CE planted in a partial word three cycles after its fill. The
 // rounds cover a partial oldest with a whole or partial second, a second at
 // the oldest's bank, a second over two words or over a 64-bit boundary, two
-// whole stores, a third store behind a pair and the seconds of both harts at
-// one bank.
+// whole stores, a third store behind a pair, two stores to one word with and
+// without a later store at that bank, and the seconds of both harts at one
+// bank.
+//
+// Two byte stores to one word share the older one's fill. The later one
+// takes no register while the older one, the oldest store included, needs
+// or holds that fill, and a later store at the bank that holds a register
+// waits for it. Behind a whole oldest store the first byte store is written
+// in its commit cycle, so the second one does not merge and takes its own
+// fill once the first has left.
 class crw_test_pair_timing extends crw_test_pair;
-  localparam int VARIANTS = 7;
+  localparam int VARIANTS = 10;
 
   string variant_name[VARIANTS] = '{"partial oldest, whole second", "partial oldest, partial second",
                                     "second at the oldest's bank", "second over two words",
                                     "two whole stores", "third store behind a pair",
-                                    "second over a 64-bit boundary"};
+                                    "second over a 64-bit boundary", "two stores to one word",
+                                    "two stores to one word, a third at its bank",
+                                    "whole oldest, two stores to one word, a fourth at its bank"};
   int     paired;
   int     crossed;
 
@@ -1236,22 +1246,49 @@ class crw_test_pair_timing extends crw_test_pair;
     end
   endfunction
 
+  // Every value each word of the stores takes, with the cycle in which the
+  // RAM first holds it
+  longint value_at[bit [31:0]][bit [31:0]];
+
   task automatic watch(crw_op s[$]);
     bit [31:0] words[$];
-    bit [31:0] values[$];
     words_of(s, words);
-    foreach (words[k]) begin
-      bit [31:0] v = known[words[k]];
-      foreach (s[i]) begin
-        for (int j = 0; j < crw_size(s[i].op); j++) begin
-          bit [31:0] a = s[i].addr + j;
-          if ({a[31:2], 2'b00} == words[k]) v[8*a[1:0] +: 8] = s[i].sdata[8*j +: 8];
-        end
+    value_at.delete();
+    while (watching) begin
+      @(h[0].vif.cb);
+      #0.5;
+      foreach (words[i]) begin
+        bit [31:0] v = crw_ecc_code::correct(cw_read(words[i]));
+        if (!value_at.exists(words[i]) || !value_at[words[i]].exists(v)) value_at[words[i]][v] = crw_log::now;
       end
-      values.push_back(v);
     end
-    watch_words(words, values);
   endtask
+
+  // Cycle in which the RAM first holds a planned write. Stores merged into
+  // one write share its word, and a word written apart by two stores holds
+  // after each write the bytes of every store up to the last one in it.
+  function longint seen_write(crw_op s[$], crw_drain_plan p, crw_drain_word x);
+    bit [31:0] v    = known[x.addr];
+    int        upto = -1;
+    foreach (p.stores[i]) foreach (p.stores[i].words[k]) if (p.stores[i].words[k] == x) upto = i;
+    for (int i = 0; i <= upto; i++)
+      for (int j = 0; j < crw_size(s[i].op); j++) begin
+        bit [31:0] a = s[i].addr + j;
+        if ({a[31:2], 2'b00} == x.addr) v[8*a[1:0] +: 8] = s[i].sdata[8*j +: 8];
+      end
+    if (!value_at.exists(x.addr) || !value_at[x.addr].exists(v)) return -1;
+    return value_at[x.addr][v];
+  endfunction
+
+  // A write stores a fresh codeword, so only fills before the first write
+  // of their word find its CE
+  function bit finds_ce(crw_drain_plan p, int f);
+    foreach (p.stores[i]) foreach (p.stores[i].words[k]) begin
+      crw_drain_word x = p.stores[i].words[k];
+      if (x.addr == p.fill_addr[f] && x.write >= 0 && x.write < p.fill_at[f]) return 0;
+    end
+    return 1;
+  endfunction
 
   function longint last_write(crw_drain_plan p);
     longint m = -1;
@@ -1265,7 +1302,7 @@ class crw_test_pair_timing extends crw_test_pair;
       crw_drain_word x = p.stores[i].words[k];
       text = {text, $sformatf(" S%0d %s 0x%04h C0 %0d commit %0d bank %0d fill %0d planned %0d written %0d%s;", i,
                               s[i].name(), x.addr[15:0], s[i].t_issue, s[i].t_commit, x.bank, x.fill, x.write,
-                              written_at.exists(x.addr) ? written_at[x.addr] : -1, x.second ? " (second)" : "")};
+                              seen_write(s, p, x), x.second ? " (second)" : "")};
     end
     return text;
   endfunction
@@ -1282,7 +1319,7 @@ class crw_test_pair_timing extends crw_test_pair;
                     $sformatf("%0d choices left open", p.undecided));
     foreach (p.stores[i]) foreach (p.stores[i].words[k]) begin
       crw_drain_word x    = p.stores[i].words[k];
-      longint        seen = written_at.exists(x.addr) ? written_at[x.addr] : -1;
+      longint        seen = seen_write(s, p, x);
       check_op({what, $sformatf(": write of S%0d of hart %0d at bank %0d", i, hart, x.bank)}, s[i],
                seen == x.write, $sformatf("cycle %0d (commit %0d)", x.write, s[i].t_commit),
                (seen < 0) ? "not written" : $sformatf("cycle %0d", seen));
@@ -1324,10 +1361,18 @@ class crw_test_pair_timing extends crw_test_pair;
       4: s = '{fresh_store(CRW_OP_SW, pair_word(n, a)), fresh_store(CRW_OP_SW, pair_word(n, b))};
       5: s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, b)),
                fresh_store(CRW_OP_SW, pair_word(n, c))};
-      default: begin
+      6: begin
         int odd = 2 * $urandom_range(0, 3) + 1;
         while (a == odd || a == (odd + 1) % BANKS) a = (a + 3) % BANKS;
         s = '{fresh_store(CRW_OP_SB, pair_word(n, a) + n % 4), fresh_store(CRW_OP_SW, pair_word(n, odd) + 1 + n % 3)};
+      end
+      default: begin
+        int first = $urandom_range(0, 3);
+        int other = (first + $urandom_range(1, 3)) % 4;
+        if (v == 9) s.push_back(fresh_store(CRW_OP_SW, pair_word(n, c)));
+        s.push_back(fresh_store(CRW_OP_SB, pair_word(n, a) + first));
+        s.push_back(fresh_store(CRW_OP_SB, pair_word(n, a) + other));
+        if (v != 7) s.push_back(fresh_store(CRW_OP_SB, pair_word(n, a, 1) + $urandom_range(0, 3)));
       end
     endcase
     words_of(s, words);
@@ -1343,7 +1388,7 @@ class crw_test_pair_timing extends crw_test_pair;
       foreach (shape.stores[i]) foreach (shape.stores[i].words[k]) begin
         crw_drain_word x = shape.stores[i].words[k];
         bit [38:0]     cw;
-        if (x.mask == 4'hf || (mode == 1 && i > 0) || (mode == 2 && i == 0)) continue;
+        if (x.mask == 4'hf || (mode == 1 && i > 0) || (mode == 2 && i == 0) || planted.exists(x.addr)) continue;
         plant(x.addr, $urandom_range(0, 38), -1, cw);
         planted[x.addr] = 1;
       end
@@ -1352,7 +1397,6 @@ class crw_test_pair_timing extends crw_test_pair;
     fork poll(1, CRW_CSR_ECCCNT, cnt_tr); join_none
     step_to(crw_log::now + 2);
 
-    written_at.delete();
     watching = 1;
     fork watch(s); join_none
     foreach (s[i]) h[0].push(s[i]);
@@ -1364,11 +1408,12 @@ class crw_test_pair_timing extends crw_test_pair;
     stop_poll(cnt_tr);
 
     p = plan_of(s);
+    count_plan(p);
     fails = 0;
     for (longint q = cnt_tr.first; q < cnt_tr.last; q++) begin
       int want = 0;
       if (!cnt_tr.has(q)) continue;
-      foreach (p.fill_at[f]) if (planted.exists(p.fill_addr[f]) && p.fill_at[f] <= q - 3) want++;
+      foreach (p.fill_at[f]) if (planted.exists(p.fill_addr[f]) && p.fill_at[f] <= q - 3 && finds_ce(p, f)) want++;
       crw_log::checks++;
       if (cnt_tr.value[q][15:0] != want && fails++ == 0)
         crw_log::fail({what, $sformatf(": fills counted by ecccnt against the planned fill cycles, CEs in %s",
@@ -1412,7 +1457,6 @@ class crw_test_pair_timing extends crw_test_pair;
     settle_words(words);
     quiet_cycles(4);
 
-    written_at.delete();
     watching = 1;
     fork watch({s[0], s[1]}); join_none
     for (int k = 0; k < 2; k++) begin
@@ -1433,6 +1477,8 @@ class crw_test_pair_timing extends crw_test_pair;
       if (x.fill >= 0) p[0].busy[x.fill][x.bank] = 1;
     end
     p[0].run();
+    count_plan(p[0]);
+    count_plan(p[1]);
 
     // The plans hold for idle banks only, so two grants planned at one bank
     // and cycle mean the arbitration between the harts decides them.
@@ -1470,6 +1516,12 @@ class crw_test_pair_timing extends crw_test_pair;
     for (int n = 4 * VARIANTS; n < 5 * VARIANTS; n++) both_round(n);
     expect_true(paired > 0, "no round planned with a pair write", 0, 0, "one or more", "none");
     expect_true(crossed > 0, "no store over a 64-bit boundary written in two cycles", 0, 0, "one or more", "none");
+    note_plan_cases();
+    expect_true(plan_case_count[1] > 0, "no plan with an older word waiting for a register", 0, 0, "one or more", "none");
+    expect_true(plan_case_count[3] > 0, "no plan with a word waiting for an older store of its word", 0, 0, "one or more",
+                "none");
+    expect_true(plan_case_count[4] > 0, "no plan with a word merged into an older store's word", 0, 0, "one or more",
+                "none");
     crw_log::note($sformatf("%0d rounds planned with a pair write", paired));
     if (cases.exists("seconds of both harts not planned for one cycle"))
       crw_log::note($sformatf("%0d rounds of both harts without seconds in one cycle",
