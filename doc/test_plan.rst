@@ -375,7 +375,9 @@ The top-level tests are listed below with the seed they run at.
                                  of a fill: fill grants seen through the error counter, the
                                  write cycle through loads of the other hart and FENCE W against
                                  the drain plan of the reference model, with candidate fills
-                                 from C2 and pair writes (5.6)
+                                 from C2 and pair writes. Each store has a 64-bit word of its
+                                 own, so the ownership cases that the test prints stay at zero
+                                 (5.6)
    lrsc_across_init        703   LR and SC across an initialization in five arrangements, with
                                  and without a store of the other hart accepted during it (10.8)
    pair_merge              800   A word store held by an LR guard or waiting at a busy bank, a
@@ -426,12 +428,19 @@ The top-level tests are listed below with the seed they run at.
                                  load and a store presented in the first cycle after reset
                                  accepted in the third (9)
    pair_reset              819   The same at another seed
-   pair_timing             820   Write and fill cycles of two or three stores at idle banks,
-                                 with merges and a store over a 64-bit boundary, and of the
-                                 seconds of both harts at one bank, against the drain plan of
-                                 the reference model, in which a candidate fills in the cycle
-                                 it takes a register that holds no other fill, seen in the RAM,
-                                 in ecccnt over planted CEs and through FENCE W (5.6)
+   pair_timing             820   Write and fill cycles of two to four stores at idle banks,
+                                 with merges, a store over a 64-bit boundary and two byte
+                                 stores to one word, and of the seconds of both harts at one
+                                 bank, against the drain plan of the reference model, in which
+                                 a candidate fills in the cycle it takes a register that holds
+                                 no other fill and takes no register while an older store of
+                                 the window needs or holds the fill of its word, seen in the
+                                 RAM value by value, in ecccnt over planted CEs and through
+                                 FENCE W. The byte stores merge, or are written apart behind a
+                                 whole oldest store, and a later store at their bank waits for
+                                 the shared fill. Fails unless the plans reach a word waiting
+                                 for an older store of its word, a merged word and an older
+                                 word waiting for a register (5.6)
    pair_timing             821   The same at another seed
    smepmp_modes            720   Every L R W X row in 32 entries under the four MML and MMWP
                                  pairs, both harts with different pairs at once, M and U loads,
@@ -474,7 +483,14 @@ model and fails if a required case was never reached.
    crw_stb_tb       1 to 4     Allocation, forwarding and waits, merge, drain order, commit,
                                squash, atomics at the head, fill-ahead candidates (also
                                behind an atomic head, moving to the head and in the cycle
-                               they take a register), reset
+                               they take a register), reset. After each phase a directed
+                               merge at commit gives the head or the first candidate a
+                               partial word at a bank where a younger store already holds
+                               its fill, which reaches the head's FILL wait in its first
+                               cycle as a holder. The counts of filled holders giving up to
+                               an older half and of registers taken with another fill are
+                               printed and stay at zero, as the request rules lead one to
+                               expect
    crw_mpu_tb       1 to 4     32 entries with TOR, NA4, NAPOT and random rows, both words
                                of a split access, every truth-table row in M and U mode
                                with MML clear and set (the model's table also compared
@@ -1432,7 +1448,15 @@ section 3.14 the following has no top-level test that aims at it:
   rounds but not which hart was written first.
 * The fill registers given up by a younger store to an older one and the
   fill handed over by a store merged at its commit. The ports show a fill
-  only through the error it finds, and ``pair_merge`` plants no error.
+  only through the error it finds, and ``pair_merge`` plants no error. The
+  rounds of ``pair_timing`` with two stores to one word plant errors, but
+  there the later store takes no register, so nothing is handed over. A
+  younger store at a bank fills only while every older word there that
+  needs a fill holds a register, and the crossbar grants the older
+  candidate of a bank first. By that reasoning, which no proof backs,
+  neither a register given up with its fill to an older word nor the
+  first-cycle FILL wait of the oldest store occurs at the ports. The drain
+  plans of both planner tests count these cases and found none.
 * The upper half of an oldest store written after its lower half, with the
   second in the upper half's cycle, at the ports. ``pair_lost_half`` reads
   the write cycles from the RAM and requires the case there, but the
