@@ -1034,8 +1034,10 @@ module crw_stb_tb;
     bit    slot;
     lane_t l;
 
-    drive_idle();
+    // A directed sequence drives every input itself, and the coverage build
+    // may apply these assignments after its own in the same time step.
     if (quiet) return;
+    drive_idle();
 
     // ops holds the uncommitted ops in program order; commit the oldest
     // once its data has arrived in an earlier cycle
@@ -1387,9 +1389,11 @@ module crw_stb_tb;
     masks.push_back(mask_y);
     last = words.size() - 1;
 
-    // allocate in consecutive cycles, each checked in the next, every store
-    // older than p committed two cycles after its allocation
+    // one cycle on the inputs planned before, then allocations in
+    // consecutive cycles, each checked in the next, and every store older
+    // than p committed two cycles after its allocation
     quiet = 1;
+    run_cycles(1);
     for (int k = 0; k <= last + 1; k++) begin
       drive_idle();
       if (k <= last) begin
@@ -1419,7 +1423,9 @@ module crw_stb_tb;
     // p merges, then t holds the new half for a cycle with no grant
     drive_idle();
     commit_oldest();
-    run_cycles(2);
+    run_cycles(1);
+    drive_idle();
+    run_cycles(1);
     quiet = 0;
     merge_rounds++;
   endtask
