@@ -1195,7 +1195,7 @@ class crw_test_pair_reset extends crw_test_pair;
 endclass
 
 // ---------------------------------------------------------------- pair write cycle
-// Hart 0 writes two or three stores to idle banks, committed in consecutive
+// Hart 0 writes two to four stores to idle banks, committed in consecutive
 // cycles, and a FENCE W, which is accepted in the cycle after the last write
 // grant. The write and fill cycle of every word is planned from the
 // acceptance and commit cycles by the drain plan of the reference model and
@@ -1211,8 +1211,8 @@ endclass
 // takes no register while the older one, the oldest store included, needs
 // or holds that fill, and a later store at the bank that holds a register
 // waits for it. Behind a whole oldest store the first byte store is written
-// in its commit cycle, so the second one does not merge and takes its own
-// fill once the first has left.
+// in the cycle in which the second one commits, so the second does not
+// merge and takes its own fill once the first has left.
 class crw_test_pair_timing extends crw_test_pair;
   localparam int VARIANTS = 10;
 
