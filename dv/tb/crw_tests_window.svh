@@ -58,142 +58,160 @@ class crw_test_window extends crw_test_closure;
   endtask
 endclass
 
-// ---------------------------------------------------------------- fill register taken again after a merge
-// Hart 1's LR guard holds hart 0's oldest store Q, so the stores behind it
-// stay in the fill-ahead window. P and S write bytes of one word W at bank
-// b and Z a byte of another row there. P fills first. Once P's fill is
-// granted, S asks for a register and fills its own copy of W, so the two
-// fill registers of the hart at b are held by P and S and Z waits. S is
-// committed late and merges into P, whose fill makes S's fill needless, so
-// S gives its register up in its commit cycle t and Z takes it. Z cannot
-// fill in t, because the register still holds S's fill, and fills in t + 1
-// at the otherwise idle bank.
-// W holds a planted UE and Z's word a planted CE, and hart 0 reads ecccnt
-// in every cycle, so each fill F is counted in F + 3. The fill cycles come
-// from the drain plan of the reference model. S is pushed with P in half
-// the rounds and after P's fill in the others.
+// ---------------------------------------------------------------- fill register taken back by a committed AMO
+// Hart 0 pushes an AMO A to word WA at bank b and then the stores Y1 and Y2,
+// one byte each in two other rows at b. An AMO fills only once it is
+// committed, so while A waits for its commit it needs no fill register, and
+// the candidates Y1 and Y2 take both registers of the hart at b and fill in
+// their C2. A is committed late, in c. It then needs a register, and Y2, the
+// youngest holder, gives its filled register up in c. A takes it and fills
+// in c + 1, its first offer, writes in c + 3 and answers in c + 5. Y2 takes
+// the register that A frees and fills again in c + 4. When c is Y2's C2, A
+// comes first and Y2 has no register until c + 4.
+// Y2's word holds a planted UE, and WA and Y1's word a planted CE. Hart 0
+// reads ecccnt in every cycle, so each fill F is counted in F + 3.
 class crw_test_frel_refill extends crw_test_window;
-  localparam int ROUNDS   = 16;
-  localparam int SC_AT    = 40;
-  localparam int MIN_HITS = 4;
+  localparam int    ROUNDS = 24;
+  localparam string CASE   = "AMO fill in the cycle after Y2 gave up its filled register";
 
-  int hits;
-  int planned;
+  bit [4:0]  amo_ops[3] = '{CRW_OP_AMOADD, CRW_OP_AMOSWAP, CRW_OP_AMOXOR};
+  int        leads[6]   = '{5, 6, 4, 7, 9, 12};
+
+  int        hits;
+  int        released;
+  longint    fill_at[$];
+  bit [31:0] fill_word[$];
 
   function new(crw_env env);
     super.new(env);
   endfunction
 
-  // Fills of one word counted by cycle q, by the plan
-  function int fills_by(crw_drain_plan plan, bit [31:0] word, longint q);
+  function void plan_fill(longint cycle, bit [31:0] word);
+    fill_at.push_back(cycle);
+    fill_word.push_back(word);
+  endfunction
+
+  function int fills_by(bit [31:0] word, longint q);
     int n = 0;
-    foreach (plan.fill_at[i]) if (plan.fill_addr[i] == word && plan.fill_at[i] <= q - 3) n++;
+    foreach (fill_at[i]) if (fill_word[i] == word && fill_at[i] <= q - 3) n++;
     return n;
   endfunction
 
-  task automatic round(int n, int gap, int delay);
-    int            bank   = n % 8;
-    bit [31:0]     w      = window_word(n, bank, 1);
-    bit [31:0]     z      = window_word(n, bank, 2 + n % 3);
-    bit [31:0]     q_word = window_word(n, bank ^ 4, 5);
-    crw_op         lr     = atomic_op(CRW_OP_LR, q_word ^ 32'h4);
-    crw_op         sc;
-    crw_op         q      = st(CRW_OP_SW, q_word, model.fresh_value(q_word, 4));
-    crw_op         p      = st(CRW_OP_SB, w, model.fresh_value(w, 1));
-    crw_op         s      = st(CRW_OP_SB, w + 1 + n % 3, model.fresh_value(w + 1 + n % 3, 1));
-    crw_op         zs     = st(CRW_OP_SB, z + 3, model.fresh_value(z + 3, 1));
-    crw_csr_trace  tr     = new();
-    crw_drain_plan plan   = new();
-    crw_drain_word ws;
-    crw_drain_word wz;
-    bit [38:0]     planted;
-    int            bit_a;
-    int            bit_b;
-    int            wrong = 0;
-    longint        t;
-    string         what   = $sformatf("round %0d", n);
+  function string plan_text(longint c);
+    string text = "";
+    foreach (fill_at[i]) text = {text, $sformatf(" 0x%05h in c %s", fill_word[i], offset(fill_at[i] - c))};
+    return text;
+  endfunction
 
-    settle_words('{w, z, q_word, q_word ^ 32'h4});
+  // Fill cycles as the counters show them
+  function string count_text(crw_csr_trace tr, longint c);
+    string     text = "";
+    bit [31:0] last = 0;
+    for (longint q = tr.first; q < tr.last; q++) begin
+      if (!tr.has(q) || tr.value[q] == last) continue;
+      if (tr.value[q][31:16] != last[31:16]) text = {text, $sformatf(" UE in c %s", offset(q - 3 - c))};
+      if (tr.value[q][15:0] != last[15:0]) text = {text, $sformatf(" CE in c %s", offset(q - 3 - c))};
+      last = tr.value[q];
+    end
+    return text;
+  endfunction
+
+  task automatic round(int n, int lead);
+    int           bank    = n % 8;
+    bit [31:0]    a_word  = window_word(n, bank, 1);
+    bit [31:0]    y1_word = window_word(n, bank, 2);
+    bit [31:0]    y2_word = window_word(n, bank, 3 + n % 3);
+    bit [31:0]    y1_addr = y1_word + n % 4;
+    bit [31:0]    y2_addr = y2_word + (n + 1) % 4;
+    crw_op        amo     = atomic_op(amo_ops[n % 3], a_word, $urandom());
+    crw_op        y1      = st(CRW_OP_SB, y1_addr, model.fresh_value(y1_addr, 1));
+    crw_op        y2      = st(CRW_OP_SB, y2_addr, model.fresh_value(y2_addr, 1));
+    crw_csr_trace tr      = new();
+    bit [38:0]    planted;
+    int           bit_a;
+    int           bit_b;
+    int           wrong   = 0;
+    bit           handed;
+    bit           in_plan;
+    longint       a1;
+    longint       a2;
+    longint       c;
+    string        what    = $sformatf("round %0d", n);
+
+    settle_words('{a_word, y1_word, y2_word});
     clear_errors(0);
     two_bits(bit_a, bit_b);
-    plant(w, bit_a, bit_b, planted);
-    plant(z, $urandom_range(0, 38), -1, planted);
-    h[1].exec(lr);
+    plant(y2_word, bit_a, bit_b, planted);
+    plant(y1_word, $urandom_range(0, 38), -1, planted);
+    plant(a_word, $urandom_range(0, 38), -1, planted);
     fork
       poll(0, CRW_CSR_ECCCNT, tr);
     join_none
     step_to(crw_log::now + 2);
 
-    s.commit_delay = delay;
-    h[0].push(q);
-    h[0].push(p);
-    if (gap > 0) step_to(crw_log::now + gap);
-    h[0].push(s);
-    h[0].push(zs);
-    while (!s.committed) step_to(crw_log::now + 1);
-    t = s.t_commit;
-    step_to((lr.t_rsp + SC_AT > t + 8) ? lr.t_rsp + SC_AT : t + 8);
-    sc = atomic_op(CRW_OP_SC, q_word ^ 32'h4, model.fresh_value(q_word ^ 32'h4, 4));
-    h[1].exec(sc);
+    amo.commit_early = lead;
+    h[0].push(amo);
+    h[0].push(y1);
+    h[0].push(y2);
+    h[0].wait_done(amo);
     drain(0);
     step_to(crw_log::now + 4);
     stop_poll(tr);
 
-    void'(plan.add(q.addr, 4, q.t_issue, q.t_commit, sc.t_rsp - 2));
-    void'(plan.add(p.addr, 1, p.t_issue, p.t_commit));
-    void'(plan.add(s.addr, 1, s.t_issue, s.t_commit));
-    void'(plan.add(zs.addr, 1, zs.t_issue, zs.t_commit));
-    plan.run();
-    ws = plan.word(2, w);
-    wz = plan.word(3, z);
+    // plan
+    a1      = y1.t_issue;
+    a2      = y2.t_issue;
+    c       = amo.t_commit;
+    handed  = c > a2 + 2;
+    in_plan = a1 > amo.t_issue && a2 > a1 && c >= a2 + 2;
+    fill_at.delete();
+    fill_word.delete();
+    plan_fill(a1 + 2, y1_word);
+    if (handed) plan_fill(a2 + 2, y2_word);
+    plan_fill(c + 1, a_word);
+    plan_fill(c + 4, y2_word);
 
-    check_value({what, ": SC of hart 1 with hart 0's oldest store held"}, 1, sc, 0, sc.rdata);
-    expect_true(plan.finished && plan.undecided == 0, {what, ": drain plan not exact"}, 0, w, "one plan",
-                $sformatf("finished %0d, %0d open register choices", plan.finished, plan.undecided));
-    expect_true(t < sc.t_rsp - 2, {what, ": S committed after the guard ended"}, 0, s.addr,
-                $sformatf("before cycle %0d", sc.t_rsp - 2), $sformatf("cycle %0d", t));
+    expect_true(in_plan, {what, ": round outside its plan"}, 0, a_word,
+                "Y1 and Y2 accepted after the AMO, AMO committed in Y2's C2 or later",
+                $sformatf("AMO in %0d, Y1 in %0d, Y2 in %0d, commit in %0d", amo.t_issue, a1, a2, c));
+    expect_true(tr.first <= a1 && tr.last >= c + 8, {what, ": ecccnt not read over the whole round"}, 0, a_word,
+                $sformatf("cycles %0d to %0d", a1, c + 8), $sformatf("cycles %0d to %0d", tr.first, tr.last));
+    check_op({what, ": AMO response"}, amo, amo.t_rsp == c + 5, $sformatf("cycle %0d (c + 5)", c + 5),
+             $sformatf("cycle %0d (c %s)", amo.t_rsp, offset(amo.t_rsp - c)));
 
-    // fills by the counts, UEs of W and CEs of Z's word
-    for (longint c = tr.first; c < tr.last; c++) begin
+    // fills by the counts
+    for (longint q = tr.first; q < tr.last; q++) begin
       int want_ue;
       int want_ce;
-      if (!tr.has(c)) continue;
-      want_ue = fills_by(plan, w, c);
-      want_ce = fills_by(plan, z, c);
+      if (!tr.has(q)) continue;
+      want_ue = fills_by(y2_word, q);
+      want_ce = fills_by(y1_word, q) + fills_by(a_word, q);
       crw_log::checks++;
-      if (tr.value[c][31:16] != want_ue || tr.value[c][15:0] != want_ce) begin
+      if (tr.value[q][31:16] != want_ue || tr.value[q][15:0] != want_ce) begin
         if (wrong++ == 0)
-          crw_log::fail({what, ": fill reads counted against the drain plan"}, 0, s.tag, s.name(), s.addr,
-                        $sformatf("UECOUNT %0d, CECOUNT %0d in cycle %0d", want_ue, want_ce, c),
-                        $sformatf("UECOUNT %0d, CECOUNT %0d", tr.value[c][31:16], tr.value[c][15:0]));
+          crw_log::fail({what, ": fill reads counted against the plan"}, 0, amo.tag, amo.name(), amo.addr,
+                        $sformatf("UECOUNT %0d, CECOUNT %0d in cycle %0d", want_ue, want_ce, q),
+                        $sformatf("UECOUNT %0d, CECOUNT %0d", tr.value[q][31:16], tr.value[q][15:0]));
       end
     end
 
-    if (ws.fill >= 0 && ws.fill < t && wz.fill == t + 1) begin
-      planned++;
-      if (wrong == 0) begin
-        hits++;
-        count_case("fill of Z in the cycle after S's merge released S's register");
-      end
+    if (handed) released++;
+    if (in_plan && handed && wrong == 0 && amo.t_rsp == c + 5) begin
+      hits++;
+      count_case(CASE);
     end
-    crw_log::note($sformatf("%s: bank %0d, S pushed %0d cycles after P, committed in t = %0d, plan fills%s, %s", what,
-                            bank, gap, t, fill_list(plan, t), (wrong == 0) ? "counts as planned" : "counts differ"));
-    repair(w);
+    crw_log::note($sformatf("%s: bank %0d, %s committed in c = %0d, Y2 accepted in c %s, plan%s, counted%s", what,
+                            bank, amo.name(), c, offset(a2 - c), plan_text(c), count_text(tr, c)));
+    repair(y2_word);
   endtask
-
-  function string fill_list(crw_drain_plan plan, longint t);
-    string text = "";
-    foreach (plan.fill_at[i]) text = {text, $sformatf(" 0x%05h in t %s", plan.fill_addr[i], offset(plan.fill_at[i] - t))};
-    return text;
-  endfunction
 
   virtual task body();
     setup_harts();
-    for (int n = 0; n < ROUNDS; n++) round(n, (n % 2) ? 6 : 0, 3 + 2 * ((n / 2) % 4));
-    crw_log::note($sformatf("release and refill planned in %0d rounds, seen at the counters in %0d", planned, hits));
-    expect_true(hits >= MIN_HITS, "too few fills in the cycle after a merge released their register", 0, WINDOW_AREA,
-                $sformatf("%0d or more", MIN_HITS), $sformatf("%0d", hits));
-    expect_cases('{"fill of Z in the cycle after S's merge released S's register"});
+    for (int n = 0; n < ROUNDS; n++) round(n, leads[n % 6]);
+    crw_log::note($sformatf("release and refill planned in %0d rounds, seen at the counters in %0d", released, hits));
+    expect_true(hits == released, "release and refill planned but not seen", 0, WINDOW_AREA,
+                $sformatf("%0d rounds", released), $sformatf("%0d rounds", hits));
+    expect_cases('{CASE});
   endtask
 endclass
 
