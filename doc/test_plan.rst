@@ -454,12 +454,12 @@ The top-level tests are listed below with the seed they run at.
                                  pmpaddr63 without error, read-back of every PMP register and
                                  accesses that such a write would change if it reached entry
                                  0, 16 or 31, MML clear on one hart and set on the other
-   frel_refill             900   Bytes P and S of one word and Z of another row at one bank
-                                 behind a store held by an LR guard, S committed late so that it
-                                 merges into P after both have filled. The fills of P, S and Z
-                                 are counted in ecccnt over a planted UE and CE against the
-                                 drain plan, and Z fills in the cycle after the merge releases
-                                 S's register (5.6)
+   frel_refill             900   An AMO at the head, committed late, with two byte stores behind
+                                 it at its bank, over all eight banks and six commit delays. The
+                                 stores fill ahead, the younger gives its filled register to the
+                                 AMO at the commit c, and the AMO fills in c + 1 and answers in
+                                 c + 5. The fills are counted in ecccnt over planted CEs and a UE
+                                 against the test's own plan (5.6)
    pair_with_lr            901   A store of hart 1 held by hart 0's guard until it runs out in E,
                                  and the next store written with it as the second of a pair into
                                  the other word of the granule of hart 0's LR, granted around
@@ -1464,15 +1464,31 @@ section 3.14 the following has no top-level test that aims at it:
 =================
 
 One top-level test is listed in ``dv/tests/known_issues.list``. The test
-``frel_refill`` fails because the design does not fill a store's copy of a
-word while an older buffered store of the same word is unwritten, also
-after the older store's fill has been granted. The drain plan of the
-reference model reads section 5.6 of the interface specification as
-requiring that fill once the older fill is granted. On the design the
-merge therefore releases no register with a fill, the later store's fill
-is missing from UECOUNT in every round, and a Verilator build with the
-flags of the coverage script counted no hit of ``c_frel_refill`` in the
-test.
+``frel_refill`` fails because the design does not fill ahead at the bank of
+an AMO at the head while the AMO waits for its commit. An AMO fills only
+once it is committed, so before its commit it needs no fill register, and by
+section 5.6 of the interface specification the two stores behind it take
+both registers of the hart at that bank and fill in their C2. On the design
+the first store fills only in c + 2, after the AMO's own fill in c + 1, and
+the second only in c + 4, so no register with a fill is given up at the
+commit. Every round of the test fails on its first planned fill. A Verilator
+build with the flags of the coverage script counted no hit of ``c_frel`` or
+``c_frel_refill`` in the test at seed 900.
+
+Section 5.6 does not state from which cycle an AMO at the head holds a fill
+register, and the test takes its commit. If the AMO held a register from its
+acceptance instead, the first store would still fill in its C2, so the
+design disagrees with the specification on either reading.
+
+A store merges only into the write of the previous store of its hart
+(section 5.1), and a candidate does not fill while an older word of its bank
+without a register needs a fill or while an older operation needs or holds a
+fill of its word (section 5.6). Under these rules a register that holds a
+fill is released and filled again in the next cycle only when an older
+operation comes to need a register at its commit, as the AMO does here. A
+squash releases such a register but leaves no operation to fill it in the
+next cycle. No other way to reach ``c_frel_refill`` is known, so the point is
+not expected to be hit while the design holds these fills back.
 
 The tests ``throughput`` and ``throughput_widths`` were listed there while
 their mixes of stores only missed the throughput target of section 7 of the
