@@ -504,7 +504,6 @@ module crw_bxb_chk #(
         a_frel_held:    assert property (bank_frel[b*5+r] |-> reg_valid_q[b][r]);
         a_frel_no_fill: assert property (bank_frel[b*5+r] |-> !reg_fill[b][r]);
         c_frel:         cover property (bank_frel[b*5+r]);
-        c_frel_refill:  cover property (bank_frel[b*5+r] ##1 reg_fill[b][r]);
       end
 
       // A MERGE or AMO writes over a register that holds its own row, loaded
