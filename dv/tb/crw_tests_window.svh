@@ -58,27 +58,24 @@ class crw_test_window extends crw_test_closure;
   endtask
 endclass
 
-// ---------------------------------------------------------------- fill register taken back by a committed AMO
+// ---------------------------------------------------------------- fill registers around a late AMO commit
 // Hart 0 pushes an AMO A to word WA at bank b and then the stores Y1 and Y2,
-// one byte each in two other rows at b. An AMO fills only once it is
-// committed, so while A waits for its commit it needs no fill register, and
-// the candidates Y1 and Y2 take both registers of the hart at b and fill in
-// their C2. A is committed late, in c. It then needs a register, and Y2, the
-// youngest holder, gives its filled register up in c. A takes it and fills
-// in c + 1, its first offer, writes in c + 3 and answers in c + 5. Y2 takes
-// the register that A frees and fills again in c + 4. When c is Y2's C2, A
-// comes first and Y2 has no register until c + 4.
+// one byte each in two other rows at b. A's word needs a fill before its
+// commit, so Y1 and Y2 hold both registers of the hart at b from their C2 but
+// do not fill. A is committed late, in c, and holds a register from c, so Y2
+// gives up its unfilled register in c and Y1 fills in c. A fills in c + 1,
+// its first offer, writes in c + 3 and answers in c + 5. Y2 takes the
+// register that A frees and fills in c + 4, before Y1 is committed.
 // Y2's word holds a planted UE, and WA and Y1's word a planted CE. Hart 0
 // reads ecccnt in every cycle, so each fill F is counted in F + 3.
 class crw_test_frel_refill extends crw_test_window;
   localparam int    ROUNDS = 24;
-  localparam string CASE   = "AMO fill in the cycle after Y2 gave up its filled register";
+  localparam string CASE   = "AMO fill in c + 1 with Y1 filled in c and Y2 in c + 4";
 
   bit [4:0]  amo_ops[3] = '{CRW_OP_AMOADD, CRW_OP_AMOSWAP, CRW_OP_AMOXOR};
   int        leads[6]   = '{5, 6, 4, 7, 9, 12};
 
-  int        hits;
-  int        released;
+  int        reached;
   longint    fill_at[$];
   bit [31:0] fill_word[$];
 
@@ -131,7 +128,6 @@ class crw_test_frel_refill extends crw_test_window;
     int           bit_a;
     int           bit_b;
     int           wrong   = 0;
-    bit           handed;
     bit           in_plan;
     longint       a1;
     longint       a2;
@@ -162,18 +158,17 @@ class crw_test_frel_refill extends crw_test_window;
     a1      = y1.t_issue;
     a2      = y2.t_issue;
     c       = amo.t_commit;
-    handed  = c > a2 + 2;
-    in_plan = a1 > amo.t_issue && a2 > a1 && c >= a2 + 2;
+    in_plan = a1 > amo.t_issue && a2 > a1 && c >= a2 + 2 && y1.t_commit > c + 4;
     fill_at.delete();
     fill_word.delete();
-    plan_fill(a1 + 2, y1_word);
-    if (handed) plan_fill(a2 + 2, y2_word);
+    plan_fill(c, y1_word);
     plan_fill(c + 1, a_word);
     plan_fill(c + 4, y2_word);
 
     expect_true(in_plan, {what, ": round outside its plan"}, 0, a_word,
-                "Y1 and Y2 accepted after the AMO, AMO committed in Y2's C2 or later",
-                $sformatf("AMO in %0d, Y1 in %0d, Y2 in %0d, commit in %0d", amo.t_issue, a1, a2, c));
+                "Y1 and Y2 accepted after the AMO, AMO committed in Y2's C2 or later, Y1 committed after c + 4",
+                $sformatf("AMO in %0d, Y1 in %0d, Y2 in %0d, commits in %0d and %0d", amo.t_issue, a1, a2, c,
+                          y1.t_commit));
     expect_true(tr.first <= a1 && tr.last >= c + 8, {what, ": ecccnt not read over the whole round"}, 0, a_word,
                 $sformatf("cycles %0d to %0d", a1, c + 8), $sformatf("cycles %0d to %0d", tr.first, tr.last));
     check_op({what, ": AMO response"}, amo, amo.t_rsp == c + 5, $sformatf("cycle %0d (c + 5)", c + 5),
@@ -195,9 +190,8 @@ class crw_test_frel_refill extends crw_test_window;
       end
     end
 
-    if (handed) released++;
-    if (in_plan && handed && wrong == 0 && amo.t_rsp == c + 5) begin
-      hits++;
+    if (in_plan && wrong == 0 && amo.t_rsp == c + 5) begin
+      reached++;
       count_case(CASE);
     end
     crw_log::note($sformatf("%s: bank %0d, %s committed in c = %0d, Y2 accepted in c %s, plan%s, counted%s", what,
@@ -208,9 +202,9 @@ class crw_test_frel_refill extends crw_test_window;
   virtual task body();
     setup_harts();
     for (int n = 0; n < ROUNDS; n++) round(n, leads[n % 6]);
-    crw_log::note($sformatf("release and refill planned in %0d rounds, seen at the counters in %0d", released, hits));
-    expect_true(hits == released, "release and refill planned but not seen", 0, WINDOW_AREA,
-                $sformatf("%0d rounds", released), $sformatf("%0d rounds", hits));
+    crw_log::note($sformatf("rounds with every fill and the AMO response as planned: %0d of %0d", reached, ROUNDS));
+    expect_true(reached == ROUNDS, "rounds not run as planned", 0, WINDOW_AREA,
+                $sformatf("%0d rounds", ROUNDS), $sformatf("%0d rounds", reached));
     expect_cases('{CASE});
   endtask
 endclass
