@@ -463,12 +463,12 @@ The top-level tests are listed below with the seed they run at.
                                  pmpaddr63 without error, read-back of every PMP register and
                                  accesses that such a write would change if it reached entry
                                  0, 16 or 31, MML clear on one hart and set on the other
-   frel_refill             900   An AMO at the head, committed late, with two byte stores behind
-                                 it at its bank, over all eight banks and six commit delays. The
-                                 stores fill ahead, the younger gives its filled register to the
-                                 AMO at the commit c, and the AMO fills in c + 1 and answers in
-                                 c + 5. The fills are counted in ecccnt over planted CEs and a UE
-                                 against the test's own plan (5.6)
+   frel_refill             900   An AMO at the head, committed late in c, with two byte stores
+                                 behind it at its bank, over all eight banks and six commit
+                                 delays. The stores do not fill before c, the older fills in c,
+                                 the AMO in c + 1 and the younger in c + 4, and the AMO answers
+                                 in c + 5. The fills are counted in ecccnt over planted CEs and
+                                 a UE against the test's own plan in every cycle (5.6)
    pair_with_lr            901   A store of hart 1 held by hart 0's guard until it runs out in E,
                                  and the next store written with it as the second of a pair into
                                  the other word of the granule of hart 0's LR, granted around
@@ -1285,7 +1285,7 @@ state of every word it reads through the reference model.
    F-124 Store whose fill was made ahead written in the fill_ahead_write_cycle,         --          crw_bxb          --
          cycle after the previous write of its hart     throughput_widths
          (5.6)
-   F-125 Candidates behind an LR, SC or AMO at the head --                              crw_stb_tb  crw_bxb          --
+   F-125 Candidates behind an LR, SC or AMO at the head frel_refill                     crw_stb_tb  crw_bxb          --
          (5.6)
    F-126 Second store written with the last word of the pair_timing, pair_lost_half,    --          --               --
          oldest at another idle bank, never seen before pair_split
@@ -1458,10 +1458,6 @@ seed 901. The cover points are listed below.
 The features of sections 3.1 to 3.13 have a check that aims at them. Of
 section 3.14 the following has no top-level test that aims at it:
 
-* F-125, candidates behind an LR, SC or AMO at the head. In the top-level
-  tests a store is committed only after every older operation has answered,
-  so no committed store waits behind an atomic at the head, and the case is
-  reached only by ``crw_stb_tb``.
 * The round-robin order at a bank after a pair write, and the choice
   between the seconds of both harts at one bank. A pair write takes no turn,
   which the ports show only through the grants of later requests at that
@@ -1488,31 +1484,26 @@ section 3.14 the following has no top-level test that aims at it:
 =================
 
 One top-level test is listed in ``dv/tests/known_issues.list``. The test
-``frel_refill`` fails because the design does not fill ahead at the bank of
-an AMO at the head while the AMO waits for its commit. An AMO fills only
-once it is committed, so before its commit it needs no fill register, and by
-section 5.6 of the interface specification the two stores behind it take
-both registers of the hart at that bank and fill in their C2. On the design
-the first store fills only in c + 2, after the AMO's own fill in c + 1, and
-the second only in c + 4, so no register with a fill is given up at the
-commit. Every round of the test fails on its first planned fill. A Verilator
-build with the flags of the coverage script counted no hit of ``c_frel`` or
-``c_frel_refill`` in the test at seed 900.
+``frel_refill`` places an AMO at the head of hart 0, committed in cycle c,
+and two byte stores Y1 and Y2 behind it at its bank. By section 5.6 of the
+interface specification the word of an older AMO needs a fill whether it is
+committed or not, so Y1 and Y2 hold both registers of the hart at that bank
+from their C2 but do not fill before c. The AMO holds a register from its
+commit, so Y2 gives up its register in c and Y1, which keeps its register
+and is no longer held back by an older word without one, fills in c. The
+AMO fills in c + 1 and writes in c + 3, and Y2 takes the freed register and
+fills in c + 4.
 
-Section 5.6 does not state from which cycle an AMO at the head holds a fill
-register, and the test takes its commit. If the AMO held a register from its
-acceptance instead, the first store would still fill in its C2, so the
-design disagrees with the specification on either reading.
+On the design Y1 fills only in c + 2, after the AMO's fill. At seed 900 the
+AMO is committed in c = 38 in round 0, and the counters show the fills in
+c + 1, c + 2 and c + 4 where the plan has c, c + 1 and c + 4. The AMO
+answers in c + 5 and Y2 fills in c + 4 in every round, as planned. Every
+round fails on the missing fill in c. The plan takes the AMO as a holder in
+its commit cycle itself. If the specification meant the cycle after the
+commit, the counts seen would match it.
 
-A store merges only into the write of the previous store of its hart
-(section 5.1), and a candidate does not fill while an older word of its bank
-without a register needs a fill or while an older operation needs or holds a
-fill of its word (section 5.6). Under these rules a register that holds a
-fill is released and filled again in the next cycle only when an older
-operation comes to need a register at its commit, as the AMO does here. A
-squash releases such a register but leaves no operation to fill it in the
-next cycle. No other way to reach ``c_frel_refill`` is known, so the point is
-not expected to be hit while the design holds these fills back.
+Under the settled rule the younger store gives up a register that holds no
+fill, so ``c_frel_refill`` is not expected in this test.
 
 The tests ``throughput`` and ``throughput_widths`` were listed there while
 their mixes of stores only missed the throughput target of section 7 of the
