@@ -779,8 +779,9 @@ word, in a cycle in which all of these hold:
   hart at that bank, taken in an earlier cycle or in this one; a register
   taken in this cycle must hold no fill of another word at the start of
   the cycle;
-* no older word of the hart at that bank that holds no register needs a
-  fill (such a word could take the register in this cycle); an unwritten
+* no older word of the hart at that bank that held no register at the
+  start of the cycle needs a fill (such a word could take the register in
+  this cycle); an unwritten
   partial word of an older store and the word of an older AMO count as
   needing a fill whether they are committed or not;
 * no older operation of the hart in the window of candidates writes the
@@ -800,10 +801,12 @@ does not fill while another word of the hart at that bank holds a fill.
 Each hart has two fill registers at every bank. They belong to the two
 oldest operations of the hart, the oldest one included, with an unwritten
 word at that bank that needs or holds a fill (a partial word, an AMO, or a
-word whose fill was granted before a merge made it whole). The oldest
-operation counts from the cycle in which its checks have passed if it is a
-store, and from its commit if it is an AMO; a candidate counts from the
-cycle in which it becomes one. When an older
+word whose fill was granted before a merge made it whole). A store
+counts from its C2 and a candidate from the cycle in which it becomes one.
+An AMO counts once it is the oldest operation, from the cycle after the one
+in which its commit is presented. Its first cycle as a holder is therefore
+the cycle after that commit, and a candidate at its bank fills at the
+earliest one cycle later, unless the AMO requests the bank then. When an older
 operation comes to need a register that a younger one holds, the youngest
 holder gives it up and fills again later. A store merged into an earlier
 store of the same 64-bit word at its commit hands its fill over to that

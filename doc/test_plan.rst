@@ -465,10 +465,11 @@ The top-level tests are listed below with the seed they run at.
                                  0, 16 or 31, MML clear on one hart and set on the other
    frel_refill             900   An AMO at the head, committed late in c, with two byte stores
                                  behind it at its bank, over all eight banks and six commit
-                                 delays. The stores do not fill before c, the older fills in c,
-                                 the AMO in c + 1 and the younger in c + 4, and the AMO answers
-                                 in c + 5. The fills are counted in ecccnt over planted CEs and
-                                 a UE against the test's own plan in every cycle (5.6)
+                                 delays. The stores do not fill before c, the AMO fills in
+                                 c + 1, the older store in c + 2 and the younger in c + 4, and
+                                 the AMO answers in c + 5. The fills are counted in ecccnt over
+                                 planted CEs and a UE against the test's own plan in every
+                                 cycle (5.6)
    pair_with_lr            901   A store of hart 1 held by hart 0's guard until it runs out in E,
                                  and the next store written with it as the second of a pair into
                                  the other word of the granule of hart 0's LR, granted around
@@ -1483,27 +1484,13 @@ section 3.14 the following has no top-level test that aims at it:
 6. Known failures
 =================
 
-One top-level test is listed in ``dv/tests/known_issues.list``. The test
-``frel_refill`` places an AMO at the head of hart 0, committed in cycle c,
-and two byte stores Y1 and Y2 behind it at its bank. By section 5.6 of the
-interface specification the word of an older AMO needs a fill whether it is
-committed or not, so Y1 and Y2 hold both registers of the hart at that bank
-from their C2 but do not fill before c. The AMO holds a register from its
-commit, so Y2 gives up its register in c and Y1, which keeps its register
-and is no longer held back by an older word without one, fills in c. The
-AMO fills in c + 1 and writes in c + 3, and Y2 takes the freed register and
-fills in c + 4.
-
-On the design Y1 fills only in c + 2, after the AMO's fill. At seed 900 the
-AMO is committed in c = 38 in round 0, and the counters show the fills in
-c + 1, c + 2 and c + 4 where the plan has c, c + 1 and c + 4. The AMO
-answers in c + 5 and Y2 fills in c + 4 in every round, as planned. Every
-round fails on the missing fill in c. The plan takes the AMO as a holder in
-its commit cycle itself. If the specification meant the cycle after the
-commit, the counts seen would match it.
-
-Under the settled rule the younger store gives up a register that holds no
-fill, so ``c_frel_refill`` is not expected in this test.
+No test is listed in ``dv/tests/known_issues.list``. The test
+``frel_refill`` was listed while its plan read section 5.6 of the interface
+specification as letting the stores behind a late-committed AMO fill ahead
+before its commit. The section now states that the word of an older AMO
+needs a fill whether it is committed or not, and that the AMO holds a fill
+register from the cycle after its commit. Under that text the test passes
+at seed 900 with the fills in c + 1, c + 2 and c + 4 in all 24 rounds.
 
 The tests ``throughput`` and ``throughput_widths`` were listed there while
 their mixes of stores only missed the throughput target of section 7 of the

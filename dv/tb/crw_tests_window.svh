@@ -62,15 +62,16 @@ endclass
 // Hart 0 pushes an AMO A to word WA at bank b and then the stores Y1 and Y2,
 // one byte each in two other rows at b. A's word needs a fill before its
 // commit, so Y1 and Y2 hold both registers of the hart at b from their C2 but
-// do not fill. A is committed late, in c, and holds a register from c, so Y2
-// gives up its unfilled register in c and Y1 fills in c. A fills in c + 1,
-// its first offer, writes in c + 3 and answers in c + 5. Y2 takes the
-// register that A frees and fills in c + 4, before Y1 is committed.
+// do not fill. A is committed late, in c, and holds a register from c + 1,
+// so Y2 gives up its unfilled register in c + 1, when A fills. Y1 fills in
+// c + 2, the first cycle that A starts with a register. A writes in c + 3
+// and answers in c + 5. Y2 takes the register that A frees and fills in
+// c + 4, before Y1 is committed.
 // Y2's word holds a planted UE, and WA and Y1's word a planted CE. Hart 0
 // reads ecccnt in every cycle, so each fill F is counted in F + 3.
 class crw_test_frel_refill extends crw_test_window;
   localparam int    ROUNDS = 24;
-  localparam string CASE   = "AMO fill in c + 1 with Y1 filled in c and Y2 in c + 4";
+  localparam string CASE   = "AMO fill in c + 1 with Y1 filled in c + 2 and Y2 in c + 4";
 
   bit [4:0]  amo_ops[3] = '{CRW_OP_AMOADD, CRW_OP_AMOSWAP, CRW_OP_AMOXOR};
   int        leads[6]   = '{5, 6, 4, 7, 9, 12};
@@ -161,8 +162,8 @@ class crw_test_frel_refill extends crw_test_window;
     in_plan = a1 > amo.t_issue && a2 > a1 && c >= a2 + 2 && y1.t_commit > c + 4;
     fill_at.delete();
     fill_word.delete();
-    plan_fill(c, y1_word);
     plan_fill(c + 1, a_word);
+    plan_fill(c + 2, y1_word);
     plan_fill(c + 4, y2_word);
 
     expect_true(in_plan, {what, ": round outside its plan"}, 0, a_word,
