@@ -683,7 +683,16 @@ are not bound into simulation.
 The cover points of the reach tasks are listed below. A queue counts as
 wrapped once its head pointer has passed the last entry, so every entry has
 been used and freed at least once. The step is the cycle after reset at
-which ``make formal`` reached the point.
+which the reach task reached the point.
+
+The steps of crw_axs and of the first five points of crw_stb were recorded
+by an earlier run of ``make formal``. Every other step was read from a
+single run of the reach tasks of crw_stb, crw_bank and crw_bxb, called with
+sby as ``make formal`` calls them, on the present harnesses. The four tasks
+ran side by side and passed in 59 s to 208 s each. In that run ``c_full``
+and ``c_squash_full`` were reached at step 9 and ``c_byte_full`` at step 8,
+one step before the recorded figures. The crossbar point ``c_ahead`` was taken
+out of its harness with the pair write and is no longer listed.
 
 .. table:: Proof reach
 
@@ -705,35 +714,49 @@ which ``make formal`` reached the point.
                                    into the same slot
    crw_stb    c_byte_squash  8     Squash that removes entries next to a dead entry, after the
                                    head wrapped, with watched bytes queued
+   crw_stb    c_byte_pair    4     Pair write that drains both watched bytes in one cycle
+   crw_stb    c_head_grows   5     Head shown on the lane takes merged bytes
+   crw_stb    c_amo_back     6     Held AMO shown on the lane again after an idle cycle
+   crw_stb    c_pair         4     Second entry written without leaving the buffer
+   crw_stb    c_cand_both    5     First and fourth fill-ahead candidates shown together
+   crw_stb    c_two_regs     6     Filling head half names the second register of its bank while
+                                   a fill is held
+   crw_stb    c_hand_over    5     Store that merges at commit hands its fill to its target
+   crw_stb    c_fwait        6     Head half holds back its FILL
+   crw_stb    c_release      4     Fill register released
+   crw_bank   c_drop_load    2     Register released in its loading cycle at the watched row,
+                                   with a write to the row
+   crw_bank   c_fill_race    2     Write to the watched row in the loading cycle of a fill
+   crw_bank   c_poison       3     MERGE with a partial mask over a UE written to the watched row
+   crw_bank   c_whole_ue     3     MERGE with a whole mask over a UE, with an injection
+   crw_bank   c_amo_ue       3     AMO grant over a UE at the watched row
+   crw_bank   c_wb_write     3     Write-back to the watched row
+   crw_bank   c_hold_wb      3     Write-back to the watched row held back by hold in an idle
+                                   cycle
+   crw_bank   c_inj_double   3     Fill register of lane 1 takes a write with a two-bit injection
+   crw_bank   c_init_fill    3     Fill register of lane 2 takes an initialization write
+   crw_bank   c_fill_follow  4     Fill register of lane 0 takes a DMA MERGE to its row
+   crw_bank   c_second       4     MERGE of the second entry of hart 1 to the watched row, with
+                                   both registers of hart 1 holding it
+   crw_bank   c_refill       6     MERGE without a UE to the watched row over a register filled
+                                   again after a release while loaded
+   crw_bxb    c_merge        1     MERGE of hart 0 that takes the injection
+   crw_bxb    c_cand_fill    1     FILL of the odd half of candidate 3 of hart 1, at bank 3
+   crw_bxb    c_cand_reg     1     Candidate FILL into register 1 at bank 2 while the even head
+                                   half of hart 0 fills with register 0
+   crw_bxb    c_pair         1     Second write of the odd half of hart 0 as a MERGE, with the
+                                   even head half granted
+   crw_bxb    c_amo_held     2     AMO of hart 1 past its FILL held by a guard, hart 0 buffer full
+   crw_bxb    c_pair_both    2     Second entries of both harts offered at bank 4, the even half
+                                   of hart 1 written and not that of hart 0
+   crw_bxb    c_release      2     Release of register 0 of hart 0 at bank 2 in the cycle of a
+                                   FILL into register 1 there
+   crw_bxb    c_dma_merge    3     Poisoned DMA half granted with the other half
+   crw_bxb    c_lr_ue        3     LRs of both harts answer with a UE in one cycle
+   crw_bxb    c_own_turn     5     Load granted after its own drain took its one turn
+   crw_bxb    c_ld_wait      7     Load granted at its longest wait
+   crw_bxb    c_st_wait      7     Drain half in its second phase granted at its longest wait
    ========== ============== ===== ================================================================
-
-The reach tasks of crw_bank and crw_bxb are new with the SECDED change and
-their harnesses were still changing while this plan was written, so no step
-is recorded for them. Their cover points are listed below.
-
-.. table:: Proof reach of the SECDED change
-
-   ========== ============== ================================================================
-   Unit       Cover point    State to be reached
-   ========== ============== ================================================================
-   crw_bank   c_poison       MERGE with a partial mask over a UE written to the watched row
-   crw_bank   c_whole_ue     MERGE with a whole mask over a UE, with an injection
-   crw_bank   c_amo_ue       AMO grant over a UE at the watched row
-   crw_bank   c_wb_write     Write-back to the watched row
-   crw_bank   c_fill_follow  Fill register of lane 0 takes a DMA MERGE to its row
-   crw_bank   c_fill_race    Write to the watched row in the loading cycle of a fill
-   crw_bank   c_inj_double   Fill register of lane 1 takes a write with a two-bit injection
-   crw_bank   c_init_fill    Fill register of lane 2 takes an initialization write
-   crw_bxb    c_merge        MERGE of hart 0 that takes the injection
-   crw_bxb    c_amo_held     AMO of hart 1 past its FILL held by a guard, hart 0 buffer full
-   crw_bxb    c_dma_merge    Poisoned DMA half granted with the other half
-   crw_bxb    c_ld_wait      Load granted at its longest wait
-   crw_bxb    c_own_turn     Load granted after its own drain took its one turn
-   crw_bxb    c_st_wait      Drain half in its second phase granted at its longest wait
-   crw_bxb    c_lr_ue        LRs of both harts answer with a UE in one cycle
-   crw_bxb    c_cand_fill    FILL of the odd half of candidate 1 of hart 0, at bank 3
-   crw_bxb    c_ahead        MERGE of a head half of hart 0 whose FILL was made as a candidate
-   ========== ============== ================================================================
 
 2.5 Protocol models
 -------------------
@@ -1305,24 +1328,46 @@ state of every word it reads through the reference model.
 4. Cover points
 ===============
 
-The cover points are the ``cover property`` statements of the bound
-checkers and of the PMP unit testbench. A checker bound into a per-hart unit
-has two instances, the bank checker eight, and the crossbar points inside the
-bank, hart, half and candidate loops one per bank, hart or half. There are
-147 statements with 476 instances. The testbench has no covergroups, and the
-proof harnesses hold their own cover points (section 2.4). The simulator of
-``make test`` does not report cover hits, so they are counted by the
-coverage run, which fails if a statement is never hit. A statement counts as
-hit when any of its instances is hit. The release 1.1 run of section 7.2
-hit every statement of C-01 to C-107. C-108 to C-117 were added with the 32-entry
-PMP and have not been through a coverage run. A Verilator run of
-``crw_mpu_tb`` at seed 1 with user coverage hit each of the 45 statements of
-``crw_mpu_chk`` and ``crw_mpu_tb``. The PMP unit testbench also fails by
-itself if one of its points is never reached. C-118 was taken out after a
-coverage run that did not hit it and is back with ``pair_with_lr``. It has
-not been through a run of ``make coverage``, and a Verilator build with the
-flags of the coverage script hit it 12 times in ``pair_with_lr`` alone at
-seed 901. The cover points are listed below.
+The cover points are the ``cover property`` statements of the eleven bound
+checkers and of the PMP unit testbench ``crw_mpu_tb``. There are 169
+statements, 132 in the checkers and 37 in the testbench. The top-level build
+holds 603 instances of the checker statements, and ``crw_mpu_tb`` holds one
+instance of each of its own. A checker bound into a per-hart unit has two
+instances and the bank checker eight. A statement inside a generate loop has
+one instance per loop value, so a crossbar point in the bank and hart loops
+has 16. The testbench has no covergroups, and the proof harnesses hold their
+own cover points (section 2.4).
+
+The simulator of ``make test`` does not report cover hits, so they are
+counted by ``make coverage``, which fails if a statement is never hit. A
+statement counts as hit when any instance of it is hit in any build of the
+run. The AXI slave, bank, store-buffer, ECC and PMP unit testbenches bind the
+same checkers as the top level, and their hits count as well. The PMP unit
+testbench also fails by itself if one of its points is never reached.
+
+The last run of ``make coverage`` of record is that of section 7.1. Its
+checkers held the statements of the table below and ``c_frel_refill`` of the
+crossbar checker, 170 in all, and it hit 168 of them. Every row of the table
+except C-118 was hit in that run, C-108 to C-117 and C-119 to C-142 included.
+Seven of its 176 simulations did not finish (section 7.1), and the hits of
+that run come from the others. The two points it missed were the following:
+
+* ``c_pair_with_lr`` (C-118) was taken out after that run and then restored
+  with the test ``pair_with_lr``. It has not been through a run of ``make
+  coverage`` since. A Verilator build with the flags of the coverage script
+  hit it 12 times in ``pair_with_lr`` alone at seed 901.
+* ``c_frel_refill`` (a fill register filled again in the cycle after its
+  release) has been taken out of the crossbar checker, because no sequence
+  under the fill rules of section 5.6 of the interface specification reaches
+  it (section 6).
+
+C-128 (``c_refill``) is the same event seen at the bank. In the top-level
+build it is not expected to be hit for the reasons of section 6, and the
+bank unit testbench, which drives releases and fills directly, is the only
+known source of its hits. Rows C-26, C-27 and C-67 named ``c_fill_late``,
+``c_shift_filled`` and ``c_pf_head_leaves``, which were taken out of the
+checkers with the per-slot fill registers, and their numbers are left
+unused. The cover points are listed below.
 
 .. table:: Cover points
 
@@ -1354,8 +1399,6 @@ seed 901. The cover points are listed below.
    C-23  crw_bank_chk c_inj                  8     Write with a two-bit injection
    C-24  crw_bank_chk c_read_after_w         8     Read of a row in the cycle after a write to it
    C-25  crw_bxb_chk  c_fill_write           6     Half written two cycles after its FILL
-   C-26  crw_bxb_chk  c_fill_late            6     Half written three cycles after its FILL
-   C-27  crw_bxb_chk  c_shift_filled         2     Head leaves while a filled candidate moves up
    C-28  crw_bxb_chk  c_cand_fill            16    FILL granted to a fill-ahead candidate
    C-29  crw_bxb_chk  c_give_way             16    Drain half waits while the own load is granted
    C-30  crw_bxb_chk  c_own_turn             16    Load passes the drain half of a full buffer after its turn
@@ -1395,7 +1438,6 @@ seed 901. The cover points are listed below.
    C-64  crw_stb_chk  c_full                 2     Full buffer with the store lane busy
    C-65  crw_stb_chk  c_fwd_wait             2     Load waits on a store entry
    C-66  crw_stb_chk  c_pf_all               2     Both fill-ahead candidates valid
-   C-67  crw_stb_chk  c_pf_head_leaves       2     Head moves while candidate 0 is valid
    C-68  crw_stb_chk  c_pf_after_atomic      2     Candidate 0 valid behind an atomic head
    C-69  crw_stb_chk  c_amo_follows_amo      2     AMO on the lane one or two cycles after an AMO grant
    C-70  crw_wb_chk   c_two_word_load        2     Split load answered without fault
@@ -1450,6 +1492,31 @@ seed 901. The cover points are listed below.
    C-117 crw_mpu_tb   c_split31              1     Split access with a word decided by entry 31
    C-118 crw_amo_chk  c_pair_with_lr         1     LR of hart 0 and the second of a pair of hart 1 to its granule
                                                    granted in one cycle (pair_with_lr)
+   C-119 crw_amo_chk  c_pair_breaks          1     Second write of a pair of hart 1 to the granule reserved by
+                                                   hart 0
+   C-120 crw_bank_chk c_two_regs_h0          8     Both fill registers of hart 0 valid
+   C-121 crw_bank_chk c_two_regs_h1          8     Both fill registers of hart 1 valid
+   C-122 crw_bank_chk c_second_write         8     Write of a second entry
+   C-123 crw_bank_chk c_second_merge         8     Second entry written as a MERGE
+   C-124 crw_bank_chk c_hold_wb              8     Pending write-back kept out of an idle cycle by hold
+   C-125 crw_bank_chk c_hold_scrub           8     Due scrub read kept out of an idle cycle by hold
+   C-126 crw_bank_chk c_release_held         8     Release of a fill register that holds a fill
+   C-127 crw_bank_chk c_release_load         8     Release of a fill register in the cycle its fill loads
+   C-128 crw_bank_chk c_refill               8     FILL into a register released in the cycle before
+   C-129 crw_bxb_chk  c_frel                 32    Release of a fill register of a hart
+   C-130 crw_bxb_chk  c_both_seconds         16    Second entries of both harts offered at one bank
+   C-131 crw_bxb_chk  c_both_one_written     16    Second entries of both harts offered at one bank, one written
+   C-132 crw_bxb_chk  c_second_busy_bank     16    Second entry at a bank with an agent offer when its head ends
+   C-133 crw_bxb_chk  c_pair_written         2     Second write of a hart granted
+   C-134 crw_bxb_chk  c_pair_split           2     Both halves of a second entry granted in one cycle
+   C-135 crw_stb_chk  c_release              2     Register given up with a fill released
+   C-136 crw_stb_chk  c_pair_written         2     Second entry written with the head
+   C-137 crw_stb_chk  c_pair_both_freed      2     Second entry written with both its halves then done
+   C-138 crw_stb_chk  c_pair_second_left     2     Second entry written with a half still to drain
+   C-139 crw_stb_chk  c_fill_before_commit   2     Candidate FILL granted before its store commits
+   C-140 crw_stb_chk  c_fill_handover        2     Store merged at commit holds a fill that its target lacks
+   C-141 crw_stb_chk  c_youngest_gives_up    2     Youngest holder gives up its fill register
+   C-142 crw_stb_chk  c_squash_holder        2     Squash of an entry that holds a fill register
    ===== ============ ====================== ===== =============================================================
 
 5. Features without a test
