@@ -89,8 +89,10 @@ logic is split into sub-modules of its unit. The units are listed below.
                      injection registers, interrupt
    ========= ======= ====================================================================
 
-crw_hart holds the units of one hart and crw_top the rest. crw_stb_fwd and
-crw_axs_agen are sub-modules of crw_stb and crw_axs, crw_mpu_rules,
+crw_hart holds the units of one hart and crw_top the rest. crw_stb_fwd
+(forwarding), crw_stb_fill (fill window and register ownership) and
+crw_stb_lane (slot and lane next state) are sub-modules of crw_stb, and
+crw_axs_agen of crw_axs. crw_mpu_rules,
 crw_mpu_match and crw_mpu_pick of crw_mpu, and crw_amo_alu, the AMO ALU of
 which each bank holds one per hart, of crw_bank. The combinational
 encoder and decoder (``crw_ecc_enc``, ``crw_ecc_dec``) are modules of their
@@ -230,6 +232,15 @@ moves past the agent granted. A FILL and a writing grant each count as a
 grant. A cycle with no grant does not move the pointer. An agent that keeps
 requesting a bank, for a FILL or a write, is granted within two grants to
 others.
+
+The candidate requests of the store buffers are the latest inputs of the
+arbitration. The pointer is therefore decoded one-hot, and the priority of a
+hart is split into a term with which it wins alone and a term with which it
+wins while the other hart offers no candidate FILL at that bank, so the
+candidate bits pass one AND-OR. The grant of each head, DMA and second half
+is selected at the bank its address names, and the request fields of a bank
+(``req``, ``op``, ``row``, ``freg``, ``wsel``) are AND-ORs of its one-hot
+grants.
 
 A 64-bit drain or beat is complete when both halves have been granted, and
 the halves may be granted in different cycles. A lane keeps presenting the
@@ -448,6 +459,11 @@ request of section 4 are listed below.
                                         head source
    wo_mask      CRW_NUM_WSRC x 4        Byte mask of each offer
    wo_freg      CRW_NUM_WSRC x 3        Fill register that each offer merges over
+   wo_row       CRW_NUM_WSRC x 12       Row that a grant of each offer carries on row
+   wo_op        CRW_NUM_WSRC x 3        Operation that a grant of each offer carries
+                                        on op
+   wo_rel       CRW_NUM_WSRC x 3        Fill register that a grant of each offer
+                                        carries on freg and frees
    wo_func      CRW_NUM_HARTS x 4       AMO function of each head source
    hold         1                       A second entry is offered at the bank
    frel         CRW_NUM_FREGS           The holder of each fill register gives it up
@@ -463,9 +479,14 @@ source over register 4, so only bit 0 of a hart's ``wo_freg`` is used. A
 WRITE offers a whole mask, so its merged word is the offer itself, and one
 encoder per source serves both operations.
 
-All seven codewords are ready before the arbitration has finished. The grant
-(``wsel`` and ``op``) drives only a one-hot multiplexer among them and the
-enables of the macro. Poison and injection then form one mask, which is
+All seven codewords are ready before the arbitration has finished. The bank
+also compares the row of every offer with the rows of its fill registers,
+its read row and its write-back row, and decodes the write enable, poison and
+register release of every offer, before the grant. The grant (``wsel`` and
+``op``) drives only a one-hot multiplexer among the codewords and these
+results, and the enables of the macro, so it reaches the fill registers
+through one AND-OR. The bank checker asserts that the selected offer carries
+the row, operation and register of the grant. Poison and injection then form one mask, which is
 XORed into the selected codeword:
 
 * a MERGE whose fill register holds a UE and whose mask is not all ones
@@ -759,6 +780,17 @@ that holds a register requests its FILL from the state of the cycle before,
 a holding bit and an index per half. A new holder requests with the choice
 of the holders made in the cycle, when the register it takes holds no fill
 of another half at the start of the cycle (section 4).
+
+The window of the head and the four candidates is formed in crw_stb_fill.
+The slot state is rotated into window positions by the head slot, held
+one-hot beside the head pointer, rather than by an adder on the pointer, and
+the addresses of the slots are compared with each other before the rotation,
+so the compares run in parallel with the pointer decode. The register of a
+new holder is found from the needs of the other halves at its bank. The
+next state of the slots and of the head and second copies is formed in
+crw_stb_lane from the state before the late terms, and the grants, the merge
+at commit and the departure of the head and second are applied last. The
+candidate requests are the latest inputs of the crossbar (section 4).
 
 The store buffer keeps the write offers and the request state of the head
 and of the entry after it in offer registers, which it loads at every clock
