@@ -1636,9 +1636,12 @@ register r of hart h) and one for the DMA lane (index 4). The write sources
 of a bank are the head and the second entry of the store lane of each hart
 and the DMA beat, in the order hart 0 head, hart 0 second, hart 1 head,
 hart 1 second, DMA (``CRW_WSRC_*`` in ``crw_ecc.vh``). Every source presents
-its word at every bank from registers, offered or not, and the bank forms
-the codeword of each in parallel with the arbitration, so the grant drives
-only the codeword select and the macro enables.
+its word at every bank from registers, offered or not, with the row,
+operation and fill register that a grant of it carries. The bank forms the
+codeword of each, and its row compares and write enable, in parallel with
+the arbitration, so the grant drives only the select among them and the
+macro enables. When ``bank_wsel`` names a source, ``bank_row``, ``bank_op``
+and ``bank_freg`` equal that source's offer.
 
 .. table:: crw_bxb to crw_bank (per bank)
 
@@ -1655,6 +1658,12 @@ only the codeword select and the macro enables.
    bank_wo_data out    CRW_NUM_WSRC*CRW_XLEN         Word offered by each source
    bank_wo_mask out    CRW_NUM_WSRC*CRW_WORD_BYTES   Byte mask of each offered word
    bank_wo_freg out    CRW_NUM_WSRC*CRW_FREG_W       Fill register each offered word merges over
+   bank_wo_row  out    CRW_NUM_WSRC*CRW_ROW_W        Row that a grant of each offer carries on
+                                                     bank_row
+   bank_wo_op   out    CRW_NUM_WSRC*CRW_BOP_W        Operation that a grant of each offer
+                                                     carries on bank_op
+   bank_wo_rel  out    CRW_NUM_WSRC*CRW_FREG_W       Fill register that a grant of each offer
+                                                     carries on bank_freg and frees
    bank_wo_func out    CRW_NUM_HARTS*CRW_AMO_FN_W    AMO function of each hart's head
    bank_inj     out    1                             Apply the injection of hart ``lane`` to this
                                                      write, which is a head-source write
