@@ -561,17 +561,17 @@ empty with no load pending.
 The update of a register by a write is formed in the same way as the
 codeword. The poison flag of every source (its fill register holds a UE and
 its mask is not all ones) is formed from registers before the grant. The
-row of an agent write is compared with the row of every fill register, the
-row of the read of t-1 and the row of the write-back register straight from
-the ``row`` input, in parallel with the arbitration of the source. The same
-rows are compared with the row of an initialization or write-back write from
-registers alone. After the grant only an AND-OR of these bits with ``wsel``,
-``op`` and ``inj`` remains before the UE flag of a fill register and the
-valid bit of the write-back register. The valid bit of a fill register
-depends on the load and the release alone, never on a write. Because
-``freg`` arrives late in the cycle, the next valid bit and UE flag are formed
-both with and without the release by a MERGE or AMO grant, and ``freg`` only
-chooses between the two.
+row that every source offers (``wo_row``) is compared with the row of every
+fill register, the row of the read of t-1 and the row of the write-back
+register, and its operation (``wo_op``) is decoded into a write enable, in
+parallel with the arbitration. The same rows are compared with the row of
+an initialization or write-back write from registers alone. After the grant
+only an AND-OR of these bits with ``wsel``, ``op`` and ``inj`` remains before
+the UE flag of a fill register and the valid bit of the write-back register.
+The valid bit of a fill register depends on the load and the release alone,
+never on a write. The register that a MERGE or AMO frees is taken from the
+offer (``wo_rel``) and selected by ``wsel`` in the same way, so ``freg`` only
+names the register that a FILL loads.
 
 Every valid register holds the value that its word has in the macro,
 corrected, and a write grant merges over the word as it is at that grant. An
