@@ -82,16 +82,16 @@ ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*
 ctrl: chformal -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
 reach: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
 reach: chformal -assert -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
-lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
+lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
-slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
+slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 slots: chformal -remove c:*.b_watched c:*.b_group c:b_queue c:a_byte_* c:a_queue_bound
-groups: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
+groups: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 groups: chformal -assert2assume c:*.b_store c:*.b_fresh c:*.b_pair c:*.b_stamp c:*.b_member c:b_last
 groups: chformal -remove c:b_queue c:a_byte_* c:a_queue_bound
-bytes: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
+bytes: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes: chformal -assert2assume c:*.b_* c:b_last
-bytes_reach: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
+bytes_reach: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 
 [files]
 include/crw_geometry.vh ../rtl/include/crw_geometry.vh

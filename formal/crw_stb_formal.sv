@@ -654,6 +654,7 @@ module crw_stb_formal #(
       a_order:        assert (PTR_W'(cmt_q - stb_head_ptr) <= PTR_W'(tail_q - stb_head_ptr) &&
                               PTR_W'(tail_q - stb_head_ptr) <= PTR_W'(DEPTH));
       a_commit_ptr:   assert (dut.cmt_ptr_q == cmt_q);
+      a_lane_slot:    assert (dut.lane_head_slot_q == DEPTH'(1) << head_idx);
       a_occupancy:    assert (stb_empty == (stb_tail_ptr == stb_head_ptr) &&
                               st_full == (PTR_W'(stb_tail_ptr - stb_head_ptr) == PTR_W'(DEPTH)) &&
                               stb_room[0] == (PTR_W'(stb_tail_ptr - stb_head_ptr) < PTR_W'(DEPTH)) &&
