@@ -75,8 +75,8 @@ bytes_reach: depth 16
 smtbmc bitwuzla
 
 [script]
-ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
-bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
+ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb_fill.v crw_stb_lane.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
+bytes_side: read_slang -I include -D CRW_FORMAL_BYTES -G DEPTH=4 crw_stb_fwd.v crw_stb_fill.v crw_stb_lane.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
 prep -top crw_stb_formal
 ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
 ctrl: chformal -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
@@ -97,5 +97,7 @@ bytes_reach: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_
 include/crw_geometry.vh ../rtl/include/crw_geometry.vh
 include/crw_ops.vh      ../rtl/include/crw_ops.vh
 crw_stb_fwd.v           ../rtl/crw_stb_fwd.v
+crw_stb_fill.v          ../rtl/crw_stb_fill.v
+crw_stb_lane.v          ../rtl/crw_stb_lane.v
 crw_stb_formal.sv
 crw_stb.v               ../rtl/crw_stb.v

@@ -16,6 +16,8 @@ rtl/crw_mpu_rules.v
 rtl/crw_mpu.v
 rtl/crw_wb.v
 rtl/crw_stb_fwd.v
+rtl/crw_stb_fill.v
+rtl/crw_stb_lane.v
 rtl/crw_stb.v
 rtl/crw_agu.v
 rtl/crw_ldq.v

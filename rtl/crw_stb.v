@@ -99,8 +99,6 @@ module crw_stb (
   localparam integer PF_HALVES = CRW_PF_DEPTH * CRW_DW_WORDS;
   localparam integer PF_DWADDR_W = CRW_PF_DEPTH * CRW_DWADDR_W;
   localparam integer HALVES = DEPTH * CRW_DW_WORDS;
-  localparam integer WINDOW = (CRW_PF_DEPTH < DEPTH) ? CRW_PF_DEPTH + 1 : DEPTH;
-  localparam integer PAIR_W = CRW_BANK_W - 1;
   localparam integer LANE_FREGS = 2;
   localparam integer FREL_W = CRW_NUM_BANKS * LANE_FREGS;
 
@@ -245,57 +243,53 @@ module crw_stb (
   reg  [DEPTH*CRW_BYTE_OFF_W-1:0] off_q;
   reg  [       DEPTH*DW_BITS-1:0] data_q;
 
-  // ---------------------------------------------------------------- write offers of the head and second
-  reg  [             DW_BITS-1:0] wo_head_data_q;
-  reg  [            DW_BYTES-1:0] wo_head_mask_q;
-  reg  [        CRW_AMO_FN_W-1:0] wo_head_func_q;
-  reg  [        CRW_DW_WORDS-1:0] wo_head_freg_q;
-  reg  [             DW_BITS-1:0] wo_next_data_q;
-  reg  [            DW_BYTES-1:0] wo_next_mask_q;
-  reg  [        CRW_DW_WORDS-1:0] wo_next_freg_q;
-  reg  [        CRW_DWADDR_W-1:0] lane_head_dwaddr_q;
-  reg  [          CRW_KIND_W-1:0] lane_head_kind_q;
-  reg  [        CRW_DWADDR_W-1:0] lane_next_dwaddr_q;
+  // ---------------------------------------------------------------- lane copies of the head and second
+  wire [        CRW_AMO_FN_W-1:0] wo_head_func_q;
+  wire [        CRW_DW_WORDS-1:0] lane_head_done_q;
+  wire                            lane_head_live_q;
+  wire                            lane_head_empty_q;
+  wire                            lane_head_dv_q;
+  wire [        CRW_DW_WORDS-1:0] lane_head_fdone_q;
+  wire [        CRW_DW_WORDS-1:0] lane_head_fripe_q;
+  wire [        CRW_DW_WORDS-1:0] lane_head_fown_q;
+  wire [               DEPTH-1:0] lane_head_slot_q;
+  wire [        CRW_DW_WORDS-1:0] lane_next_done_q;
+  wire                            lane_next_ok_q;
+  wire [        CRW_DW_WORDS-1:0] lane_next_fdone_q;
+  wire [        CRW_DW_WORDS-1:0] lane_next_fripe_q;
 
-  // ---------------------------------------------------------------- lane requests of the head and second
-  reg  [        CRW_DW_WORDS-1:0] lane_head_done_q;
-  reg                             lane_head_live_q;
-  reg                             lane_head_empty_q;
-  reg                             lane_head_dv_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_head_fdone_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_head_fripe_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_head_fown_q;
-  reg  [               DEPTH-1:0] lane_head_slot_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_next_done_q;
-  reg                             lane_next_ok_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_next_fdone_q;
-  reg  [        CRW_DW_WORDS-1:0] lane_next_fripe_q;
+  // ---------------------------------------------------------------- grants, merge and fill phases
+  wire                            merge;
+  wire                            second_leaves;
+  wire [              HALVES-1:0] fill_gnt;
+  wire [              HALVES-1:0] write_gnt;
+  wire [              HALVES-1:0] fill_next_own;
 
   // ---------------------------------------------------------------- next state
-  reg  [               PTR_W-1:0] head_ptr_d;
+  wire [               PTR_W-1:0] head_ptr_d;
   reg  [               PTR_W-1:0] cmt_ptr_d;
   reg  [               PTR_W-1:0] tail_ptr_d;
-  reg  [               IDX_W-1:0] last_idx_d;
-  reg                             last_valid_d;
-  reg  [               DEPTH-1:0] event_d;
-  reg  [               DEPTH-1:0] valid_d;
-  reg  [               DEPTH-1:0] committed_d;
+  wire [               IDX_W-1:0] last_idx_d;
+  wire                            last_valid_d;
+  wire [               DEPTH-1:0] event_d;
+  wire [               DEPTH-1:0] valid_d;
+  wire [               DEPTH-1:0] committed_d;
   reg  [               DEPTH-1:0] dv_d;
   reg  [               DEPTH-1:0] dead_d;
-  reg  [               DEPTH-1:0] empty_d;
-  reg  [  DEPTH*CRW_DW_WORDS-1:0] done_d;
+  wire [               DEPTH-1:0] empty_d;
+  wire [  DEPTH*CRW_DW_WORDS-1:0] done_d;
   reg  [               DEPTH-1:0] chk_d;
-  reg  [              HALVES-1:0] fdone_d;
-  reg  [              HALVES-1:0] fripe_d;
-  reg  [              HALVES-1:0] fown_d;
-  reg  [              HALVES-1:0] freg_d;
+  wire [              HALVES-1:0] fdone_d;
+  wire [              HALVES-1:0] fripe_d;
+  wire [              HALVES-1:0] fown_d;
+  wire [              HALVES-1:0] freg_d;
   reg  [  DEPTH*CRW_DWADDR_W-1:0] dwaddr_d;
-  reg  [      DEPTH*DW_BYTES-1:0] mask_d;
+  wire [      DEPTH*DW_BYTES-1:0] mask_d;
   reg  [     DEPTH*CRW_TAG_W-1:0] tag_d;
   reg  [    DEPTH*CRW_KIND_W-1:0] kind_d;
   reg  [  DEPTH*CRW_AMO_FN_W-1:0] func_d;
   reg  [DEPTH*CRW_BYTE_OFF_W-1:0] off_d;
-  reg  [       DEPTH*DW_BITS-1:0] data_d;
+  wire [       DEPTH*DW_BITS-1:0] data_d;
 
   // ============================================================================
   // Helpers
@@ -328,18 +322,11 @@ module crw_stb (
     end
   endfunction
 
-  // ---------------------------------------------------------------- half empty and full flags
+  // ---------------------------------------------------------------- half empty flags
   function automatic [CRW_DW_WORDS-1:0] empty_halves;
     input [DW_BYTES-1:0] mask;
     begin
       empty_halves = {~|mask[DW_BYTES-1:HALF_BYTES], ~|mask[HALF_BYTES-1:0]};
-    end
-  endfunction
-
-  function automatic [CRW_DW_WORDS-1:0] full_halves;
-    input [DW_BYTES-1:0] mask;
-    begin
-      full_halves = {&mask[DW_BYTES-1:HALF_BYTES], &mask[HALF_BYTES-1:0]};
     end
   endfunction
 
@@ -360,385 +347,53 @@ module crw_stb (
   assign st_full      = used_count == FULL_COUNT;
   assign stb_event    = event_q;
 
-  // ============================================================================
-  // Head entry and store lane
-  // ============================================================================
-
-  wire [CRW_KIND_W-1:0] head_kind = lane_head_kind_q;
-  wire [CRW_DW_WORDS-1:0] head_done = lane_head_done_q;
-  wire head_live = lane_head_live_q;
-  wire head_empty = head_live & lane_head_empty_q;
-  wire head_store = head_live & ~lane_head_empty_q & lane_head_dv_q & (head_kind == CRW_KIND_STORE);
-  wire head_atom = head_live & lane_head_dv_q & (head_kind != CRW_KIND_STORE);
-  wire head_held = st_held_is & (head_kind != CRW_KIND_LR);
-
-  assign atom_req = head_atom & ~head_held;
-  assign atom_tag = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
-  assign atom_kind = head_kind;
-
-  // The lane fields follow the head entry in every cycle, valid or not, so the
-  // crossbar can find a guard hold without looking at st_valid_is. Address,
-  // kind, the write offer and the state bits of the request come from copies
-  // of the head slot, because the banks arbitrate on them and merge and
-  // encode the offer before the grant is known. Only the grant, the hold and
-  // the atomic slot act on the request within the cycle.
-  assign st_valid_is = ~head_done & {CRW_DW_WORDS{head_store | (head_atom & atom_slot_is)}};
-  assign st_dwaddr_is = lane_head_dwaddr_q;
-  assign st_wdata_is = wo_head_data_q;
-  assign st_wmask_is = wo_head_mask_q;
-  assign st_kind_is = head_kind;
-  assign st_func_is = wo_head_func_q;
-  assign st_wo_freg_is = wo_head_freg_q;
-
-  // A ready SC or AMO stays off the lane while it is held or waits for its
-  // slot. The guards must still count it as a waiting write, or an LR of the
-  // guard's own hart arms again over it.
-  assign st_atom_is = head_atom;
+  // ---------------------------------------------------------------- atomic at head
+  assign atom_tag     = tag_q[head_idx*CRW_TAG_W+:CRW_TAG_W];
+  assign atom_kind    = st_kind_is;
+  assign st_func_is   = wo_head_func_q;
 
   // ============================================================================
   // Fill window
   // ============================================================================
 
-  // The window is the head and the candidates behind it. A partial half or an
-  // AMO owns one of the lane's two fill registers at its bank while it is one
-  // of the two oldest halves in the window there that need or hold a fill.
-  wire [IDX_W-1:0] second_idx = head_idx + 1'b1;
-
-  reg  [DEPTH-1:0] ent_store;
-  reg  [HALVES-1:0] fill_kind;
-  reg  [HALVES-1:0] need;
-  reg  [HALVES-1:0] need_any;
-  reg  [HALVES-1:0] shadow;
-  reg  [HALVES-1:0] own_now;
-  reg  [HALVES-1:0] freg_now;
+  // The window, the register choice and the FILL requests work on the head
+  // slot one-hot and the slot state, so no adder on the head pointer lies
+  // before the candidates' requests.
+  wire [HALVES-1:0] own_now;
+  wire [HALVES-1:0] freg_now;
   reg  [ DEPTH-1:0] committing;
   reg  [ DEPTH-1:0] squashed;
   reg  [ PTR_W-1:0] squash_count;
   reg  [ DEPTH-1:0] squash_kept;
 
-  always @(*) begin : fill_window
-    integer             i;
-    integer             e;
-    integer             p;
-    integer             q;
-    reg     [IDX_W-1:0] slot;
-    reg     [IDX_W-1:0] other;
-    reg     [      1:0] older;
-    reg                 run;
-    reg                 elig;
-    reg                 mate;
-    reg                 mate_old;
-    reg     [IDX_W-1:0] mate_slot;
-    reg     [DW_BYTES-1:0] mask;
-
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      ent_store[i] = kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE;
-      mask = mask_q[i*DW_BYTES+:DW_BYTES];
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        fill_kind[i*CRW_DW_WORDS+e] = (|mask[e*HALF_BYTES+:HALF_BYTES]) &
-            ((kind_q[i*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_AMO)
-             | (ent_store[i] & ~&mask[e*HALF_BYTES+:HALF_BYTES]));
-      end
-    end
-
-    // eligible slots in program order
-    need   = {HALVES{1'b0}};
-    shadow = {HALVES{1'b0}};
-    run  = 1'b1;
-    for (p = 0; p < WINDOW; p = p + 1) begin
-      slot = head_idx + p[IDX_W-1:0];
-      if (p == 0) begin
-        elig = valid_q[slot] & ~dead_q[slot] & ~empty_q[slot]
-               & ((committed_q[slot] & (kind_q[slot*CRW_KIND_W+:CRW_KIND_W] != CRW_KIND_LR))
-                  | (chk_q[slot] & ent_store[slot]));
-      end else begin
-        run  = run & valid_q[slot]
-               & (empty_q[slot] | (~dead_q[slot] & (chk_q[slot] | committed_q[slot]) & ent_store[slot]));
-        elig = run & ~empty_q[slot];
-      end
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        i = slot * CRW_DW_WORDS + e;
-        need[i] = need[i] | (elig & ~done_q[i] & (fill_kind[i] | fdone_q[i]));
-      end
-    end
-
-    // A younger half of a word that an older half in the window still needs
-    // waits, because it usually merges into the older one at commit, which
-    // then writes both with a single fill.
-    for (p = 1; p < WINDOW; p = p + 1) begin
-      slot = head_idx + p[IDX_W-1:0];
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        for (q = 0; q < p; q = q + 1) begin
-          other = head_idx + q[IDX_W-1:0];
-          if (need[other*CRW_DW_WORDS+e] &&
-              dwaddr_q[other*CRW_DWADDR_W+:CRW_DWADDR_W] == dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W]) begin
-            shadow[slot*CRW_DW_WORDS+e] = 1'b1;
-          end
-        end
-      end
-    end
-    need_any = need;
-    need     = need & ~shadow;
-
-    // two oldest holders per bank
-    own_now  = {HALVES{1'b0}};
-    freg_now = freg_q;
-    for (p = 0; p < WINDOW; p = p + 1) begin
-      slot = head_idx + p[IDX_W-1:0];
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        older = 2'd0;
-        for (q = 0; q < p; q = q + 1) begin
-          other = head_idx + q[IDX_W-1:0];
-          if (need[other*CRW_DW_WORDS+e] && older != 2'd2 &&
-              dwaddr_q[other*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]) begin
-            older = older + 2'd1;
-          end
-        end
-        own_now[slot*CRW_DW_WORDS+e] = need[slot*CRW_DW_WORDS+e] & (older != 2'd2);
-      end
-    end
-
-    // A continuing holder keeps its register. A new one takes the register
-    // the other holder at that bank does not keep, the older new one first.
-    for (p = 0; p < WINDOW; p = p + 1) begin
-      slot = head_idx + p[IDX_W-1:0];
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        i         = slot * CRW_DW_WORDS + e;
-        mate      = 1'b0;
-        mate_old  = 1'b0;
-        mate_slot = slot;
-        for (q = 0; q < WINDOW; q = q + 1) begin
-          other = head_idx + q[IDX_W-1:0];
-          if (q != p && own_now[other*CRW_DW_WORDS+e] &&
-              dwaddr_q[other*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]) begin
-            mate      = 1'b1;
-            mate_old  = q < p;
-            mate_slot = other;
-          end
-        end
-        if (!(own_now[i] && fown_q[i])) begin
-          if (mate && fown_q[mate_slot*CRW_DW_WORDS+e]) begin
-            freg_now[i] = ~freg_q[mate_slot*CRW_DW_WORDS+e];
-          end else begin
-            freg_now[i] = mate & mate_old;
-          end
-        end
-      end
-    end
-  end
-
-  assign st_fill_is  = lane_head_fdone_q;
-  assign st_ripe_is  = lane_head_fripe_q;
-
-  // ---------------------------------------------------------------- head fill register
-  // A head half that fills or merges holds a register of its bank. One it
-  // held in the cycle before is kept, so its index is read from its slot. A
-  // copy loaded from the next state would put the whole window choice and
-  // the grants before one register, which misses the clock. A new
-  // holder takes the register its mate does not keep, the mate being the
-  // first half after the head at that bank which needs a fill and does not
-  // wait for the head or another older half of its word. The search agrees
-  // with the window's choice whenever the head half needs a fill, which is
-  // the only case in which a bank uses the index.
-  reg [CRW_DW_WORDS-1:0] head_new_reg;
-
-  always @(*) begin : head_register
-    integer             p;
-    integer             q;
-    integer             e;
-    reg     [IDX_W-1:0] slot;
-    reg     [IDX_W-1:0] other;
-    reg                 found;
-    reg                 covered;
-    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-      head_new_reg[e] = 1'b0;
-      found           = 1'b0;
-      for (p = 1; p < WINDOW; p = p + 1) begin
-        slot    = head_idx + p[IDX_W-1:0];
-        covered = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W] == lane_head_dwaddr_q;
-        for (q = 1; q < p; q = q + 1) begin
-          other = head_idx + q[IDX_W-1:0];
-          if (need_any[other*CRW_DW_WORDS+e] &&
-              dwaddr_q[other*CRW_DWADDR_W+:CRW_DWADDR_W] == dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W]) begin
-            covered = 1'b1;
-          end
-        end
-        if (!found && need_any[slot*CRW_DW_WORDS+e] && !covered &&
-            dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W] == lane_head_dwaddr_q[PAIR_W-1:0]) begin
-          found           = 1'b1;
-          head_new_reg[e] = fown_q[slot*CRW_DW_WORDS+e] & ~freg_q[slot*CRW_DW_WORDS+e];
-        end
-      end
-    end
-  end
-
-  assign st_freg_is  = (lane_head_fown_q & freg_q[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS])
-                       | (~lane_head_fown_q & head_new_reg);
-
-  // ---------------------------------------------------------------- FILL requests
-  // A candidate asks from the cycle in which it takes its register, and only
-  // while no older half at its bank that holds no register could take it
-  // from the candidate in this cycle. In its first cycle as a holder it asks
-  // with the register chosen now, and only if no half at its bank holds a
-  // fill in that register, because such a fill is released in this cycle.
-  // Later it asks from registers and the squash inputs alone.
-  // The head asks with the register chosen now, but in its first cycle as a
-  // holder not while another half at its bank holds a fill, which it could
-  // give up to the head in this cycle.
-  reg  [HALVES-1:0] fill_threat;
-  reg  [CRW_DW_WORDS-1:0] head_wait;
-
-  always @(*) begin : fill_hold
-    integer             p;
-    integer             q;
-    integer             i;
-    integer             e;
-    reg     [IDX_W-1:0] slot;
-    reg     [IDX_W-1:0] other;
-    fill_threat = {HALVES{1'b0}};
-    for (p = 1; p < WINDOW; p = p + 1) begin
-      slot = head_idx + p[IDX_W-1:0];
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        for (q = 0; q < p; q = q + 1) begin
-          other = head_idx + q[IDX_W-1:0];
-          if (valid_q[other] && fill_kind[other*CRW_DW_WORDS+e] && !done_q[other*CRW_DW_WORDS+e] &&
-              !fown_q[other*CRW_DW_WORDS+e] &&
-              dwaddr_q[other*CRW_DWADDR_W+:PAIR_W] == dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W]) begin
-            fill_threat[slot*CRW_DW_WORDS+e] = 1'b1;
-          end
-        end
-      end
-    end
-
-    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-      head_wait[e] = 1'b0;
-      for (i = 0; i < DEPTH; i = i + 1) begin
-        if (!lane_head_slot_q[i] && fdone_q[i*CRW_DW_WORDS+e] && !lane_head_fown_q[e] &&
-            dwaddr_q[i*CRW_DWADDR_W+:PAIR_W] == lane_head_dwaddr_q[PAIR_W-1:0]) begin
-          head_wait[e] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign st_fwait_is = head_wait;
-
-  // ---------------------------------------------------------------- fill-ahead candidates
-  // Candidate c is the slot head + 1 + c. A candidate squashed in this cycle
-  // asks for no FILL, because it gives its register up now.
-  reg [     FREL_W-1:0] fill_held;
-  reg [  PF_HALVES-1:0] pf_valid;
-  reg [PF_DWADDR_W-1:0] pf_dwaddr;
-  reg [  PF_HALVES-1:0] pf_freg;
-
-  always @(*) begin : fill_ahead
-    integer             c;
-    integer             e;
-    integer             i;
-    reg     [IDX_W-1:0] slot;
-    reg                 take;
-
-    // registers holding a fill
-    fill_held = {FREL_W{1'b0}};
-    for (i = 0; i < HALVES; i = i + 1) begin
-      slot = i[IDX_W:1];
-      if (fdone_q[i]) begin
-        fill_held[{dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], i[0], freg_q[i]}] = 1'b1;
-      end
-    end
-
-    for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-      slot = head_idx + c[IDX_W-1:0] + 1'b1;
-      pf_dwaddr[c*CRW_DWADDR_W+:CRW_DWADDR_W] = dwaddr_q[slot*CRW_DWADDR_W+:CRW_DWADDR_W];
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        i    = slot * CRW_DW_WORDS + e;
-        take = own_now[i] & ~fill_held[{dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], e[0], freg_now[i]}];
-        pf_valid[c*CRW_DW_WORDS+e] = (c + 1 < DEPTH) & (fown_q[i] | take)
-                                     & fill_kind[i] & ~fdone_q[i]
-                                     & ~fill_threat[i] & ~squash_kept[slot];
-        pf_freg[c*CRW_DW_WORDS+e]  = fown_q[i] ? freg_q[i] : freg_now[i];
-      end
-    end
-  end
-
-  assign pf_valid_is  = pf_valid;
-  assign pf_dwaddr_is = pf_dwaddr;
-  assign pf_freg_is   = pf_freg;
-
-  // ---------------------------------------------------------------- second entry
-  // The second is offered only while the head has one half left and that
-  // half can take its writing grant, so a grant of the head at its bank ends
-  // the head and the pair is written in program order.
-  // Both pair halves need a fill only as partial store halves, so their fill
-  // kinds are taken from the offer masks. The head kind only matters for a
-  // store head, and the second is a store whenever it is offered.
-  wire [CRW_DW_WORDS-1:0] head_partial = ~empty_halves(wo_head_mask_q) & ~full_halves(wo_head_mask_q);
-  wire [CRW_DW_WORDS-1:0] next_partial = ~empty_halves(wo_next_mask_q) & ~full_halves(wo_next_mask_q);
-  wire [CRW_DW_WORDS-1:0] head_ready = (st_fill_is & st_ripe_is) | (~st_fill_is & ~head_partial);
-  wire [CRW_DW_WORDS-1:0] head_left = ~head_done;
-  wire                    head_one = head_left[0] ^ head_left[1];
-  wire                    pair_ok = head_store & head_one & |(head_left & head_ready) & (DEPTH > 1)
-                                    & lane_next_ok_q;
-
-  wire [CRW_DW_WORDS-1:0] nx_done = lane_next_done_q;
-  wire [CRW_DW_WORDS-1:0] nx_fdone = lane_next_fdone_q;
-  wire [CRW_DW_WORDS-1:0] nx_ready = (nx_fdone & lane_next_fripe_q) | (~nx_fdone & ~next_partial);
-
-  assign nx_valid_is  = {CRW_DW_WORDS{pair_ok}} & ~nx_done & nx_ready;
-  assign nx_dwaddr_is = lane_next_dwaddr_q;
-  assign nx_wdata_is  = wo_next_data_q;
-  assign nx_wmask_is  = wo_next_mask_q;
-  assign nx_fill_is   = nx_fdone;
-  assign nx_freg_is   = wo_next_freg_q;
-
-  // ---------------------------------------------------------------- head release
-  wire [CRW_DW_WORDS-1:0] lane_grant = st_gnt_is & st_valid_is;
-  wire [CRW_DW_WORDS-1:0] nx_grant = nx_gnt_is & nx_valid_is;
-  wire                    drain_done = head_store & (&(head_done | lane_grant));
-  wire                    atom_done = head_atom & (|lane_grant);
-  wire                    head_leaves = head_empty | drain_done | atom_done;
-  wire                    second_leaves = (|nx_grant) & (&(nx_done | nx_grant));
-
-  // Merged slots that directly follow the head or a leaving second leave
-  // with it, so a coalesced run costs no extra cycles at the head. Both runs
-  // are formed from registers and the late grant only picks one.
-  reg  [       DEPTH-1:0] leave_one;
-  reg  [       DEPTH-1:0] leave_two;
-  reg  [       PTR_W-1:0] step_one;
-  reg  [       PTR_W-1:0] step_two;
-
-  always @(*) begin : head_run
-    integer             k;
-    reg     [IDX_W-1:0] slot;
-    reg                 run_one;
-    reg                 run_two;
-    leave_one             = {DEPTH{1'b0}};
-    leave_one[head_idx]   = 1'b1;
-    leave_two             = leave_one;
-    leave_two[second_idx] = 1'b1;
-    step_one              = PTR_ONE;
-    step_two              = PTR_TWO;
-    run_one               = 1'b1;
-    run_two               = 1'b1;
-    for (k = 1; k < DEPTH; k = k + 1) begin
-      slot    = head_idx + k[IDX_W-1:0];
-      run_one = run_one & valid_q[slot] & committed_q[slot] & empty_q[slot];
-      if (run_one) begin
-        leave_one[slot] = 1'b1;
-        step_one        = step_one + 1'b1;
-      end
-      if (k > 1) begin
-        run_two = run_two & valid_q[slot] & committed_q[slot] & empty_q[slot];
-        if (run_two) begin
-          leave_two[slot] = 1'b1;
-          step_two        = step_two + 1'b1;
-        end
-      end
-    end
-  end
-
-  wire [DEPTH-1:0] leave_slots = second_leaves ? leave_two : leave_one;
-  wire [PTR_W-1:0] head_step = second_leaves ? step_two : step_one;
+  crw_stb_fill #(
+      .DEPTH(DEPTH)
+  ) u_fill (
+      .head_slot   (lane_head_slot_q),
+      .valid_q     (valid_q),
+      .committed_q (committed_q),
+      .dead_q      (dead_q),
+      .empty_q     (empty_q),
+      .chk_q       (chk_q),
+      .kind_q      (kind_q),
+      .mask_q      (mask_q),
+      .dwaddr_q    (dwaddr_q),
+      .done_q      (done_q),
+      .fdone_q     (fdone_q),
+      .fown_q      (fown_q),
+      .freg_q      (freg_q),
+      .squash_kept (squash_kept),
+      .head_dwaddr (st_dwaddr_is),
+      .head_fown   (lane_head_fown_q),
+      .own_now     (own_now),
+      .freg_now    (freg_now),
+      .st_freg_is  (st_freg_is),
+      .st_fwait_is (st_fwait_is),
+      .st_frel_is  (st_frel_is),
+      .pf_valid_is (pf_valid_is),
+      .pf_dwaddr_is(pf_dwaddr_is),
+      .pf_freg_is  (pf_freg_is)
+  );
 
   // ============================================================================
   // Store data, commit and merge
@@ -781,18 +436,17 @@ module crw_stb (
   // ---------------------------------------------------------------- merge
   // The target is the youngest committed slot holding bytes. Only merged slots
   // lie between it and the committing entry, so no atomic is crossed. A target
-  // with a half granted now or earlier would lose the new bytes.
+  // with a half granted now or earlier would lose the new bytes, and the
+  // grants of this cycle are applied with the store lane.
   wire [DW_BYTES-1:0] last_mask = mask_q[last_idx_q*DW_BYTES+:DW_BYTES];
   wire [CRW_DW_WORDS-1:0] last_done = done_q[last_idx_q*CRW_DW_WORDS+:CRW_DW_WORDS];
   wire [CRW_DW_WORDS-1:0] last_granted = last_done & ~empty_halves(last_mask);
-  wire last_busy = ((last_idx_q == head_idx) & (|lane_grant))
-                   | ((last_idx_q == second_idx) & (|nx_grant));
-  wire                merge        = cmt_first & last_valid_q
+  wire                merge_ready  = cmt_first & last_valid_q
       & (kind_q[cmt_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
       & (kind_q[last_idx_q*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
       & (dwaddr_q[cmt_idx*CRW_DWADDR_W+:CRW_DWADDR_W]
          == dwaddr_q[last_idx_q*CRW_DWADDR_W+:CRW_DWADDR_W])
-      & ~|last_granted & ~last_busy;
+      & ~|last_granted;
 
   wire [DW_BYTES-1:0] merge_mask = mask_q[cmt_idx*DW_BYTES+:DW_BYTES];
   wire [DW_BITS-1:0] merge_data = data_with_sd[cmt_idx*DW_BITS+:DW_BITS];
@@ -855,133 +509,62 @@ module crw_stb (
     end
   end
 
-  // ============================================================================
-  // Fill phases
-  // ============================================================================
-
-  // A FILL granted in t is loaded at the end of t + 1, so its half may take
-  // its writing grant from t + 2 (ripe). A half that loses its register or
-  // is written drops its phase. Allocation clears the phases of a new slot.
-  reg [HALVES-1:0] fill_gnt;
-  reg [HALVES-1:0] write_gnt;
-  reg [HALVES-1:0] gone;
-  reg [HALVES-1:0] fill_next_done;
-  reg [HALVES-1:0] fill_next_ripe;
-  reg [HALVES-1:0] fill_next_own;
-  reg [HALVES-1:0] fill_next_reg;
-
-  always @(*) begin : fill_phase
-    integer             c;
-    integer             e;
-    integer             i;
-    reg     [IDX_W-1:0] slot;
-    fill_gnt  = {HALVES{1'b0}};
-    write_gnt = {HALVES{1'b0}};
-    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-      fill_gnt[head_idx*CRW_DW_WORDS+e]    = st_fgnt_is[e] & st_valid_is[e];
-      write_gnt[head_idx*CRW_DW_WORDS+e]   = lane_grant[e];
-      write_gnt[second_idx*CRW_DW_WORDS+e] = write_gnt[second_idx*CRW_DW_WORDS+e] | nx_grant[e];
-    end
-    for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-      slot = head_idx + c[IDX_W-1:0] + 1'b1;
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        fill_gnt[slot*CRW_DW_WORDS+e] = fill_gnt[slot*CRW_DW_WORDS+e]
-                                        | (pf_gnt_is[c*CRW_DW_WORDS+e] & pf_valid[c*CRW_DW_WORDS+e]);
-      end
-    end
-    for (i = 0; i < DEPTH; i = i + 1) begin
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        gone[i*CRW_DW_WORDS+e] = squashed[i] | (head_leaves & leave_slots[i]);
-      end
-    end
-
-    fill_next_own  = own_now & ~write_gnt & ~gone;
-    fill_next_done = (fdone_q | fill_gnt) & fill_next_own;
-    fill_next_ripe = fdone_q & fill_next_done;
-    fill_next_reg  = freg_now;
-
-    // A store merging at commit hands its fill to the target, which writes
-    // the same word. A fill the target already holds is kept and the other
-    // register is freed.
-    if (merge) begin
-      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-        if (fill_next_done[cmt_idx*CRW_DW_WORDS+e] && !fill_next_done[last_idx_q*CRW_DW_WORDS+e]) begin
-          fill_next_done[last_idx_q*CRW_DW_WORDS+e] = 1'b1;
-          fill_next_ripe[last_idx_q*CRW_DW_WORDS+e] = fill_next_ripe[cmt_idx*CRW_DW_WORDS+e];
-          fill_next_own[last_idx_q*CRW_DW_WORDS+e]  = 1'b1;
-          fill_next_reg[last_idx_q*CRW_DW_WORDS+e]  = fill_next_reg[cmt_idx*CRW_DW_WORDS+e];
-        end
-        fill_next_done[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
-        fill_next_ripe[cmt_idx*CRW_DW_WORDS+e] = 1'b0;
-        fill_next_own[cmt_idx*CRW_DW_WORDS+e]  = 1'b0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------- fill register release
-  // A holder with a FILL granted that loses its register to an older half or
-  // is squashed releases the register at its bank in that cycle. A merge
-  // that leaves a fill needless always finds the merging half displaced by
-  // the target, which needs the same word, so the release does not wait for
-  // the merge and the grants. No half is granted a FILL in a cycle in which
-  // it gives up its register.
-  reg [FREL_W-1:0] fill_release;
-
-  always @(*) begin : fill_free
-    integer             i;
-    reg     [IDX_W-1:0] slot;
-    fill_release = {FREL_W{1'b0}};
-    for (i = 0; i < HALVES; i = i + 1) begin
-      slot = i[IDX_W:1];
-      if (fdone_q[i] && (!own_now[i] || squash_kept[slot])) begin
-        fill_release[{dwaddr_q[slot*CRW_DWADDR_W+:PAIR_W], i[0], freg_q[i]}] = 1'b1;
-      end
-    end
-  end
-
-  assign st_frel_is = fill_release;
+  // ---------------------------------------------------------------- one-hot slots
+  wire [IDX_W-1:0] alloc_next_idx = tail_idx + 1'b1;
+  wire [DEPTH-1:0] one_slot = {{DEPTH - 1{1'b0}}, 1'b1};
+  wire [DEPTH-1:0] cmt_slot = one_slot << cmt_idx;
+  wire [DEPTH-1:0] last_slot = one_slot << last_idx_q;
+  wire [DEPTH-1:0] tail_slot = one_slot << tail_idx;
+  wire [DEPTH-1:0] alloc_slot = {DEPTH{alloc_valid_is}}
+                                & (tail_slot | ({DEPTH{alloc_two_is}} & (one_slot << alloc_next_idx)));
 
   // ============================================================================
   // Next state
   // ============================================================================
 
-  wire [IDX_W-1:0] alloc_next_idx = tail_idx + 1'b1;
+  // The state below is formed without the grants, the merge and the head
+  // departure. The store lane applies those late terms, so that its copies
+  // of the head and second can take them as a last step.
+  reg [DEPTH-1:0] valid_pre;
+  reg [DEPTH-1:0] committed_pre;
+  reg [DEPTH-1:0] empty_pre;
+  reg [HALVES-1:0] done_pre;
+  reg [DEPTH*DW_BYTES-1:0] mask_pre;
+  reg [DEPTH*DW_BITS-1:0] data_pre;
+  reg [DEPTH-1:0] event_pre;
 
   always @(*) begin : next_state
-    head_ptr_d   = head_ptr_q;
-    cmt_ptr_d    = cmt_ptr_q;
-    tail_ptr_d   = tail_ptr_q;
-    last_idx_d   = last_idx_q;
-    last_valid_d = last_valid_q;
-    event_d      = {DEPTH{1'b0}};
-    valid_d      = valid_q;
-    committed_d  = committed_q;
-    dv_d         = dv_q;
-    dead_d       = dead_q;
-    empty_d      = empty_q;
-    done_d       = done_q;
-    chk_d        = chk_q;
-    dwaddr_d     = dwaddr_q;
-    mask_d       = mask_q;
-    tag_d        = tag_q;
-    kind_d       = kind_q;
-    func_d       = func_q;
-    off_d        = off_q;
-    data_d       = data_with_sd;
+    cmt_ptr_d     = cmt_ptr_q;
+    tail_ptr_d    = tail_ptr_q;
+    event_pre     = {DEPTH{1'b0}};
+    valid_pre     = valid_q;
+    committed_pre = committed_q;
+    dv_d          = dv_q;
+    dead_d        = dead_q;
+    empty_pre     = empty_q;
+    done_pre      = done_q;
+    chk_d         = chk_q;
+    dwaddr_d      = dwaddr_q;
+    mask_pre      = mask_q;
+    tag_d         = tag_q;
+    kind_d        = kind_q;
+    func_d        = func_q;
+    off_d         = off_q;
+    data_pre      = data_with_sd;
 
     // store data
-    dv_d         = dv_q | sd_match;
-    event_d      = event_d | sd_match;
+    dv_d          = dv_q | sd_match;
+    event_pre     = event_pre | sd_match;
 
     // kill after a failed check
     if (kill_valid_bk) begin
       dead_d[kill_idx_bk] = dead_q[kill_idx_bk] | (valid_q[kill_idx_bk]
                             & ~committed_q[kill_idx_bk]);
-      event_d[kill_idx_bk] = 1'b1;
+      event_pre[kill_idx_bk] = 1'b1;
       if (kill_two_bk) begin
         dead_d[kill_next_idx] = dead_q[kill_next_idx] | (valid_q[kill_next_idx]
                                 & ~committed_q[kill_next_idx]);
-        event_d[kill_next_idx] = 1'b1;
+        event_pre[kill_next_idx] = 1'b1;
       end
     end
 
@@ -993,210 +576,157 @@ module crw_stb (
       end
     end
 
-    // commit and merge
-    committed_d = committed_q | committing;
-    cmt_ptr_d   = cmt_ptr_q + {{PTR_W - 1{1'b0}}, cmt_first} + {{PTR_W - 1{1'b0}}, cmt_second};
-    if (merge) begin
-      mask_d[last_idx_q*DW_BYTES+:DW_BYTES]         = joined_mask;
-      data_d[last_idx_q*DW_BITS+:DW_BITS]           = joined_data;
-      done_d[last_idx_q*CRW_DW_WORDS+:CRW_DW_WORDS] = empty_halves(joined_mask);
-      mask_d[cmt_idx*DW_BYTES+:DW_BYTES]            = {DW_BYTES{1'b0}};
-      done_d[cmt_idx*CRW_DW_WORDS+:CRW_DW_WORDS]    = {CRW_DW_WORDS{1'b1}};
-      empty_d[cmt_idx]                              = 1'b1;
-      event_d[cmt_idx]                              = 1'b1;
-      event_d[last_idx_q]                           = 1'b1;
-    end
-
-    // youngest committed slot with bytes
-    if (cmt_second) begin
-      last_idx_d   = cmt_next_idx;
-      last_valid_d = 1'b1;
-    end else if (cmt_first & ~merge) begin
-      last_idx_d   = cmt_idx;
-      last_valid_d = 1'b1;
-    end else if (head_leaves & leave_slots[last_idx_q]) begin
-      last_valid_d = 1'b0;
-    end
-
-    // drain and atomic release
-    done_d[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = done_d[head_idx*CRW_DW_WORDS+:CRW_DW_WORDS]
-        | lane_grant;
-    done_d[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = done_d[second_idx*CRW_DW_WORDS+:CRW_DW_WORDS]
-        | nx_grant;
-    if (|lane_grant) begin
-      event_d[head_idx] = 1'b1;
-    end
-    if (|nx_grant) begin
-      event_d[second_idx] = 1'b1;
-    end
-    if (head_leaves) begin
-      valid_d     = valid_d & ~leave_slots;
-      committed_d = committed_d & ~leave_slots;
-      event_d     = event_d | leave_slots;
-      head_ptr_d  = head_ptr_q + head_step;
-    end
+    // commit
+    committed_pre = committed_q | committing;
+    cmt_ptr_d     = cmt_ptr_q + {{PTR_W - 1{1'b0}}, cmt_first} + {{PTR_W - 1{1'b0}}, cmt_second};
 
     // squash
-    valid_d = valid_d & ~squashed;
-    event_d = event_d | squashed;
-
-    // fill phases
-    fdone_d = fill_next_done;
-    fripe_d = fill_next_ripe;
-    fown_d  = fill_next_own;
-    freg_d  = fill_next_reg;
+    valid_pre     = valid_pre & ~squashed;
+    event_pre     = event_pre | squashed;
 
     // allocation
     if (alloc_valid_is) begin
-      valid_d[tail_idx]                              = ~alloc_squashed;
-      committed_d[tail_idx]                          = 1'b0;
+      valid_pre[tail_idx]                            = ~alloc_squashed;
+      committed_pre[tail_idx]                        = 1'b0;
       dv_d[tail_idx]                                 = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
       dead_d[tail_idx]                               = 1'b0;
       chk_d[tail_idx]                                = 1'b0;
-      empty_d[tail_idx]                              = 1'b0;
-      done_d[tail_idx*CRW_DW_WORDS+:CRW_DW_WORDS]    = empty_halves(alloc_mask0_is);
+      empty_pre[tail_idx]                            = 1'b0;
+      done_pre[tail_idx*CRW_DW_WORDS+:CRW_DW_WORDS]  = empty_halves(alloc_mask0_is);
       dwaddr_d[tail_idx*CRW_DWADDR_W+:CRW_DWADDR_W]  = alloc_dwaddr_is;
-      mask_d[tail_idx*DW_BYTES+:DW_BYTES]            = alloc_mask0_is;
+      mask_pre[tail_idx*DW_BYTES+:DW_BYTES]          = alloc_mask0_is;
       tag_d[tail_idx*CRW_TAG_W+:CRW_TAG_W]           = alloc_tag_is;
       kind_d[tail_idx*CRW_KIND_W+:CRW_KIND_W]        = alloc_kind_is;
       func_d[tail_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W]    = alloc_func_is;
       off_d[tail_idx*CRW_BYTE_OFF_W+:CRW_BYTE_OFF_W] = alloc_off_is;
-      data_d[tail_idx*DW_BITS+:DW_BITS]              = lane_data(sd_data, alloc_off_is);
+      data_pre[tail_idx*DW_BITS+:DW_BITS]            = lane_data(sd_data, alloc_off_is);
       if (alloc_two_is) begin
-        valid_d[alloc_next_idx] = ~alloc_squashed;
-        committed_d[alloc_next_idx] = 1'b0;
+        valid_pre[alloc_next_idx] = ~alloc_squashed;
+        committed_pre[alloc_next_idx] = 1'b0;
         dv_d[alloc_next_idx] = alloc_sd | (alloc_kind_is == CRW_KIND_LR);
         dead_d[alloc_next_idx] = 1'b0;
         chk_d[alloc_next_idx] = 1'b0;
-        empty_d[alloc_next_idx] = 1'b0;
-        done_d[alloc_next_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = empty_halves(alloc_mask1_is);
+        empty_pre[alloc_next_idx] = 1'b0;
+        done_pre[alloc_next_idx*CRW_DW_WORDS+:CRW_DW_WORDS] = empty_halves(alloc_mask1_is);
         dwaddr_d[alloc_next_idx*CRW_DWADDR_W+:CRW_DWADDR_W] = alloc_dwaddr_is + 1'b1;
-        mask_d[alloc_next_idx*DW_BYTES+:DW_BYTES] = alloc_mask1_is;
+        mask_pre[alloc_next_idx*DW_BYTES+:DW_BYTES] = alloc_mask1_is;
         tag_d[alloc_next_idx*CRW_TAG_W+:CRW_TAG_W] = alloc_tag_is;
         kind_d[alloc_next_idx*CRW_KIND_W+:CRW_KIND_W] = alloc_kind_is;
         func_d[alloc_next_idx*CRW_AMO_FN_W+:CRW_AMO_FN_W] = alloc_func_is;
         off_d[alloc_next_idx*CRW_BYTE_OFF_W+:CRW_BYTE_OFF_W] = alloc_off_is;
-        data_d[alloc_next_idx*DW_BITS+:DW_BITS] = lane_data(sd_data, alloc_off_is);
+        data_pre[alloc_next_idx*DW_BITS+:DW_BITS] = lane_data(sd_data, alloc_off_is);
       end
     end
     tail_ptr_d = tail_ptr_q + alloc_count - squash_count;
   end
 
-  // ---------------------------------------------------------------- write offers
-  // The offer registers take the next state of the slots that are head and
-  // second in the next cycle. The three choices are read from the next state
-  // and the grant only selects among them. The register index is taken from
-  // the state at the start of the cycle, or from the merging store for a
-  // handed-over fill. It differs from the next index only for a half that
-  // takes a new register now, whose fill is not usable before the cycle
-  // after next, when the offer has caught up. The hand-over is taken from a
-  // merge condition without the grants and the check result of the cycle,
-  // because a wrong guess only touches a half without a usable fill.
+  // ============================================================================
+  // Store lane
+  // ============================================================================
+
+  // The hand-over of a fill register to the offers is taken from a merge
+  // condition without the grants and the check result of the cycle, because
+  // a wrong guess only touches a half without a usable fill.
   wire merge_early = cmt_first_kept & last_valid_q
       & (kind_q[cmt_idx*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
       & (kind_q[last_idx_q*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE)
       & (dwaddr_q[cmt_idx*CRW_DWADDR_W+:CRW_DWADDR_W]
          == dwaddr_q[last_idx_q*CRW_DWADDR_W+:CRW_DWADDR_W]);
 
-  reg [HALVES-1:0] offer_reg;
-
-  always @(*) begin : offer_register
-    integer e;
-    offer_reg = freg_q;
-    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
-      if (merge_early && fdone_q[cmt_idx*CRW_DW_WORDS+e] && !fdone_q[last_idx_q*CRW_DW_WORDS+e]) begin
-        offer_reg[last_idx_q*CRW_DW_WORDS+e] = freg_q[cmt_idx*CRW_DW_WORDS+e];
-      end
-    end
-  end
-
-  wire [IDX_W-1:0] head_after_one = head_idx + step_one[IDX_W-1:0];
-  wire [IDX_W-1:0] head_after_two = head_idx + step_two[IDX_W-1:0];
-
-  reg  [DW_BITS-1:0] wo_head_data_d;
-  reg  [DW_BYTES-1:0] wo_head_mask_d;
-  reg  [CRW_AMO_FN_W-1:0] wo_head_func_d;
-  reg  [CRW_DW_WORDS-1:0] wo_head_freg_d;
-  reg  [DW_BITS-1:0] wo_next_data_d;
-  reg  [DW_BYTES-1:0] wo_next_mask_d;
-  reg  [CRW_DW_WORDS-1:0] wo_next_freg_d;
-  reg  [CRW_DWADDR_W-1:0] lane_head_dwaddr_d;
-  reg  [CRW_KIND_W-1:0] lane_head_kind_d;
-  reg  [CRW_DWADDR_W-1:0] lane_next_dwaddr_d;
-  reg  [CRW_DW_WORDS-1:0] lane_head_done_d;
-  reg                     lane_head_live_d;
-  reg                     lane_head_empty_d;
-  reg                     lane_head_dv_d;
-  reg  [CRW_DW_WORDS-1:0] lane_head_fdone_d;
-  reg  [CRW_DW_WORDS-1:0] lane_head_fripe_d;
-  reg  [CRW_DW_WORDS-1:0] lane_head_fown_d;
-  reg  [       DEPTH-1:0] lane_head_slot_d;
-  reg  [CRW_DW_WORDS-1:0] lane_next_done_d;
-  reg                     lane_next_ok_d;
-  reg  [CRW_DW_WORDS-1:0] lane_next_fdone_d;
-  reg  [CRW_DW_WORDS-1:0] lane_next_fripe_d;
-
-  always @(*) begin : offer_next
-    reg [IDX_W-1:0] slot [0:2];
-    reg [IDX_W-1:0] next [0:2];
-    reg [IDX_W-1:0] head;
-    reg [IDX_W-1:0] second;
-    integer         n;
-    integer         pick;
-    slot[0] = head_idx;
-    slot[1] = head_after_one;
-    slot[2] = head_after_two;
-    pick    = head_leaves ? (second_leaves ? 2 : 1) : 0;
-    for (n = 0; n < 3; n = n + 1) begin
-      next[n] = slot[n] + 1'b1;
-    end
-    wo_head_data_d = data_d[slot[0]*DW_BITS+:DW_BITS];
-    wo_head_mask_d = mask_d[slot[0]*DW_BYTES+:DW_BYTES];
-    wo_head_func_d = func_d[slot[0]*CRW_AMO_FN_W+:CRW_AMO_FN_W];
-    wo_head_freg_d = offer_reg[slot[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
-    wo_next_data_d = data_d[next[0]*DW_BITS+:DW_BITS];
-    wo_next_mask_d = mask_d[next[0]*DW_BYTES+:DW_BYTES];
-    wo_next_freg_d = offer_reg[next[0]*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_head_dwaddr_d = dwaddr_d[slot[0]*CRW_DWADDR_W+:CRW_DWADDR_W];
-    lane_head_kind_d   = kind_d[slot[0]*CRW_KIND_W+:CRW_KIND_W];
-    lane_next_dwaddr_d = dwaddr_d[next[0]*CRW_DWADDR_W+:CRW_DWADDR_W];
-    for (n = 1; n < 3; n = n + 1) begin
-      if (pick == n) begin
-        wo_head_data_d = data_d[slot[n]*DW_BITS+:DW_BITS];
-        wo_head_mask_d = mask_d[slot[n]*DW_BYTES+:DW_BYTES];
-        wo_head_func_d = func_d[slot[n]*CRW_AMO_FN_W+:CRW_AMO_FN_W];
-        wo_head_freg_d = offer_reg[slot[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
-        wo_next_data_d = data_d[next[n]*DW_BITS+:DW_BITS];
-        wo_next_mask_d = mask_d[next[n]*DW_BYTES+:DW_BYTES];
-        wo_next_freg_d = offer_reg[next[n]*CRW_DW_WORDS+:CRW_DW_WORDS];
-        lane_head_dwaddr_d = dwaddr_d[slot[n]*CRW_DWADDR_W+:CRW_DWADDR_W];
-        lane_head_kind_d   = kind_d[slot[n]*CRW_KIND_W+:CRW_KIND_W];
-        lane_next_dwaddr_d = dwaddr_d[next[n]*CRW_DWADDR_W+:CRW_DWADDR_W];
-      end
-    end
-
-    // request state of the next head and second
-    head = slot[0];
-    for (n = 1; n < 3; n = n + 1) begin
-      if (pick == n) begin
-        head = slot[n];
-      end
-    end
-    second = head + 1'b1;
-    lane_head_done_d  = done_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_head_live_d  = valid_d[head] & committed_d[head] & ~dead_d[head];
-    lane_head_empty_d = empty_d[head];
-    lane_head_dv_d    = dv_d[head];
-    lane_head_fdone_d = fdone_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_head_fripe_d = fripe_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_head_fown_d  = fown_d[head*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_head_slot_d  = {{DEPTH - 1{1'b0}}, 1'b1} << head;
-    lane_next_done_d  = done_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_next_ok_d    = valid_d[second] & committed_d[second] & ~dead_d[second] & ~empty_d[second]
-                        & dv_d[second] & (kind_d[second*CRW_KIND_W+:CRW_KIND_W] == CRW_KIND_STORE);
-    lane_next_fdone_d = fdone_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
-    lane_next_fripe_d = fripe_d[second*CRW_DW_WORDS+:CRW_DW_WORDS];
-  end
+  crw_stb_lane #(
+      .DEPTH(DEPTH)
+  ) u_lane (
+      .clk              (clk),
+      .rst_ni           (rst_ni),
+      .atom_slot_is     (atom_slot_is),
+      .st_held_is       (st_held_is),
+      .st_gnt_is        (st_gnt_is),
+      .st_fgnt_is       (st_fgnt_is),
+      .nx_gnt_is        (nx_gnt_is),
+      .pf_gnt_is        (pf_gnt_is),
+      .pf_valid_is      (pf_valid_is),
+      .head_ptr_q       (head_ptr_q),
+      .cmt_idx          (cmt_idx),
+      .last_idx_q       (last_idx_q),
+      .last_valid_q     (last_valid_q),
+      .valid_q          (valid_q),
+      .committed_q      (committed_q),
+      .empty_q          (empty_q),
+      .fdone_q          (fdone_q),
+      .freg_q           (freg_q),
+      .own_now          (own_now),
+      .freg_now         (freg_now),
+      .squashed         (squashed),
+      .valid_pre        (valid_pre),
+      .committed_pre    (committed_pre),
+      .empty_pre        (empty_pre),
+      .done_pre         (done_pre),
+      .mask_pre         (mask_pre),
+      .data_pre         (data_pre),
+      .event_pre        (event_pre),
+      .dead_d           (dead_d),
+      .dv_d             (dv_d),
+      .kind_d           (kind_d),
+      .func_d           (func_d),
+      .dwaddr_d         (dwaddr_d),
+      .cmt_first        (cmt_first),
+      .cmt_second       (cmt_second),
+      .merge_ready      (merge_ready),
+      .merge_early      (merge_early),
+      .cmt_slot         (cmt_slot),
+      .last_slot        (last_slot),
+      .alloc_slot       (alloc_slot),
+      .joined_mask      (joined_mask),
+      .joined_data      (joined_data),
+      .atom_req         (atom_req),
+      .st_valid_is      (st_valid_is),
+      .st_atom_is       (st_atom_is),
+      .st_dwaddr_is     (st_dwaddr_is),
+      .st_wdata_is      (st_wdata_is),
+      .st_wmask_is      (st_wmask_is),
+      .st_kind_is       (st_kind_is),
+      .st_fill_is       (st_fill_is),
+      .st_ripe_is       (st_ripe_is),
+      .st_wo_freg_is    (st_wo_freg_is),
+      .nx_valid_is      (nx_valid_is),
+      .nx_dwaddr_is     (nx_dwaddr_is),
+      .nx_wdata_is      (nx_wdata_is),
+      .nx_wmask_is      (nx_wmask_is),
+      .nx_fill_is       (nx_fill_is),
+      .nx_freg_is       (nx_freg_is),
+      .merge            (merge),
+      .second_leaves    (second_leaves),
+      .head_ptr_d       (head_ptr_d),
+      .last_idx_d       (last_idx_d),
+      .last_valid_d     (last_valid_d),
+      .event_d          (event_d),
+      .valid_d          (valid_d),
+      .committed_d      (committed_d),
+      .empty_d          (empty_d),
+      .done_d           (done_d),
+      .mask_d           (mask_d),
+      .data_d           (data_d),
+      .fdone_d          (fdone_d),
+      .fripe_d          (fripe_d),
+      .fown_d           (fown_d),
+      .freg_d           (freg_d),
+      .fill_gnt         (fill_gnt),
+      .write_gnt        (write_gnt),
+      .fill_next_own    (fill_next_own),
+      .wo_head_func_q   (wo_head_func_q),
+      .lane_head_done_q (lane_head_done_q),
+      .lane_head_live_q (lane_head_live_q),
+      .lane_head_empty_q(lane_head_empty_q),
+      .lane_head_dv_q   (lane_head_dv_q),
+      .lane_head_fdone_q(lane_head_fdone_q),
+      .lane_head_fripe_q(lane_head_fripe_q),
+      .lane_head_fown_q (lane_head_fown_q),
+      .lane_head_slot_q (lane_head_slot_q),
+      .lane_next_done_q (lane_next_done_q),
+      .lane_next_ok_q   (lane_next_ok_q),
+      .lane_next_fdone_q(lane_next_fdone_q),
+      .lane_next_fripe_q(lane_next_fripe_q)
+  );
 
   // ---------------------------------------------------------------- registers
   always @(posedge clk or negedge rst_ni) begin
@@ -1224,26 +754,6 @@ module crw_stb (
       kind_q       <= {DEPTH * CRW_KIND_W{1'b0}};
       func_q       <= {DEPTH * CRW_AMO_FN_W{1'b0}};
       off_q        <= {DEPTH * CRW_BYTE_OFF_W{1'b0}};
-      wo_head_mask_q <= {DW_BYTES{1'b0}};
-      wo_head_func_q <= {CRW_AMO_FN_W{1'b0}};
-      wo_head_freg_q <= {CRW_DW_WORDS{1'b0}};
-      wo_next_mask_q <= {DW_BYTES{1'b0}};
-      wo_next_freg_q <= {CRW_DW_WORDS{1'b0}};
-      lane_head_dwaddr_q <= {CRW_DWADDR_W{1'b0}};
-      lane_head_kind_q   <= {CRW_KIND_W{1'b0}};
-      lane_next_dwaddr_q <= {CRW_DWADDR_W{1'b0}};
-      lane_head_done_q   <= {CRW_DW_WORDS{1'b0}};
-      lane_head_live_q   <= 1'b0;
-      lane_head_empty_q  <= 1'b0;
-      lane_head_dv_q     <= 1'b0;
-      lane_head_fdone_q  <= {CRW_DW_WORDS{1'b0}};
-      lane_head_fripe_q  <= {CRW_DW_WORDS{1'b0}};
-      lane_head_fown_q   <= {CRW_DW_WORDS{1'b0}};
-      lane_head_slot_q   <= {{DEPTH - 1{1'b0}}, 1'b1};
-      lane_next_done_q   <= {CRW_DW_WORDS{1'b0}};
-      lane_next_ok_q     <= 1'b0;
-      lane_next_fdone_q  <= {CRW_DW_WORDS{1'b0}};
-      lane_next_fripe_q  <= {CRW_DW_WORDS{1'b0}};
     end else begin
       head_ptr_q   <= head_ptr_d;
       cmt_ptr_q    <= cmt_ptr_d;
@@ -1268,34 +778,12 @@ module crw_stb (
       kind_q       <= kind_d;
       func_q       <= func_d;
       off_q        <= off_d;
-      wo_head_mask_q <= wo_head_mask_d;
-      wo_head_func_q <= wo_head_func_d;
-      wo_head_freg_q <= wo_head_freg_d;
-      wo_next_mask_q <= wo_next_mask_d;
-      wo_next_freg_q <= wo_next_freg_d;
-      lane_head_dwaddr_q <= lane_head_dwaddr_d;
-      lane_head_kind_q   <= lane_head_kind_d;
-      lane_next_dwaddr_q <= lane_next_dwaddr_d;
-      lane_head_done_q   <= lane_head_done_d;
-      lane_head_live_q   <= lane_head_live_d;
-      lane_head_empty_q  <= lane_head_empty_d;
-      lane_head_dv_q     <= lane_head_dv_d;
-      lane_head_fdone_q  <= lane_head_fdone_d;
-      lane_head_fripe_q  <= lane_head_fripe_d;
-      lane_head_fown_q   <= lane_head_fown_d;
-      lane_head_slot_q   <= lane_head_slot_d;
-      lane_next_done_q   <= lane_next_done_d;
-      lane_next_ok_q     <= lane_next_ok_d;
-      lane_next_fdone_q  <= lane_next_fdone_d;
-      lane_next_fripe_q  <= lane_next_fripe_d;
     end
   end
 
   // Store bytes carry no reset because every byte is qualified by its mask.
   always @(posedge clk) begin
-    data_q         <= data_d;
-    wo_head_data_q <= wo_head_data_d;
-    wo_next_data_q <= wo_next_data_d;
+    data_q <= data_d;
   end
 
   // ============================================================================
