@@ -54,6 +54,9 @@ module crw_bank_formal (
     input logic [19:0]  wo_mask,
     input logic [14:0]  wo_freg,
     input logic [7:0]   wo_func,
+    input logic [59:0]  wo_row,
+    input logic [14:0]  wo_op,
+    input logic [14:0]  wo_rel,
     input logic         inj,
     input logic [77:0]  inj_flip,
     input logic [1:0]   inj_double,
@@ -98,6 +101,9 @@ module crw_bank_formal (
       .wo_mask     (wo_mask),
       .wo_freg     (wo_freg),
       .wo_func     (wo_func),
+      .wo_row      (wo_row),
+      .wo_op       (wo_op),
+      .wo_rel      (wo_rel),
       .inj         (inj),
       .inj_flip    (inj_flip),
       .inj_double  (inj_double),
@@ -285,6 +291,14 @@ module crw_bank_formal (
       end
       if (is_amo || (is_merge && src_mask != 4'hf)) begin
         assume (src_freg == freg);
+      end
+
+      // the selected source offers the row, operation and register of the
+      // grant, and the other sources offer anything
+      if (writing) begin
+        assume (wo_row[src*12+:12] == row);
+        assume (wo_op[src*3+:3] == op);
+        assume (wo_rel[src*3+:3] == freg);
       end
 
       // a fill goes into a register that is neither pending nor released in

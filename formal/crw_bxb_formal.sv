@@ -95,6 +95,9 @@ module crw_bxb_formal (
   logic [7:0]  bank_inj;
   logic [7:0]  bank_hold;
   logic [39:0] bank_frel;
+  logic [479:0] bank_wo_row;
+  logic [119:0] bank_wo_op;
+  logic [119:0] bank_wo_rel;
 
   crw_bxb dut (
       .clk         (clk),
@@ -172,6 +175,9 @@ module crw_bxb_formal (
       .bank_wo_mask(),
       .bank_wo_freg(),
       .bank_wo_func(),
+      .bank_wo_row (bank_wo_row),
+      .bank_wo_op  (bank_wo_op),
+      .bank_wo_rel (bank_wo_rel),
       .bank_inj    (bank_inj),
       .bank_hold   (bank_hold),
       .bank_frel   (bank_frel),
@@ -964,6 +970,19 @@ module crw_bxb_formal (
         a_fair_hart0: assert (agent_count_q[b][0] <= 2'd2);
         a_fair_hart1: assert (agent_count_q[b][1] <= 2'd2);
         a_fair_dma:   assert (agent_count_q[b][2] <= 2'd2);
+      end
+    end
+
+    // ---------------------------------------------------------------- offers of the granted source
+    // The bank takes the row, operation and register of a write from the
+    // offer of the selected source, so they equal those of the grant.
+    for (genvar s = 0; s < 5; s++) begin : g_offer
+      always_comb begin
+        if (rst_ni && wsel_at[b][s]) begin
+          a_offer_row: assert (bank_wo_row[(b*5+s)*12+:12] == row_at[b]);
+          a_offer_op:  assert (bank_wo_op[(b*5+s)*3+:3] == op_at[b]);
+          a_offer_rel: assert (bank_wo_rel[(b*5+s)*3+:3] == freg_at[b]);
+        end
       end
     end
 

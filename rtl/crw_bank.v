@@ -16,6 +16,9 @@ module crw_bank (
     wo_mask,
     wo_freg,
     wo_func,
+    wo_row,
+    wo_op,
+    wo_rel,
     inj,
     inj_flip,
     inj_double,
@@ -62,6 +65,9 @@ module crw_bank (
   input  wire [CRW_NUM_WSRC*CRW_FREG_W-1:0]          wo_freg;
   /* verilator lint_on UNUSEDSIGNAL */
   input  wire [CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]       wo_func;
+  input  wire [CRW_NUM_WSRC*CRW_ROW_W-1:0]           wo_row;
+  input  wire [CRW_NUM_WSRC*CRW_BOP_W-1:0]           wo_op;
+  input  wire [CRW_NUM_WSRC*CRW_FREG_W-1:0]          wo_rel;
 
   // ---------------------------------------------------------------- injection
   input  wire                                        inj;
@@ -100,26 +106,24 @@ module crw_bank (
   localparam integer CW = CRW_CW_W;
   localparam integer FW = CRW_FREG_W;
 
-  integer                    k;
-  integer                    s;
+  integer                        k;
+  integer                        s;
 
   // ---------------------------------------------------------------- state
-  reg     [          NF-1:0] fill_valid_q;
-  reg     [          NF-1:0] fill_ue_q;
-  reg     [NF*CRW_ROW_W-1:0] fill_row_q;
-  reg     [       NF*XW-1:0] fill_data_q;
+  reg     [              NF-1:0] fill_valid_q;
+  reg     [              NF-1:0] fill_ue_q;
+  reg     [    NF*CRW_ROW_W-1:0] fill_row_q;
+  reg     [           NF*XW-1:0] fill_data_q;
 
-  reg                        wb_valid_q;
-  reg     [   CRW_ROW_W-1:0] wb_row_q;
-  reg     [          XW-1:0] wb_data_q;
+  reg                            wb_valid_q;
+  reg     [       CRW_ROW_W-1:0] wb_row_q;
+  reg     [              XW-1:0] wb_data_q;
 
   // ---------------------------------------------------------------- request decode
-  wire                       agent_go = req & ~init_valid;
-  wire                       is_read = (op == CRW_BOP_READ);
-  wire                       is_fill = (op == CRW_BOP_FILL);
-  wire                       is_write = (op == CRW_BOP_WRITE);
-  wire                       is_merge = (op == CRW_BOP_MERGE);
-  wire                       is_amo = (op == CRW_BOP_AMO);
+  wire                           agent_go = req & ~init_valid;
+  wire                           is_read = (op == CRW_BOP_READ);
+  wire                           is_fill = (op == CRW_BOP_FILL);
+  wire                           is_amo = (op == CRW_BOP_AMO);
 
   // ==========================================================================
   // Offered codewords
@@ -127,12 +131,12 @@ module crw_bank (
 
   // Every source is merged and encoded from registers before the grant is
   // known. The grant only selects among the finished codewords.
-  reg     [       NS*XW-1:0] src_old;
-  reg     [          NS-1:0] src_ue;
-  reg     [          NS-1:0] src_poison;
-  reg     [       NS*XW-1:0] src_merged;
-  reg     [          NS-1:0] src_whole;
-  reg     [          XW-1:0] old_word;
+  reg     [CRW_NUM_HARTS*XW-1:0] head_old;
+  reg     [              NS-1:0] src_ue;
+  reg     [              NS-1:0] src_poison;
+  reg     [           NS*XW-1:0] src_merged;
+  reg     [              NS-1:0] src_whole;
+  reg     [              XW-1:0] old_word;
 
   always @(*) begin
     for (s = 0; s < NS; s = s + 1) begin
@@ -146,11 +150,16 @@ module crw_bank (
         old_word  = fill_data_q[((s/2)*2)*XW+:XW];
         src_ue[s] = fill_ue_q[(s/2)*2];
       end
-      src_old[s*XW+:XW] = old_word;
+      if (s == CRW_WSRC_H0_HEAD) begin
+        head_old[0+:XW] = old_word;
+      end
+      if (s == CRW_WSRC_H1_HEAD) begin
+        head_old[XW+:XW] = old_word;
+      end
       for (k = 0; k < CRW_WORD_BYTES; k = k + 1) begin
         src_merged[s*XW+k*8+:8] = wo_mask[s*CRW_WORD_BYTES+k] ? wo_data[s*XW+k*8+:8] : old_word[k*8+:8];
       end
-      src_whole[s] = &wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES];
+      src_whole[s]  = &wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES];
       src_poison[s] = src_ue[s] & ~src_whole[s];
     end
   end
@@ -179,7 +188,7 @@ module crw_bank (
 
       crw_amo_alu u_alu (
           .func     (wo_func[gh*CRW_AMO_FN_W+:CRW_AMO_FN_W]),
-          .old_value(src_old[HEAD*XW+:XW]),
+          .old_value(head_old[gh*XW+:XW]),
           .operand  (wo_data[HEAD*XW+:XW]),
           .result   (amo_result[gh*XW+:XW])
       );
@@ -191,31 +200,68 @@ module crw_bank (
     end
   endgenerate
 
+  // ---------------------------------------------------------------- operation of each source
+  // The operation that a grant of each source will have is known from the
+  // offer, so the write enable, the poison and the release of every source
+  // are formed before the grant. Only a head source offers an AMO.
+  reg [NS-1:0] src_amo;
+  reg [NS-1:0] src_merge;
+  reg [NS-1:0] src_we;
+  reg [NS-1:0] src_bad;
+  reg [NS-1:0] src_free;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      src_amo[s]   = (s == CRW_WSRC_H0_HEAD || s == CRW_WSRC_H1_HEAD) &&
+                     (wo_op[s*CRW_BOP_W+:CRW_BOP_W] == CRW_BOP_AMO);
+      src_merge[s] = wo_op[s*CRW_BOP_W+:CRW_BOP_W] == CRW_BOP_MERGE;
+      src_we[s] = ~(src_amo[s] & src_ue[s]);
+      src_bad[s] = src_merge[s] & src_poison[s];
+      src_free[s] = src_merge[s] | src_amo[s];
+    end
+  end
+
+  // ---------------------------------------------------------------- codeword of each source
+  // The merged codeword of a source that offers an AMO is cleared before
+  // the grant, and the AMO codeword of a head source is gated by its offer,
+  // so the grant selects with one AND-OR and the ALU result enters at the
+  // last OR.
+  reg [           NS*CW-1:0] src_cw;
+  reg [CRW_NUM_HARTS*CW-1:0] head_amo_cw;
+
+  always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      src_cw[s*CW+:CW] = {CW{~src_amo[s]}} &
+                         {src_check[s*CRW_CHECK_W+:CRW_CHECK_W], src_merged[s*XW+:XW]};
+    end
+    head_amo_cw[0+:CW] = {CW{src_amo[CRW_WSRC_H0_HEAD]}} &
+                         {amo_check[0+:CRW_CHECK_W], amo_result[0+:XW]};
+    head_amo_cw[CW+:CW] = {CW{src_amo[CRW_WSRC_H1_HEAD]}} &
+                          {amo_check[CRW_CHECK_W+:CRW_CHECK_W], amo_result[XW+:XW]};
+  end
+
   // ---------------------------------------------------------------- granted codeword
   reg [CW-1:0] agent_cw;
   reg [XW-1:0] sel_old;
   reg          sel_ue;
-  reg          sel_poison;
   reg [CW-1:0] lane_flip;
   reg          lane_double;
 
   always @(*) begin
-    agent_cw  = {CW{1'b0}};
-    sel_old   = {XW{1'b0}};
-    sel_ue    = 1'b0;
-    sel_poison = 1'b0;
+    agent_cw = {CW{1'b0}};
     for (s = 0; s < NS; s = s + 1) begin
-      agent_cw  = agent_cw | ({CW{wsel[s] & ~is_amo}}
-                             & {src_check[s*CRW_CHECK_W+:CRW_CHECK_W], src_merged[s*XW+:XW]});
-      sel_old = sel_old | ({XW{wsel[s]}} & src_old[s*XW+:XW]);
-      sel_ue = sel_ue | (wsel[s] & src_ue[s]);
-      sel_poison = sel_poison | (wsel[s] & src_poison[s]);
+      agent_cw = agent_cw | ({CW{wsel[s]}} & src_cw[s*CW+:CW]);
     end
-    for (k = 0; k < CRW_NUM_HARTS; k = k + 1) begin
-      agent_cw = agent_cw | ({CW{wsel[(k == 0) ? CRW_WSRC_H0_HEAD : CRW_WSRC_H1_HEAD] & is_amo}}
-                             & {amo_check[k*CRW_CHECK_W+:CRW_CHECK_W], amo_result[k*XW+:XW]});
-    end
-    lane_flip   = {CW{1'b0}};
+    agent_cw = agent_cw | ({CW{wsel[CRW_WSRC_H0_HEAD]}} & head_amo_cw[0+:CW]) |
+               ({CW{wsel[CRW_WSRC_H1_HEAD]}} & head_amo_cw[CW+:CW]);
+
+    // Only a head source offers an AMO, so the old value and its UE flag are
+    // taken from the heads, which keeps the late second entries off them.
+    sel_old = ({XW{wsel[CRW_WSRC_H0_HEAD]}} & head_old[0+:XW]) |
+              ({XW{wsel[CRW_WSRC_H1_HEAD]}} & head_old[XW+:XW]);
+    sel_ue  = (wsel[CRW_WSRC_H0_HEAD] & src_ue[CRW_WSRC_H0_HEAD]) |
+              (wsel[CRW_WSRC_H1_HEAD] & src_ue[CRW_WSRC_H1_HEAD]);
+    lane_flip = {CW{1'b0}};
     lane_double = 1'b0;
     for (k = 0; k < CRW_NUM_HARTS; k = k + 1) begin
       if (lane == k[CRW_LANE_W-1:0]) begin
@@ -232,11 +278,12 @@ module crw_bank (
   // Initialization takes the macro first, then the granted agent, then a
   // pending write-back, then a due scrub read. A second entry offered here
   // is granted late, so hold keeps the write-back and the scrub read out of
-  // the cycle.
+  // the cycle. A write source is selected only with a request of its own
+  // operation, so the write terms are taken from wsel alone.
   // A merge into the entry after its fill can make the mask whole, and a
   // whole word is written clean even over an uncorrectable fill.
-  wire                 poison = agent_go & is_merge & sel_poison;
-  wire                 agent_we = agent_go & (is_write | is_merge | (is_amo & ~sel_ue));
+  wire                 poison = ~init_valid & (|(wsel & src_bad));
+  wire                 agent_we = ~init_valid & (|(wsel & src_we));
   wire                 agent_re = agent_go & (is_read | is_fill);
   wire                 wb_we = wb_valid_q & ~req & ~init_valid & ~hold;
   wire                 scrub_re = scrub_req & ~req & ~wb_valid_q & ~init_valid & ~hold;
@@ -272,21 +319,22 @@ module crw_bank (
 
   wire [CW-1:0] write_mask = {{CRW_CHECK_W{poison}}, {XW{1'b0}}} ^ (lane_flip & {CW{inj_go}});
   reg  [CW-1:0] ram_wdata;
-  reg  [XW-1:0] write_data;
   wire [CW-1:0] ram_rdata;
 
   always @(*) begin
     if (init_valid) begin
-      ram_wdata  = {CW{1'b0}};
-      write_data = {XW{1'b0}};
+      ram_wdata = {CW{1'b0}};
     end else if (req) begin
-      ram_wdata  = agent_cw ^ write_mask;
-      write_data = agent_cw[XW-1:0];
+      ram_wdata = agent_cw ^ write_mask;
     end else begin
-      ram_wdata  = {wb_check, wb_data_q};
-      write_data = wb_data_q;
+      ram_wdata = {wb_check, wb_data_q};
     end
   end
+
+  // The copy registers take the word before injection. A selected source
+  // comes with a request and never with an initialization, so the agent
+  // word needs no gate of its own.
+  wire [XW-1:0] write_data = agent_cw[XW-1:0] | ({XW{~req & ~init_valid}} & wb_data_q);
 
   crw_ram_4096x39 u_ram (
       .clk  (clk),
@@ -298,15 +346,15 @@ module crw_bank (
   );
 
   // ---------------------------------------------------------------- read pipeline
-  reg                        read_q;
-  reg                        fill_q;
-  reg                        scrub_q;
-  reg                        amo_q;
-  reg  [             FW-1:0] fill_freg_q;
-  reg  [      CRW_ROW_W-1:0] read_row_q;
-  reg  [CRW_ERR_AGENT_W-1:0] read_agent_q;
-  reg  [             XW-1:0] amo_old_q;
-  reg                        amo_ue_q;
+  reg                       read_q;
+  reg                       fill_q;
+  reg                       scrub_q;
+  reg                       amo_q;
+  reg [             FW-1:0] fill_freg_q;
+  reg [      CRW_ROW_W-1:0] read_row_q;
+  reg [CRW_ERR_AGENT_W-1:0] read_agent_q;
+  reg [             XW-1:0] amo_old_q;
+  reg                       amo_ue_q;
 
   always @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -338,33 +386,47 @@ module crw_bank (
   // Writes seen by the copy registers
   // ==========================================================================
 
-  // The row hits of an agent write are formed straight from the row input,
-  // and those of an initialization or write-back write from registers, so
-  // the grant reaches the copy registers through one AND-OR and not through
-  // the address mux and a compare.
+  // The row of every source is compared with every copy register before
+  // the grant, and those of an initialization or write-back write come from
+  // registers, so the grant reaches the copy registers through one AND-OR
+  // and not through the row select and a compare.
   wire                 quiet_we = init_valid | (wb_valid_q & ~req & ~hold);
   wire [CRW_ROW_W-1:0] quiet_row = init_valid ? init_row : wb_row_q;
 
   // The copy registers track the written word before injection. Only a
   // two-bit flip makes it uncorrectable, and only an agent write can leave
-  // a UE, so this flag is used only together with agent_we.
-  wire                 agent_ue = (is_merge & sel_poison) | (inj & lane_double);
+  // a UE, so this flag is used only together with a write of a source.
+  wire                 agent_ue = (|(wsel & src_bad)) | (inj & lane_double);
 
   // ---------------------------------------------------------------- row hits
-  reg  [         NF-1:0] follow_quiet;
-  reg  [         NF-1:0] follow_agent;
+  reg  [       NF-1:0] follow_quiet;
+  reg  [    NS*NF-1:0] src_follow;
+  reg  [       NS-1:0] src_read_row;
+  reg  [       NS-1:0] src_wb_row;
+  reg  [       NF-1:0] follow_agent;
 
   always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      for (k = 0; k < NF; k = k + 1) begin
+        src_follow[s*NF+k] = ~init_valid & src_we[s] & fill_valid_q[k] &
+                             (wo_row[s*CRW_ROW_W+:CRW_ROW_W] == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
+      end
+      src_read_row[s] = ~init_valid & src_we[s] & (wo_row[s*CRW_ROW_W+:CRW_ROW_W] == read_row_q);
+      src_wb_row[s]   = ~init_valid & src_we[s] & (wo_row[s*CRW_ROW_W+:CRW_ROW_W] == wb_row_q);
+    end
     for (k = 0; k < NF; k = k + 1) begin
       follow_quiet[k] = fill_valid_q[k] & quiet_we & (quiet_row == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
-      follow_agent[k] = fill_valid_q[k] & agent_we & (row == fill_row_q[k*CRW_ROW_W+:CRW_ROW_W]);
+      follow_agent[k] = 1'b0;
+      for (s = 0; s < NS; s = s + 1) begin
+        follow_agent[k] = follow_agent[k] | (wsel[s] & src_follow[s*NF+k]);
+      end
     end
   end
 
-  wire read_row_quiet = quiet_we & (quiet_row == read_row_q);
-  wire read_row_agent = agent_we & (row == read_row_q);
-  wire wb_row_quiet = quiet_we & (~init_valid | (init_row == wb_row_q));
-  wire wb_row_agent = agent_we & (row == wb_row_q);
+  wire                  read_row_quiet = quiet_we & (quiet_row == read_row_q);
+  wire                  read_row_agent = |(wsel & src_read_row);
+  wire                  wb_row_quiet = quiet_we & (~init_valid | (init_row == wb_row_q));
+  wire                  wb_row_agent = |(wsel & src_wb_row);
 
   // ---------------------------------------------------------------- decoder
   // Only the decoder and the register muxes may follow the macro output.
@@ -429,7 +491,6 @@ module crw_bank (
   // before, whose owner has given the register up.
   reg [NF-1:0] fill_load;
   reg [NF-1:0] fill_follow;
-  reg [NF-1:0] fill_other;
   reg [NF-1:0] fill_ue_next;
   reg [NF-1:0] fill_valid_d;
   reg [NF-1:0] fill_ue_d;
@@ -438,7 +499,6 @@ module crw_bank (
     for (k = 0; k < NF; k = k + 1) begin
       fill_load[k]   = fill_q & (fill_freg_q == k[FW-1:0]);
       fill_follow[k] = follow_quiet[k] | follow_agent[k];
-      fill_other[k]  = |(freg ^ k[FW-1:0]);
       if (fill_load[k]) begin
         fill_ue_next[k] = read_row_agent ? agent_ue : (~read_row_quiet & read_ue);
       end else if (follow_agent[k]) begin
@@ -451,17 +511,25 @@ module crw_bank (
     end
   end
 
-  // A MERGE or AMO frees the register named by freg, which is among the
-  // latest inputs of the bank. The next state is therefore formed both with
-  // and without that release, and freg only chooses between the two.
-  wire merge_go = agent_go & (is_merge | is_amo);
+  // A MERGE or AMO frees the register named by freg. The register each
+  // source would free is compared before the grant, so the release by a
+  // grant is one AND-OR of wsel.
+  reg [NS*NF-1:0] src_release;
+  reg [   NF-1:0] grant_release;
 
   always @(*) begin
+    for (s = 0; s < NS; s = s + 1) begin
+      for (k = 0; k < NF; k = k + 1) begin
+        src_release[s*NF+k] = ~init_valid & src_free[s] & (wo_rel[s*FW+:FW] == k[FW-1:0]);
+      end
+    end
     for (k = 0; k < NF; k = k + 1) begin
-      fill_valid_d[k] = (~frel[k] & ~merge_go & (fill_load[k] | fill_valid_q[k]))
-                      | (~frel[k] & fill_other[k] & (fill_load[k] | fill_valid_q[k]));
-      fill_ue_d[k]    = (~frel[k] & ~merge_go & fill_ue_next[k])
-                      | (~frel[k] & fill_other[k] & fill_ue_next[k]);
+      grant_release[k] = 1'b0;
+      for (s = 0; s < NS; s = s + 1) begin
+        grant_release[k] = grant_release[k] | (wsel[s] & src_release[s*NF+k]);
+      end
+      fill_valid_d[k] = ~frel[k] & ~grant_release[k] & (fill_load[k] | fill_valid_q[k]);
+      fill_ue_d[k]    = ~frel[k] & ~grant_release[k] & fill_ue_next[k];
     end
   end
 

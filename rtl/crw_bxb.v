@@ -78,6 +78,9 @@ module crw_bxb (
     bank_wo_mask,
     bank_wo_freg,
     bank_wo_func,
+    bank_wo_row,
+    bank_wo_op,
+    bank_wo_rel,
     bank_inj,
     bank_hold,
     bank_frel,
@@ -178,6 +181,9 @@ module crw_bxb (
   output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_WORD_BYTES-1:0] bank_wo_mask;
   output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0]     bank_wo_freg;
   output wire [CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  bank_wo_func;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_ROW_W-1:0]      bank_wo_row;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_BOP_W-1:0]      bank_wo_op;
+  output wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0]     bank_wo_rel;
   output wire [CRW_NUM_BANKS-1:0]                             bank_inj;
   output wire [CRW_NUM_BANKS-1:0]                             bank_hold;
   output wire [CRW_NUM_BANKS*CRW_NUM_FREGS-1:0]               bank_frel;
@@ -244,10 +250,10 @@ module crw_bxb (
   // hart lanes per slot, the DMA lane keeps its own here. The phase stays
   // through holds and cycles without an offer, because the DMA lane keeps the
   // same beat until its writing grant.
-  reg [        CRW_DW_WORDS-1:0] dma_fill_q;
-  reg [        CRW_DW_WORDS-1:0] dma_ripe_q;
-  wire [         NUM_HALVES-1:0] fill_done = {dma_fill_q, st_fill};
-  wire [         NUM_HALVES-1:0] fill_ripe = {dma_ripe_q, st_ripe};
+  reg  [CRW_DW_WORDS-1:0] dma_fill_q;
+  reg  [CRW_DW_WORDS-1:0] dma_ripe_q;
+  wire [  NUM_HALVES-1:0] fill_done = {dma_fill_q, st_fill};
+  wire [  NUM_HALVES-1:0] fill_ripe = {dma_ripe_q, st_ripe};
 
   // fill register of each writing half
   function automatic [CRW_FREG_W-1:0] hart_freg;
@@ -285,18 +291,18 @@ module crw_bxb (
   reg [          NUM_HALVES-1:0] half_fill_ue;
 
   always @* begin : p_half
-    integer                 i;
-    integer                 l;
-    integer                 e;
-    reg                     write;
-    reg                     whole;
-    reg                     fill;
-    reg                     amo;
-    reg                     ue;
-    reg                     wait_fill;
+    integer                       i;
+    integer                       l;
+    integer                       e;
+    reg                           write;
+    reg                           whole;
+    reg                           fill;
+    reg                           amo;
+    reg                           ue;
+    reg                           wait_fill;
     reg     [(1<<CRW_FREG_W)-1:0] bank_ue;
-    reg     [   PAIR_W-1:0] pair;
-    reg     [CRW_BOP_W-1:0] op;
+    reg     [         PAIR_W-1:0] pair;
+    reg     [      CRW_BOP_W-1:0] op;
     for (i = 0; i < NUM_HALVES; i = i + 1) begin
       l = i / 2;
       e = i % 2;
@@ -319,7 +325,7 @@ module crw_bxb (
       // The unused register indices read as no error.
       bank_ue = {(1 << CRW_FREG_W) {1'b0}};
       bank_ue[CRW_NUM_FREGS-1:0] = bank_fill_ue[{pair, e[0]}*CRW_NUM_FREGS+:CRW_NUM_FREGS];
-      ue   = bank_ue[half_wo_freg[i*CRW_FREG_W+:CRW_FREG_W]];
+      ue = bank_ue[half_wo_freg[i*CRW_FREG_W+:CRW_FREG_W]];
 
       // A filled half is always written as a MERGE, so that its fill register
       // is freed, also when a later store merged at commit made it whole.
@@ -350,12 +356,40 @@ module crw_bxb (
   // oldest candidate of the hart at a bank is offered.
   localparam integer PF_HALVES = CRW_NUM_HARTS * CRW_PF_DEPTH * CRW_DW_WORDS;
 
-  reg [PF_HALVES*PAIR_W-1:0] pf_pair;
+  reg [CRW_NUM_BANKS-1:0] pf_hit[              0:CRW_NUM_HARTS-1];
+  reg [    CRW_ROW_W-1:0] pf_row[0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
+  reg                     pf_reg[0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
+  reg [ CRW_PF_DEPTH-1:0] pf_sel[0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
 
+  // The candidate bits are the latest inputs of the crossbar. The bank
+  // compare and the row of each candidate are formed before them, and the
+  // valid bits only pick among the results.
   always @* begin : p_fill_ahead
-    integer j;
-    for (j = 0; j < PF_HALVES; j = j + 1) begin
-      pf_pair[j*PAIR_W+:PAIR_W] = pf_dwaddr[(j/2)*CRW_DWADDR_W+:PAIR_W];
+    integer                    h;
+    integer                    b;
+    integer                    c;
+    integer                    j;
+    reg     [CRW_PF_DEPTH-1:0] match;
+    for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+      for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+          j = h * CRW_PF_DEPTH + c;
+          match[c] = pf_valid[j*CRW_DW_WORDS+b%2] &
+                     (pf_dwaddr[j*CRW_DWADDR_W+:PAIR_W] == b[CRW_BANK_W-1:1]);
+        end
+        pf_hit[h][b] = |match;
+        pf_row[h*CRW_NUM_BANKS+b] = {CRW_ROW_W{1'b0}};
+        pf_reg[h*CRW_NUM_BANKS+b] = 1'b0;
+        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+          j = h * CRW_PF_DEPTH + c;
+          pf_sel[h*CRW_NUM_BANKS+b][c] = match[c] & ~|(match & ~({CRW_PF_DEPTH{1'b1}} << c));
+          pf_row[h*CRW_NUM_BANKS+b] = pf_row[h*CRW_NUM_BANKS+b] |
+                                      ({CRW_ROW_W{pf_sel[h*CRW_NUM_BANKS+b][c]}} &
+                                       pf_dwaddr[j*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W]);
+          pf_reg[h*CRW_NUM_BANKS+b] = pf_reg[h*CRW_NUM_BANKS+b] |
+                                      (pf_sel[h*CRW_NUM_BANKS+b][c] & pf_freg[j*CRW_DW_WORDS+b%2]);
+        end
+      end
     end
   end
 
@@ -365,52 +399,28 @@ module crw_bxb (
   // has already given way once at this bank. Neither exception applies while
   // own_turn is set, which marks a store-half grant of the hart at this bank
   // during the current wait of its load, so a drain takes one turn per wait.
-  reg [ CRW_NUM_BANKS-1:0] ld_hit    [              0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] ld_word   [              0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] st_hit    [              0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] st_first  [              0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] pf_hit    [              0:CRW_NUM_HARTS-1];
-  reg [     CRW_ROW_W-1:0] pf_row    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
-  reg                      pf_reg    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
-  reg [  CRW_PF_DEPTH-1:0] pf_sel    [0:CRW_NUM_HARTS*CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_hit    [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] ld_word   [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_hit    [0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] st_first  [0:CRW_NUM_HARTS-1];
   reg [ CRW_NUM_BANKS-1:0] dma_hit;
-  reg [ CRW_NUM_BANKS-1:0] gave_way_q[              0:CRW_NUM_HARTS-1];
-  reg [ CRW_NUM_BANKS-1:0] own_turn_q[              0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_AGENTS-1:0] agent_req [              0:CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] gave_way_q[0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] own_turn_q[0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_AGENTS-1:0] agent_req [0:CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] bank_idle;
 
   always @* begin : p_offer
-    integer h;
-    integer b;
-    integer w;
-    integer i;
-    integer c;
-    integer j;
+    integer                    h;
+    integer                    b;
+    integer                    i;
+    reg     [CRW_DW_WORDS-1:0] ld_match;
     for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-      ld_hit[h]  = {CRW_NUM_BANKS{1'b0}};
-      ld_word[h] = {CRW_NUM_BANKS{1'b0}};
-      st_hit[h]  = {CRW_NUM_BANKS{1'b0}};
-      pf_hit[h]  = {CRW_NUM_BANKS{1'b0}};
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-        pf_row[h*CRW_NUM_BANKS+b] = {CRW_ROW_W{1'b0}};
-        pf_reg[h*CRW_NUM_BANKS+b] = 1'b0;
-        pf_sel[h*CRW_NUM_BANKS+b] = {CRW_PF_DEPTH{1'b0}};
-        for (c = CRW_PF_DEPTH - 1; c >= 0; c = c - 1) begin
-          j = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + b % 2;
-          if (pf_valid[j] && pf_pair[j*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) begin
-            pf_hit[h][b] = 1'b1;
-            pf_row[h*CRW_NUM_BANKS+b] =
-                pf_dwaddr[(h*CRW_PF_DEPTH+c)*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
-            pf_reg[h*CRW_NUM_BANKS+b] = pf_freg[j];
-            pf_sel[h*CRW_NUM_BANKS+b] = {{CRW_PF_DEPTH - 1{1'b0}}, 1'b1} << c;
-          end
-        end
-        for (w = 1; w >= 0; w = w - 1) begin
-          if (ld_valid[h*2+w] &&
-              ld_waddr[(h*2+w)*CRW_WADDR_W+:CRW_BANK_W] == b[CRW_BANK_W-1:0]) begin
-            ld_hit[h][b]  = 1'b1;
-            ld_word[h][b] = w[0];
-          end
-        end
+        ld_match[0] = ld_valid[h*2] & (ld_waddr[(h*2)*CRW_WADDR_W+:CRW_BANK_W] == b[CRW_BANK_W-1:0]);
+        ld_match[1] = ld_valid[h*2+1] &
+                      (ld_waddr[(h*2+1)*CRW_WADDR_W+:CRW_BANK_W] == b[CRW_BANK_W-1:0]);
+        ld_hit[h][b] = |ld_match;
+        ld_word[h][b] = ld_match[1] & ~ld_match[0];
         i = h * 2 + b % 2;
         st_hit[h][b] = half_valid[i] & half_ready[i] &
                        (half_pair[i*PAIR_W+:PAIR_W] == b[CRW_BANK_W-1:1]);
@@ -419,6 +429,8 @@ module crw_bxb (
       end
     end
 
+    // The idle term of a second entry is formed from the offers alone, in
+    // parallel with the request vector.
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       i = CRW_NUM_HARTS * 2 + b % 2;
       dma_hit[b] = half_valid[i] & half_ready[i] &
@@ -427,79 +439,150 @@ module crw_bxb (
         agent_req[b][h] = (ld_hit[h][b] | st_hit[h][b] | pf_hit[h][b]) & ~init_busy;
       end
       agent_req[b][CRW_AGENT_DMA] = dma_hit[b] & ~init_busy;
+      bank_idle[b] = ~(ld_hit[0][b] | st_hit[0][b] | ld_hit[1][b] | st_hit[1][b] | dma_hit[b]) &
+                     ~(pf_hit[0][b] | pf_hit[1][b]);
     end
   end
 
   // ---------------------------------------------------------------- round-robin
   // The pointer names the agent with the highest priority and moves past the
-  // agent granted. A bank with no grant keeps its pointer.
+  // agent granted. A bank with no grant keeps its pointer. Code 3 is never
+  // reached and grants as 0 does without the DMA port.
+  // A hart that offers its load or half requests the bank whatever its own
+  // candidates do, so its priority is split into a term that wins alone and
+  // a term that wins while the other hart offers no candidate fill there.
+  // The candidate bits, the latest inputs, then pass one AND-OR.
   reg [       AGENT_W-1:0] rr_ptr_q[0:CRW_NUM_BANKS-1];
+  reg [ CRW_NUM_BANKS-1:0] pri_free[0:CRW_NUM_HARTS-1];
+  reg [ CRW_NUM_BANKS-1:0] pri_pf  [0:CRW_NUM_HARTS-1];
+  reg [CRW_NUM_AGENTS-1:0] rr_win  [0:CRW_NUM_BANKS-1];
   reg [CRW_NUM_AGENTS-1:0] bank_gnt[0:CRW_NUM_BANKS-1];
   reg [       AGENT_W-1:0] rr_ptr_d[0:CRW_NUM_BANKS-1];
 
   always @* begin : p_round_robin
-    integer               b;
-    integer               k;
-    reg     [AGENT_W-1:0] agent;
-    reg     [        3:0] request;
+    integer       b;
+    reg     [3:0] at;
+    reg     [1:0] offer;
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-      request     = {1'b0, agent_req[b]};
-      bank_gnt[b] = {CRW_NUM_AGENTS{1'b0}};
-      rr_ptr_d[b] = rr_ptr_q[b];
-      agent       = rr_ptr_q[b];
-      for (k = 0; k < CRW_NUM_AGENTS; k = k + 1) begin
-        if (request[agent] && bank_gnt[b] == {CRW_NUM_AGENTS{1'b0}}) begin
-          bank_gnt[b][agent] = 1'b1;
-          rr_ptr_d[b]        = (agent == LAST_AGENT) ? 2'd0 : agent + 2'd1;
-        end
-        agent = (agent == LAST_AGENT) ? 2'd0 : agent + 2'd1;
+      at = 4'b0001 << rr_ptr_q[b];
+      offer[0] = ld_hit[0][b] | st_hit[0][b];
+      offer[1] = ld_hit[1][b] | st_hit[1][b];
+      pri_free[0][b] = at[0] | at[3] | (at[2] & ~dma_hit[b]);
+      pri_pf[0][b] = at[1] & ~offer[1] & ~dma_hit[b];
+      pri_free[1][b] = at[1];
+      pri_pf[1][b] = (at[0] | at[3] | (at[2] & ~dma_hit[b])) & ~offer[0];
+      rr_win[b][0] = pri_free[0][b] | (pri_pf[0][b] & ~pf_hit[1][b]);
+      rr_win[b][1] = pri_free[1][b] | (pri_pf[1][b] & ~pf_hit[0][b]);
+      rr_win[b][2] = at[2] | (at[1] & ~offer[1] & ~pf_hit[1][b]) |
+                     (at[0] & ~offer[0] & ~offer[1] & ~pf_hit[0][b] & ~pf_hit[1][b]);
+      bank_gnt[b] = agent_req[b] & rr_win[b];
+      if (bank_gnt[b][0]) begin
+        rr_ptr_d[b] = 2'd1;
+      end else if (bank_gnt[b][1]) begin
+        rr_ptr_d[b] = LAST_AGENT;
+      end else if (bank_gnt[b][2]) begin
+        rr_ptr_d[b] = 2'd0;
+      end else begin
+        rr_ptr_d[b] = rr_ptr_q[b];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------- grants per bank
+  reg [  CRW_NUM_BANKS-1:0] ld_won   [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] st_won   [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] pf_won   [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] pf_go    [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] dma_won;
+  reg [CRW_NUM_HARTS*2-1:0] ld_gnt_d;
+
+  always @* begin : p_bank_grant
+    integer h;
+    integer b;
+    reg     go;
+    ld_gnt_d = {CRW_NUM_HARTS * 2{1'b0}};
+    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+      for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+        go = rr_win[b][h] & ~init_busy;
+        st_won[h][b] = go & st_first[h][b];
+        ld_won[h][b] = go & ~st_first[h][b] & ld_hit[h][b];
+        pf_go[h][b] = go & ~st_first[h][b] & ~ld_hit[h][b];
+        pf_won[h][b] = pf_go[h][b] & pf_hit[h][b];
+        ld_gnt_d[h*2+1] = ld_gnt_d[h*2+1] | (ld_won[h][b] & ld_word[h][b]);
+        ld_gnt_d[h*2] = ld_gnt_d[h*2] | (ld_won[h][b] & ~ld_word[h][b]);
+      end
+      dma_won[b] = bank_gnt[b][CRW_AGENT_DMA];
     end
   end
 
   // ---------------------------------------------------------------- lane grants
   // A FILL grant is not reported on the lane, so the store buffer and the AXI
   // slave see one grant per half, its writing grant.
-  reg [  CRW_NUM_BANKS-1:0] ld_won        [0:CRW_NUM_HARTS-1];
-  reg [  CRW_NUM_BANKS-1:0] st_won        [0:CRW_NUM_HARTS-1];
-  reg [  CRW_NUM_BANKS-1:0] pf_won        [0:CRW_NUM_HARTS-1];
-  reg [      PF_HALVES-1:0] pf_fill_gnt;
-  reg [  CRW_NUM_BANKS-1:0] dma_won;
-  reg [     NUM_HALVES-1:0] half_gnt;
-  reg [     NUM_HALVES-1:0] half_fill_gnt;
-  reg [     NUM_HALVES-1:0] half_done_gnt;
-  reg [CRW_NUM_HARTS*2-1:0] ld_gnt_d;
+  // A half is granted at the one bank its address names, so its grant is
+  // taken from the terms of that bank, selected by the address from
+  // registers, and the candidate hits of that bank enter last. A candidate
+  // is granted where it is the oldest of its hart.
+  reg [NUM_HALVES-1:0] half_gnt;
+  reg [NUM_HALVES-1:0] half_fill_gnt;
+  reg [NUM_HALVES-1:0] half_done_gnt;
+  reg [ PF_HALVES-1:0] pf_fill_gnt;
 
   always @* begin : p_lane_grant
-    integer h;
-    integer b;
-    integer i;
-    integer c;
-    ld_gnt_d    = {CRW_NUM_HARTS * 2{1'b0}};
-    half_gnt    = {NUM_HALVES{1'b0}};
-    pf_fill_gnt = {PF_HALVES{1'b0}};
-    for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+    integer                      h;
+    integer                      e;
+    integer                      c;
+    integer                      b;
+    integer                      i;
+    reg     [        PAIR_W-1:0] pair;
+    reg                          first;
+    reg                          free;
+    reg                          pf;
+    reg                          cand;
+    reg     [CRW_NUM_AGENTS-1:0] win;
+    reg                          dma;
+    for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-        st_won[h][b] = bank_gnt[b][h] & st_first[h][b];
-        ld_won[h][b] = bank_gnt[b][h] & ~st_first[h][b] & ld_hit[h][b];
-        pf_won[h][b] = bank_gnt[b][h] & ~st_first[h][b] & ~ld_hit[h][b];
-        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
-          if (pf_won[h][b] && pf_sel[h*CRW_NUM_BANKS+b][c]) begin
-            pf_fill_gnt[(h*CRW_PF_DEPTH+c)*CRW_DW_WORDS+b%2] = 1'b1;
+        // head half
+        i = h * 2 + e;
+        pair = half_pair[i*PAIR_W+:PAIR_W];
+        first = 1'b0;
+        free = 1'b0;
+        pf = 1'b0;
+        cand = 1'b0;
+        for (b = e; b < CRW_NUM_BANKS; b = b + 2) begin
+          if (b[CRW_BANK_W-1:1] == pair) begin
+            first = st_first[h][b];
+            free  = pri_free[h][b];
+            pf    = pri_pf[h][b];
+            cand  = pf_hit[CRW_NUM_HARTS-1-h][b];
           end
         end
-        if (ld_won[h][b]) begin
-          ld_gnt_d[h*2+ld_word[h][b]] = 1'b1;
-        end
-        if (st_won[h][b]) begin
-          half_gnt[h*2+b%2] = 1'b1;
+        half_gnt[i] = ~init_busy & first & (free | (pf & ~cand));
+
+        // candidates
+        for (c = 0; c < CRW_PF_DEPTH; c = c + 1) begin
+          i = (h * CRW_PF_DEPTH + c) * CRW_DW_WORDS + e;
+          pf_fill_gnt[i] = 1'b0;
+          for (b = e; b < CRW_NUM_BANKS; b = b + 2) begin
+            pf_fill_gnt[i] = pf_fill_gnt[i] | (pf_sel[h*CRW_NUM_BANKS+b][c] & pf_go[h][b]);
+          end
         end
       end
-      dma_won[b] = bank_gnt[b][CRW_AGENT_DMA];
-      if (dma_won[b]) begin
-        half_gnt[CRW_NUM_HARTS*2+b%2] = 1'b1;
+
+      // DMA half
+      i = CRW_NUM_HARTS * 2 + e;
+      pair = half_pair[i*PAIR_W+:PAIR_W];
+      win = {CRW_NUM_AGENTS{1'b0}};
+      dma = 1'b0;
+      for (b = e; b < CRW_NUM_BANKS; b = b + 2) begin
+        if (b[CRW_BANK_W-1:1] == pair) begin
+          win = rr_win[b];
+          dma = dma_hit[b];
+        end
       end
+      half_gnt[i] = ~init_busy & dma & win[CRW_AGENT_DMA];
     end
+
     for (i = 0; i < NUM_HALVES; i = i + 1) begin
       half_fill_gnt[i] = half_gnt[i] & (half_op[i*CRW_BOP_W+:CRW_BOP_W] == CRW_BOP_FILL);
       half_done_gnt[i] = half_gnt[i] & ~half_fill_gnt[i];
@@ -520,44 +603,57 @@ module crw_bxb (
   // never meets the round robin and leaves the pointer and the own-turn and
   // give-way flags alone. Seconds of both harts at one bank are split by the
   // pointer. No second is offered while its head is held, which would keep
-  // the bank from scrubbing for the length of a guard. The offer is built
-  // from registers and the request lines of the bank, and the grant of the
-  // head's last half at its own bank is ANDed in last. That AND is the only
-  // cross-bank path and must stay shallow.
-  reg [CRW_NUM_HARTS-1:0] nx_hold;
-  reg [CRW_NUM_BANKS-1:0] nx_offer [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0] nx_pick  [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_BANKS-1:0] nx_won   [0:CRW_NUM_HARTS-1];
-  reg [CRW_NUM_HARTS-1:0] head_last_gnt;
-  reg [CRW_NUM_BANKS-1:0] hold_d;
+  // the bank from scrubbing for the length of a guard. The pick is formed
+  // from registers, the idle term of the bank is ANDed in next, and the
+  // grant of the head's last half at its own bank last. That AND is the
+  // only cross-bank path and must stay shallow. As with the head, the grant
+  // reported to the store buffer is selected at the bank of the half.
+  reg [  CRW_NUM_HARTS-1:0] nx_hold;
+  reg [  CRW_NUM_BANKS-1:0] nx_ready      [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] nx_pick       [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_BANKS-1:0] nx_won        [0:CRW_NUM_HARTS-1];
+  reg [  CRW_NUM_HARTS-1:0] head_last_gnt;
+  reg [  CRW_NUM_BANKS-1:0] hold_d;
   reg [CRW_NUM_HARTS*2-1:0] nx_gnt_d;
 
   always @* begin : p_second
-    integer h;
-    integer b;
+    integer              h;
+    integer              b;
+    integer              e;
+    reg     [PAIR_W-1:0] pair;
+    reg                  idle;
+    reg                  pick;
     for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
       nx_hold[h] = guard_valid[CRW_NUM_HARTS-1-h] &
                    (guard_dwaddr[(CRW_NUM_HARTS-1-h)*CRW_DWADDR_W+:CRW_DWADDR_W] ==
                     nx_dwaddr[h*CRW_DWADDR_W+:CRW_DWADDR_W]);
       head_last_gnt[h] = |st_gnt_d[h*2+:2];
       for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-        nx_offer[h][b] = nx_valid[h*2+b%2] & ~nx_hold[h] & ~st_hold[h] & ~init_busy &
-                         (nx_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == b[CRW_BANK_W-1:1]) &
-                         (agent_req[b] == {CRW_NUM_AGENTS{1'b0}});
+        nx_ready[h][b] = nx_valid[h*2+b%2] & ~nx_hold[h] & ~st_hold[h] & ~init_busy &
+                         (nx_dwaddr[h*CRW_DWADDR_W+:PAIR_W] == b[CRW_BANK_W-1:1]);
       end
     end
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-      nx_pick[0][b] = nx_offer[0][b] & (~nx_offer[1][b] | (rr_ptr_q[b] != 2'd1));
-      nx_pick[1][b] = nx_offer[1][b] & (~nx_offer[0][b] | (rr_ptr_q[b] == 2'd1));
-      hold_d[b]     = nx_offer[0][b] | nx_offer[1][b];
+      nx_pick[0][b] = nx_ready[0][b] & (~nx_ready[1][b] | (rr_ptr_q[b] != 2'd1));
+      nx_pick[1][b] = nx_ready[1][b] & (~nx_ready[0][b] | (rr_ptr_q[b] == 2'd1));
+      hold_d[b]     = bank_idle[b] & (nx_ready[0][b] | nx_ready[1][b]);
+      for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
+        nx_won[h][b] = bank_idle[b] & nx_pick[h][b] & head_last_gnt[h];
+      end
     end
-    nx_gnt_d = {CRW_NUM_HARTS * 2{1'b0}};
+
     for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-      nx_won[h] = nx_pick[h] & {CRW_NUM_BANKS{head_last_gnt[h]}};
-      for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
-        if (nx_won[h][b]) begin
-          nx_gnt_d[h*2+b%2] = 1'b1;
+      for (e = 0; e < CRW_DW_WORDS; e = e + 1) begin
+        pair = nx_dwaddr[h*CRW_DWADDR_W+:PAIR_W];
+        idle = 1'b0;
+        pick = 1'b0;
+        for (b = e; b < CRW_NUM_BANKS; b = b + 2) begin
+          if (b[CRW_BANK_W-1:1] == pair) begin
+            idle = bank_idle[b];
+            pick = nx_pick[h][b];
+          end
         end
+        nx_gnt_d[h*2+e] = pick & idle & head_last_gnt[h];
       end
     end
   end
@@ -638,7 +734,9 @@ module crw_bxb (
 
   // ---------------------------------------------------------------- write offers
   // Every source offers its word at each bank of its parity, granted or not,
-  // so that the bank can encode all of them while the arbitration runs.
+  // so that the bank can encode all of them and compare their rows while
+  // the arbitration runs. The operation and the register a MERGE or AMO
+  // frees are those that a grant of the source will carry on op and freg.
   function automatic is_write_op;
     input [CRW_BOP_W-1:0] op;
     begin
@@ -646,10 +744,13 @@ module crw_bxb (
     end
   endfunction
 
-  reg [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_XLEN-1:0]       wo_data;
+  reg [      CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_XLEN-1:0] wo_data;
   reg [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_WORD_BYTES-1:0] wo_mask;
-  reg [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0]     wo_freg;
-  reg [CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0]  wo_func;
+  reg [    CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0] wo_freg;
+  reg [ CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] wo_func;
+  reg [     CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_ROW_W-1:0] wo_row;
+  reg [     CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_BOP_W-1:0] wo_op;
+  reg [    CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0] wo_rel;
 
   always @* begin : p_write_offer
     integer b;
@@ -660,6 +761,9 @@ module crw_bxb (
     wo_mask = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_WORD_BYTES{1'b0}};
     wo_freg = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_FREG_W{1'b0}};
     wo_func = {CRW_NUM_BANKS * CRW_NUM_HARTS * CRW_AMO_FN_W{1'b0}};
+    wo_row  = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_ROW_W{1'b0}};
+    wo_op   = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_BOP_W{1'b0}};
+    wo_rel  = {CRW_NUM_BANKS * CRW_NUM_WSRC * CRW_FREG_W{1'b0}};
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
       e = b % 2;
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
@@ -668,11 +772,17 @@ module crw_bxb (
         wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
             st_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
         wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = half_wo_freg[(h*2+e)*CRW_FREG_W+:CRW_FREG_W];
+        wo_row[s*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
+        wo_op[s*CRW_BOP_W+:CRW_BOP_W] = half_op[(h*2+e)*CRW_BOP_W+:CRW_BOP_W];
+        wo_rel[s*CRW_FREG_W+:CRW_FREG_W] = half_freg[(h*2+e)*CRW_FREG_W+:CRW_FREG_W];
         s = b * CRW_NUM_WSRC + h * 2 + 1;
         wo_data[s*CRW_XLEN+:CRW_XLEN] = nx_wdata[(h*2+e)*CRW_XLEN+:CRW_XLEN];
         wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] =
             nx_wmask[h*CRW_DW_BYTES+e*HALF_BYTES+:HALF_BYTES];
         wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], nx_freg[h*2+e]);
+        wo_row[s*CRW_ROW_W+:CRW_ROW_W] = nx_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
+        wo_op[s*CRW_BOP_W+:CRW_BOP_W] = nx_fill[h*2+e] ? CRW_BOP_MERGE : CRW_BOP_WRITE;
+        wo_rel[s*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], nx_freg[h*2+e]);
         wo_func[(b*CRW_NUM_HARTS+h)*CRW_AMO_FN_W+:CRW_AMO_FN_W] =
             st_func[h*CRW_AMO_FN_W+:CRW_AMO_FN_W];
       end
@@ -680,6 +790,9 @@ module crw_bxb (
       wo_data[s*CRW_XLEN+:CRW_XLEN] = dma_wdata[e*CRW_XLEN+:CRW_XLEN];
       wo_mask[s*CRW_WORD_BYTES+:CRW_WORD_BYTES] = dma_wstrb[e*HALF_BYTES+:HALF_BYTES];
       wo_freg[s*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
+      wo_row[s*CRW_ROW_W+:CRW_ROW_W] = dma_dwaddr[PAIR_W+:CRW_ROW_W];
+      wo_op[s*CRW_BOP_W+:CRW_BOP_W] = half_op[(CRW_NUM_HARTS*2+e)*CRW_BOP_W+:CRW_BOP_W];
+      wo_rel[s*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
     end
   end
 
@@ -704,8 +817,13 @@ module crw_bxb (
   assign bank_wo_mask = wo_mask;
   assign bank_wo_freg = wo_freg;
   assign bank_wo_func = wo_func;
+  assign bank_wo_row  = wo_row;
+  assign bank_wo_op   = wo_op;
+  assign bank_wo_rel  = wo_rel;
 
   // ---------------------------------------------------------------- bank requests
+  // At most one of the grants of a bank is set, so every field is an AND-OR
+  // of the grants with the offer of each source.
   reg [                CRW_NUM_BANKS-1:0] bank_req_d;
   reg [      CRW_NUM_BANKS*CRW_BOP_W-1:0] bank_op_d;
   reg [     CRW_NUM_BANKS*CRW_LANE_W-1:0] bank_lane_d;
@@ -719,91 +837,100 @@ module crw_bxb (
   reg [                CRW_NUM_BANKS-1:0] ret_lr_d;
 
   always @* begin : p_bank_request
-    integer                 h;
-    integer                 b;
-    integer                 i;
-    reg     [CRW_BOP_W-1:0] op;
-    bank_req_d   = {CRW_NUM_BANKS{1'b0}};
-    bank_op_d    = {CRW_NUM_BANKS * CRW_BOP_W{1'b0}};
-    bank_lane_d  = {CRW_NUM_BANKS * CRW_LANE_W{1'b0}};
-    bank_agent_d = {CRW_NUM_BANKS * CRW_ERR_AGENT_W{1'b0}};
-    bank_row_d   = {CRW_NUM_BANKS * CRW_ROW_W{1'b0}};
-    bank_freg_d  = {CRW_NUM_BANKS * CRW_FREG_W{1'b0}};
-    bank_wsel_d  = {CRW_NUM_BANKS * CRW_NUM_WSRC{1'b0}};
-    bank_inj_d   = {CRW_NUM_BANKS{1'b0}};
-    ret_valid_d  = {CRW_NUM_BANKS{1'b0}};
-    ret_code_d   = {CRW_NUM_BANKS * RET_W{1'b0}};
-    ret_lr_d     = {CRW_NUM_BANKS{1'b0}};
-
+    integer                  h;
+    integer                  b;
+    integer                  i;
+    reg     [ CRW_BOP_W-1:0] op;
+    reg     [ CRW_ROW_W-1:0] ld_row;
+    reg     [CRW_FREG_W-1:0] freg;
+    reg     [CRW_LANE_W-1:0] lane;
+    reg     [     RET_W-1:0] code;
+    reg                      any;
+    reg                      st_go;
+    reg                      dma_write;
     for (b = 0; b < CRW_NUM_BANKS; b = b + 1) begin
+      bank_req_d[b] = 1'b0;
+      bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = {CRW_BOP_W{1'b0}};
+      bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = {CRW_LANE_W{1'b0}};
+      bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = {CRW_ERR_AGENT_W{1'b0}};
+      bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = {CRW_ROW_W{1'b0}};
+      bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = {CRW_FREG_W{1'b0}};
+      bank_wsel_d[b*CRW_NUM_WSRC+:CRW_NUM_WSRC] = {CRW_NUM_WSRC{1'b0}};
+      bank_inj_d[b] = 1'b0;
+      ret_valid_d[b] = 1'b0;
+      ret_code_d[b*RET_W+:RET_W] = {RET_W{1'b0}};
+      ret_lr_d[b] = 1'b0;
+
       for (h = 0; h < CRW_NUM_HARTS; h = h + 1) begin
-        i  = h * 2 + b % 2;
+        i = h * 2 + b % 2;
         op = half_op[i*CRW_BOP_W+:CRW_BOP_W];
+        ld_row = ld_word[h][b] ? ld_waddr[(h*2+1)*CRW_WADDR_W+CRW_BANK_W+:CRW_ROW_W] :
+                                 ld_waddr[(h*2)*CRW_WADDR_W+CRW_BANK_W+:CRW_ROW_W];
+        lane = h[CRW_LANE_W-1:0];
+        any = ld_won[h][b] | pf_won[h][b] | nx_won[h][b] | st_won[h][b];
+        st_go = st_won[h][b] & (~st_sc[h] | sc_ok[h]);
 
-        // hart load word
-        if (ld_won[h][b]) begin
-          bank_req_d[b] = 1'b1;
-          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = CRW_BOP_READ;
-          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
-          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
-          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = ld_word[h][b] ?
-              ld_waddr[(h*2+1)*CRW_WADDR_W+CRW_BANK_W+:CRW_ROW_W] :
-              ld_waddr[(h*2)*CRW_WADDR_W+CRW_BANK_W+:CRW_ROW_W];
-          ret_valid_d[b] = 1'b1;
-          ret_code_d[b*RET_W+:RET_W] = RET_LD + {h[1:0], ld_word[h][b]};
-        end
+        // request and operation
+        bank_req_d[b] = bank_req_d[b] | ld_won[h][b] | pf_won[h][b] | nx_won[h][b] | st_go;
+        bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] |
+            ({CRW_BOP_W{pf_won[h][b]}} & CRW_BOP_FILL) |
+            ({CRW_BOP_W{nx_won[h][b]}} & (nx_fill[i] ? CRW_BOP_MERGE : CRW_BOP_WRITE)) |
+            ({CRW_BOP_W{st_won[h][b]}} & op);
 
-        // candidate fill
-        if (pf_won[h][b]) begin
-          bank_req_d[b] = 1'b1;
-          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = CRW_BOP_FILL;
-          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
-          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
-          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = pf_row[h*CRW_NUM_BANKS+b];
-          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], pf_reg[h*CRW_NUM_BANKS+b]);
-        end
+        // lane and agent of the hart
+        bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] |
+                                                ({CRW_LANE_W{any}} & lane);
+        bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] =
+            bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] |
+            ({CRW_ERR_AGENT_W{any}} & h[CRW_ERR_AGENT_W-1:0]);
 
-        // second entry half
-        if (nx_won[h][b]) begin
-          bank_req_d[b] = 1'b1;
-          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = nx_fill[i] ? CRW_BOP_MERGE : CRW_BOP_WRITE;
-          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
-          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
-          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = nx_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
-          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = hart_freg(h[CRW_FREG_W-2:0], nx_freg[i]);
-          bank_wsel_d[b*CRW_NUM_WSRC+h*2+1] = 1'b1;
-        end
+        // row
+        bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] |
+            ({CRW_ROW_W{ld_won[h][b]}} & ld_row) |
+            ({CRW_ROW_W{pf_won[h][b]}} & pf_row[h*CRW_NUM_BANKS+b]) |
+            ({CRW_ROW_W{nx_won[h][b]}} & nx_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W]) |
+            ({CRW_ROW_W{st_won[h][b]}} & st_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W]);
 
-        // hart store-lane half
-        if (st_won[h][b]) begin
-          bank_req_d[b] = ~st_sc[h] | sc_ok[h];
-          bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = op;
-          bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = h[CRW_LANE_W-1:0];
-          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = h[CRW_ERR_AGENT_W-1:0];
-          bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = st_dwaddr[h*CRW_DWADDR_W+PAIR_W+:CRW_ROW_W];
-          bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = half_freg[i*CRW_FREG_W+:CRW_FREG_W];
-          bank_wsel_d[b*CRW_NUM_WSRC+h*2] = bank_req_d[b] & is_write_op(op);
-          bank_inj_d[b] = inj_half[i];
-          ret_valid_d[b] = op == CRW_BOP_READ || op == CRW_BOP_AMO;
-          ret_code_d[b*RET_W+:RET_W] = RET_ST + h[RET_W-1:0];
-          ret_lr_d[b] = st_lr[h];
-        end
+        // fill register
+        freg = ({CRW_FREG_W{pf_won[h][b]}} & hart_freg(h[CRW_FREG_W-2:0], pf_reg[h*CRW_NUM_BANKS+b])
+            ) | ({CRW_FREG_W{nx_won[h][b]}} & hart_freg(h[CRW_FREG_W-2:0], nx_freg[i])) |
+            ({CRW_FREG_W{st_won[h][b]}} & half_freg[i*CRW_FREG_W+:CRW_FREG_W]);
+        bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] | freg;
+
+        // write source and injection
+        bank_wsel_d[b*CRW_NUM_WSRC+h*2] = st_go & is_write_op(op);
+        bank_wsel_d[b*CRW_NUM_WSRC+h*2+1] = nx_won[h][b];
+        bank_inj_d[b] = bank_inj_d[b] | (st_won[h][b] & inj_half[i]);
+
+        // return record
+        code = ({RET_W{ld_won[h][b]}} & (RET_LD + {h[1:0], ld_word[h][b]})) |
+               ({RET_W{st_won[h][b]}} & (RET_ST + h[RET_W-1:0]));
+        ret_valid_d[b] = ret_valid_d[b] | ld_won[h][b] |
+                         (st_won[h][b] & (op == CRW_BOP_READ || op == CRW_BOP_AMO));
+        ret_code_d[b*RET_W+:RET_W] = ret_code_d[b*RET_W+:RET_W] | code;
+        ret_lr_d[b] = ret_lr_d[b] | (st_won[h][b] & st_lr[h]);
       end
 
       // DMA half
-      i  = CRW_NUM_HARTS * 2 + b % 2;
+      i = CRW_NUM_HARTS * 2 + b % 2;
       op = half_op[i*CRW_BOP_W+:CRW_BOP_W];
-      if (dma_won[b]) begin
-        bank_req_d[b] = 1'b1;
-        bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = op;
-        bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = CRW_AGENT_DMA[CRW_LANE_W-1:0];
-        bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] = CRW_ERR_DMA;
-        bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = dma_dwaddr[PAIR_W+:CRW_ROW_W];
-        bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = CRW_FREG_DMA;
-        bank_wsel_d[b*CRW_NUM_WSRC+CRW_WSRC_DMA] = is_write_op(op);
-        ret_valid_d[b] = op == CRW_BOP_READ;
-        ret_code_d[b*RET_W+:RET_W] = RET_DMA + {2'b00, b[0]};
-      end
+      dma_write = is_write_op(op);
+      bank_req_d[b] = bank_req_d[b] | dma_won[b];
+      bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] = bank_op_d[b*CRW_BOP_W+:CRW_BOP_W] |
+                                          ({CRW_BOP_W{dma_won[b]}} & op);
+      bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] = bank_lane_d[b*CRW_LANE_W+:CRW_LANE_W] |
+          ({CRW_LANE_W{dma_won[b]}} & CRW_AGENT_DMA[CRW_LANE_W-1:0]);
+      bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] =
+          bank_agent_d[b*CRW_ERR_AGENT_W+:CRW_ERR_AGENT_W] |
+          ({CRW_ERR_AGENT_W{dma_won[b]}} & CRW_ERR_DMA);
+      bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] = bank_row_d[b*CRW_ROW_W+:CRW_ROW_W] |
+                                           ({CRW_ROW_W{dma_won[b]}} & dma_dwaddr[PAIR_W+:CRW_ROW_W]);
+      bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] = bank_freg_d[b*CRW_FREG_W+:CRW_FREG_W] |
+                                              ({CRW_FREG_W{dma_won[b]}} & CRW_FREG_DMA);
+      bank_wsel_d[b*CRW_NUM_WSRC+CRW_WSRC_DMA] = dma_won[b] & dma_write;
+      ret_valid_d[b] = ret_valid_d[b] | (dma_won[b] & (op == CRW_BOP_READ));
+      ret_code_d[b*RET_W+:RET_W] = ret_code_d[b*RET_W+:RET_W] |
+                                   ({RET_W{dma_won[b]}} & (RET_DMA + {2'b00, b[0]}));
     end
   end
 

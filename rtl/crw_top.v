@@ -346,6 +346,9 @@ module crw_top (
   wire [CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_WORD_BYTES-1:0] bank_wo_mask;
   wire [    CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0] bank_wo_freg;
   wire [ CRW_NUM_BANKS*CRW_NUM_HARTS*CRW_AMO_FN_W-1:0] bank_wo_func;
+  wire [     CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_ROW_W-1:0] bank_wo_row;
+  wire [     CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_BOP_W-1:0] bank_wo_op;
+  wire [    CRW_NUM_BANKS*CRW_NUM_WSRC*CRW_FREG_W-1:0] bank_wo_rel;
   wire [                            CRW_NUM_BANKS-1:0] bank_inj;
   wire [                            CRW_NUM_BANKS-1:0] bank_hold;
   wire [              CRW_NUM_BANKS*CRW_NUM_FREGS-1:0] bank_frel;
@@ -623,6 +626,9 @@ module crw_top (
       .bank_wo_mask(bank_wo_mask),
       .bank_wo_freg(bank_wo_freg),
       .bank_wo_func(bank_wo_func),
+      .bank_wo_row (bank_wo_row),
+      .bank_wo_op  (bank_wo_op),
+      .bank_wo_rel (bank_wo_rel),
       .bank_inj    (bank_inj),
       .bank_hold   (bank_hold),
       .bank_frel   (bank_frel),
@@ -649,6 +655,9 @@ module crw_top (
           .wo_mask     (bank_wo_mask[bank*CRW_NUM_WSRC*CRW_WORD_BYTES+:CRW_NUM_WSRC*CRW_WORD_BYTES]),
           .wo_freg     (bank_wo_freg[bank*CRW_NUM_WSRC*CRW_FREG_W+:CRW_NUM_WSRC*CRW_FREG_W]),
           .wo_func     (bank_wo_func[bank*CRW_NUM_HARTS*CRW_AMO_FN_W+:CRW_NUM_HARTS*CRW_AMO_FN_W]),
+          .wo_row      (bank_wo_row[bank*CRW_NUM_WSRC*CRW_ROW_W+:CRW_NUM_WSRC*CRW_ROW_W]),
+          .wo_op       (bank_wo_op[bank*CRW_NUM_WSRC*CRW_BOP_W+:CRW_NUM_WSRC*CRW_BOP_W]),
+          .wo_rel      (bank_wo_rel[bank*CRW_NUM_WSRC*CRW_FREG_W+:CRW_NUM_WSRC*CRW_FREG_W]),
           .inj         (bank_inj[bank]),
           .inj_flip    (inj_flip),
           .inj_double  (inj_double),

@@ -16,6 +16,9 @@ module crw_bank_chk (
     input logic [19:0]  wo_mask,
     input logic [14:0]  wo_freg,
     input logic [7:0]   wo_func,
+    input logic [59:0]  wo_row,
+    input logic [14:0]  wo_op,
+    input logic [14:0]  wo_rel,
     input logic         inj,
     input logic [77:0]  inj_flip,
     input logic [1:0]   inj_double,
@@ -237,6 +240,13 @@ module crw_bank_chk (
   a_wsel_freg:      assert property (req && (op == OP_AMO || (op == OP_MERGE && src_mask != 4'hf))
                                      |-> src_freg == freg);
 
+  // The bank forms the row hits, the write enable and the release of every
+  // source before the grant, from the row, operation and register that the
+  // source offers, so the selected offer must carry those of the grant.
+  a_wsel_row:       assert property (wsel != 0 |-> wo_row[src*12+:12] == row);
+  a_wsel_op:        assert property (wsel != 0 |-> wo_op[src*3+:3] == op);
+  a_wsel_rel:       assert property (wsel != 0 |-> wo_rel[src*3+:3] == freg);
+
   // ---------------------------------------------------------------- injection
   a_inj_write:      assert property (inj |-> req && is_writing && lane < 2 && src == 2 * lane);
   a_inj_clean:      assert property (inj && (op == OP_AMO || (op == OP_MERGE && src_mask != 4'hf))
@@ -457,6 +467,9 @@ bind crw_bank crw_bank_chk u_bank_chk (
     .wo_mask     (wo_mask),
     .wo_freg     (wo_freg),
     .wo_func     (wo_func),
+    .wo_row      (wo_row),
+    .wo_op       (wo_op),
+    .wo_rel      (wo_rel),
     .inj         (inj),
     .inj_flip    (inj_flip),
     .inj_double  (inj_double),

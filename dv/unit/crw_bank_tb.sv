@@ -161,6 +161,9 @@ module crw_bank_tb;
   logic [19:0]  wo_mask;
   logic [14:0]  wo_freg;
   logic [7:0]   wo_func;
+  logic [59:0]  wo_row;
+  logic [14:0]  wo_op;
+  logic [14:0]  wo_rel;
   logic         inj;
   logic [77:0]  inj_flip;
   logic [1:0]   inj_double;
@@ -194,6 +197,9 @@ module crw_bank_tb;
       .wo_mask     (wo_mask),
       .wo_freg     (wo_freg),
       .wo_func     (wo_func),
+      .wo_row      (wo_row),
+      .wo_op       (wo_op),
+      .wo_rel      (wo_rel),
       .inj         (inj),
       .inj_flip    (inj_flip),
       .inj_double  (inj_double),
@@ -670,6 +676,21 @@ module crw_bank_tb;
     wo_mask    = s.wo_mask;
     wo_freg    = s.wo_freg;
     wo_func    = s.wo_func;
+    // The selected source offers the row, operation and register of the
+    // grant, as the crossbar does. The other offers take bits of their data,
+    // and about half of them the granted row, so that an offer at a held row
+    // that is not selected is seen too.
+    for (int i = 0; i < 5; i++) begin
+      if (s.wsel[i]) begin
+        wo_row[i*12+:12] = s.row;
+        wo_op[i*3+:3]    = s.op;
+        wo_rel[i*3+:3]   = s.freg;
+      end else begin
+        wo_row[i*12+:12] = s.wo_data[i*32+31] ? s.row : s.wo_data[i*32+:12];
+        wo_op[i*3+:3]    = s.wo_data[i*32+12+:3];
+        wo_rel[i*3+:3]   = s.wo_data[i*32+16+:3];
+      end
+    end
     inj        = s.inj;
     inj_flip   = s.inj_flip;
     inj_double = s.inj_double;
