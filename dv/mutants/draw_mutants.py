@@ -197,6 +197,10 @@ def main():
                 if re.match(r"^M\d+$", fields[0]):
                     taken.add((fields[1], int(fields[2])))
                     number = max(number, int(fields[0][1:]))
+                elif line.startswith("#"):
+                    # numbers of rows that left stay used
+                    for used in re.findall(r"\bM(\d+)\b", line):
+                        number = max(number, int(used))
 
     # candidate pool
     pool = {}
