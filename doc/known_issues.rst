@@ -9,7 +9,7 @@ The open items of the design and its verification are listed below, one line
 and a reason each. No test of ``dv/tests/tests.list`` fails at present, and
 ``dv/tests/known_issues.list`` names none.
 
-None of the items is a data corruption or a hang of the design. Item 33 is a
+None of the items is a data corruption or a hang of the design, and none is a
 missed target. Each reason begins with the class of its item. A verification
 gap is a case that the tests or checkers do not see or do not reach, and a
 proof bound is a proof that holds only to a depth or under assumptions. A
@@ -25,9 +25,11 @@ full.
         assume a grant within seven offers, and the ready bound restarts  the argument of section 14 of the microarchitecture document, not
         when a load is sent back to wait                                  by a proof. Simulation checks the grant bound and the stage
                                                                           timing but not the slot rules, and waits depend on the hart
-   2    Mutants M30 and M37 are waived                                    Verification gap. No proof at the level of the neighbouring unit
-                                                                          was run. Each is equivalent only together with that unit (M37:
-                                                                          the bank reads the byte mask of a grant only for a MERGE)
+   2    Mutant M30 is waived                                              Verification gap. No proof at the level of the neighbouring unit
+                                                                          was run. It is equivalent only together with crw_agu, which
+                                                                          splits every load whose bytes leave the lower word, so a one-word
+                                                                          load never selects the lanes the fault changes. The mutant runner
+                                                                          reports a waived row without running it
    3    The write order check skips reads whose write it cannot name      Verification gap. It leaves a read undecided where values repeat
                                                                           or an AMO result matches the bytes of another write. The count of
                                                                           the release run is given in section 7 of the test plan
@@ -66,10 +68,6 @@ full.
         SPECULATION), hart 1 and the DMA port have one access and one     setup leaves out. The model never reaches a holder that gives its
         register each, and values are abstracted to freshness per word    register up to an older entry, because removing the give-up
                                                                           leaves the state count unchanged
-   15   Fill-ahead candidates behind an LR, SC or AMO at the head are     Verification gap. Candidates need no commit, so a store behind an
-        reached by no directed top-level test                             atomic head can fill ahead at the top level, but no test builds
-                                                                          the case on purpose and the runs do not count it. The store-
-                                                                          buffer unit testbench reaches it
    16   The crossbar proof assumes the load-lane, full-buffer and DMA-    Proof bound. The store-lane rules it assumes, the pair and the
         lane rules of the units that drive it, and the crossbar's view of fill ownership among them, are proved against crw_stb by the lane
         which fill registers are held is not proved to agree with the     task of make formal. The other rules are read from crw_agu,
@@ -116,49 +114,53 @@ full.
         the seed of make test and 0.873 to 0.905 over seeds 1 to 6        the cycle after it took its register missed it at four of the six
                                                                           seeds (0.834 to 0.864), so the fill timing of section 5.6 of the
                                                                           interface specification is what holds the margin
-   27   The drain planner of pair_timing and fill_ahead_write_cycle has   Verification gap. The planner holds the rules, but no round
-        no round that reaches a register given up to an older word, an    exercises them. The store-buffer checker and the lane proof check
-        older word waiting for a register, the first-cycle FILL wait of   them in every test
-        the oldest store or one word shared by two stores
-   28   The store-buffer unit testbench does not reach a holder with a    Verification gap. The first needs a merge that makes an older
-        fill that loses its register to an older half, nor a candidate    half partial at the holder's bank. Releases of squashed holders
-        that takes a register holding the fill of another half and so     are reached, and the crossbar checker checks every release at the
-        must not ask in that cycle (count 0 at seeds 1 to 4)              top level. Where no holder at the bank keeps its register, the
+   27   The drain planner of pair_timing and fill_ahead_write_cycle has   Verification gap, unreachable at the ports by reasoning, not by a
+        no round that reaches a register given up to an older word or the proof. A younger store fills only while every older word of its
+        first-cycle FILL wait of the oldest store                         bank that needs a fill holds a register, and the crossbar grants
+                                                                          the older candidate first. Both tests print the counts (0).
+                                                                          pair_timing reaches an older word waiting for a register (8
+                                                                          cycles at each of seeds 820 and 821) and a word written by two
+                                                                          stores (24 waiting cycles and 8 merges at each seed)
+   28   The store-buffer unit testbench does not reach a filled holder    Verification gap, unreachable by reasoning. The merge at commit
+        that gives its register up to an older half, nor a candidate that that makes an older half partial at a filled holder's bank runs
+        takes a register holding another half's fill (0 at seeds 1 to 4)  40 times per seed, and its target takes the place of the merging
+                                                                          half, so the holder keeps its register. Releases of squashed
+                                                                          holders are reached, and the crossbar checker checks every
+                                                                          release at the top level. Where no holder keeps its register, the
                                                                           specification leaves open which register a new holder takes, and
-                                                                          the unit model then takes the register the design names
+                                                                          the unit model takes the register the design names
    29   The PMP unit testbench and the top-level tests share one PMP      Verification gap. Only the MML truth table of the model is
         model                                                             compared with a second version written from the rule text of the
                                                                           Smepmp specification. The proofs of make formal compare the
                                                                           decision of each word with a reference function of the harness
-   30   About 24,300 hold buffers are added by the layout of the final    Found by measurement. The tree of the final layout has about 1.8
-        design, although the ports are now timed against a virtual clock  ns of insertion delay, so the 1.3 ns figure of the constraints,
-        that carries a clock-tree insertion delay of 1.3 ns (on the       taken from the release 1.1 layout, is low. By reasoning, not by a
-        release 1.1 design that change removed about 3,400 of 24,400)     path count, most buffers sit on short register-to-register paths,
-                                                                          which the 0.3 ns clock uncertainty of the constraints, applied to
-                                                                          hold as well, and the 0.2 ns hold margin of the flow require.
-                                                                          Both are unchanged
-   31   Mutant M43 is waived: no test grants the guarding hart's LR after Verification gap. That window is where the wait record of a held
-        its guard ends and before the last word of the write the guard    write keeps a new guard from arming (design review DR-6). The
-        held                                                              lock hand-off tests pass with the fault. By reasoning, not by a
-                                                                          trace, their held write is granted before the next LR of the
-                                                                          guarding hart
-   32   crw_stb.v holds some 900 lines of logic and crw_bxb.v some 650,   Style. The pair drain and the per-slot fill state grew both
-        past the size at which the house style splits a unit into sub-    files. A split of the fill-register ownership and the lane copies
-        modules                                                           of crw_stb into a sub-module of their own is the natural cut; it
-                                                                          was not made in this change
-   33   The layout of the final design misses setup at the slow corner:   Missed target, one attempt on this RTL. Synthesis meets the clock
-        worst setup slack -0.49 ns (total -65.4 ns) on bank fill-register with +0.25 ns. The form of the drain in which a candidate filled
-        inputs, and -0.23 ns on the reset path to the SRAM pins (make     from the cycle after it took its register routed with +0.34 ns
-        pnr). The fast corner and hold at both corners pass               slow setup, +0.39 and +0.21 ns hold and an equivalence proof, in
-                                                                          a run on an earlier commit, but missed the throughput target at
-                                                                          four of six seeds. The candidate FILL request of the final form
-                                                                          runs through the ownership window into the arbitration and on to
-                                                                          the fill registers. The clock tree came out at 1.8 ns of
-                                                                          insertion delay against the 1.3 ns of the port constraints
-   34   No test grants an LR of one hart and the second write of a pair   Verification gap. Section 5.4 of the interface specification
-        of the other hart to the same granule in one cycle                orders such a write before the LR. No run of make coverage
-                                                                          reached the case, so its cover point was taken out of crw_amo_chk
-                                                                          rather than left to fail every run; a directed test is needed
+   30   About 24,000 hold buffers are added by the layout, most on short  Found by measurement. The 0.3 ns clock uncertainty of the
+        register-to-register paths, and some of them on the data inputs   constraints also applies to hold, and the flow repairs hold to a
+        of setup-critical registers (make pnr)                            margin of 0.2 ns, so the feedback of every register with an
+                                                                          enable gets a delay cell at its data input. On the bank fill
+                                                                          registers such a cell adds 0.6 to 0.75 ns to the setup paths of
+                                                                          the same input (read from the reports of the layout before the
+                                                                          store-buffer and crossbar rework). Both settings are unchanged.
+                                                                          The clock tree has about 1.8 ns of insertion delay against the
+                                                                          1.3 ns of the port constraints
+   32   crw_bxb.v holds some 780 lines of logic and crw_stb_lane.v some   Style. The store buffer is now split into crw_stb, crw_stb_fill
+        640, past the size at which the house style splits a unit into    and crw_stb_lane. A split of the crossbar into its offer and
+        sub-modules                                                       arbitration part and its lane grant and request part is the
+                                                                          natural cut; it was not made in this change
+   35   The setup check of make pnr times a reset that asserts through    Found by measurement. A cleared register ignores its data input,
+        the flop clears into the data inputs of every register, also of   and no register without a reset is read after reset before it is
+        registers whose input has no effect then                          written, so these paths have no function. In the layout before
+                                                                          the store-buffer and crossbar rework they set the worst slack
+                                                                          (-0.49 ns at the slow corner). The reset paths to the SRAM pins,
+                                                                          which keep the TCM contents, are timed on their own. The check is
+                                                                          unchanged, and the present layout meets it
+   36   No test reaches a fill register released with a granted fill and  Verification gap, unreachable by reasoning, not by a proof. Under
+        filled again in the next cycle, so that cover point was taken out the fill rules of section 5.6 of the interface specification a
+        of crw_bxb_chk                                                    younger store fills only while every older word of its bank that
+                                                                          needs a fill holds a register, and a merge hands its place to the
+                                                                          store it merges into. A squash releases a filled register but
+                                                                          leaves no older operation to fill it. The test frel_refill builds
+                                                                          the nearest case, an AMO committed late with two stores behind
+                                                                          it. A release at all is reached (c_frel)
    ==== ================================================================= =================================================================
 
 
@@ -281,11 +283,33 @@ run named.
    the clock (up to -3.9 ns)                                         compares, write offers and lane requests from registers, bank
                                                                      fill registers updated ahead of the grant) and the synthesis
                                                                      script's trade-off in place of the speed goal. make synth meets
-                                                                     the clock with +0.25 ns. The layout is item 33
+                                                                     the clock
    A bank check allowed a FILL to reload a fill register still held, Interface change. The crossbar releases a register given up with
    because the store lane takes registers back from younger or       a FILL granted (bank_frel), and the bank checker, unit testbench
    squashed entries                                                  and proof again require a FILL into a free register with no load
                                                                      pending
    The CSRs of PMP entries 32 to 63 answered with an error, although Specification, section 6: they read as zero and ignore writes.
    the privileged specification numbers 64 entries                   Test pmp_upper_entries and the unit build crw_mpu_upper_tb
+   The layout missed setup at the slow corner: -0.49 ns on bank      Design change, second attempt on the pair drain. The store-buffer
+   fill-register inputs and -0.23 ns on the reset path to the SRAM   fill window and lane next state were rebuilt with shallow
+   pins (make pnr)                                                   requests and late grants (crw_stb_fill, crw_stb_lane), and every
+                                                                     write offer carries its row, operation and freed register, so the
+                                                                     bank forms its compares before the grant. make pnr meets setup
+                                                                     and hold at both corners, with +0.66 ns of setup slack at the
+                                                                     slow corner and +0.83 ns on the reset path to the SRAM pins
+   Fill-ahead candidates behind an LR, SC or AMO at the head were    Test frel_refill: an AMO at the head committed late, two byte
+   reached by no directed top-level test                             stores behind it at its bank, fills checked cycle by cycle
+                                                                     against section 5.6 of the interface specification over all eight
+                                                                     banks
+   Mutant M43 was waived, because no test granted the guarding       Test guard_held_lr, which reaches that window in 26 of 48 rounds
+   hart's LR after its guard ended and before the last word of the   and kills M43
+   write the guard held
+   No test granted an LR of one hart and the second write of a pair  Test pair_with_lr (12 of 24 rounds) and the restored cover point
+   of the other hart to the same granule in one cycle                c_pair_with_lr of crw_amo_chk
+   Section 5.6 of the interface specification did not say whether a  Specification: a candidate waits while an older operation of its
+   candidate waits behind an older store of its word whose fill was  word needs or holds a fill, an older AMO or partial word holds
+   granted, nor from which cycle an uncommitted AMO at the head      candidates back whether committed or not, and an AMO at the head
+   holds back candidates and holds a register                        holds a register from the cycle after its commit. The design
+                                                                     behaved so; the test plans of pair_timing, crw_stb_tb and
+                                                                     frel_refill follow the text
    ================================================================= =================================================================
