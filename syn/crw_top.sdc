@@ -41,6 +41,8 @@ set axi_output_max    4.00
 set axi_output_min    0.20
 set reset_input_max   4.00
 set reset_input_min   0.40
+set irq_output_max    4.00
+set irq_output_min    0.20
 
 # ---------------------------------------------------------------- port groups
 set hart_inputs [get_ports {
@@ -71,6 +73,7 @@ set axi_outputs [get_ports {
     s_axi_rid s_axi_rdata s_axi_rresp s_axi_rlast s_axi_rvalid}]
 
 set reset_inputs [get_ports rst_ni]
+set irq_outputs  [get_ports ecc_irq]
 
 # ---------------------------------------------------------------- port delays
 set_input_delay  -max $hart_input_max   -clock port_clk $hart_inputs
@@ -90,6 +93,9 @@ set_output_delay -min $axi_output_min   -clock port_clk $axi_outputs
 
 set_input_delay  -max $reset_input_max  -clock port_clk $reset_inputs
 set_input_delay  -min $reset_input_min  -clock port_clk $reset_inputs
+
+set_output_delay -max $irq_output_max   -clock port_clk $irq_outputs
+set_output_delay -min $irq_output_min   -clock port_clk $irq_outputs
 
 set data_inputs [all_inputs -no_clocks]
 
