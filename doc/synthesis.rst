@@ -13,19 +13,25 @@ also holds five fill registers (two for the store lane of each hart and one
 for the DMA lane) and two AMO ALUs, one for each hart. A bank has five write
 sources (the head and the second store entry of each hart, and the DMA beat),
 and the codeword of every source is formed from registers before the grant.
-The PMP of each hart holds 32 entries with Smepmp. All figures come from one
-release run of ``make pnr``, which runs ``make synth`` first, on one RTL
-revision.
+The row, operation and freed fill register of every offer reach the bank
+with the offer, so the bank forms its row compares and write enables before
+the grant. The fill window and the lane next state of each store buffer are
+formed in the sub-modules ``crw_stb_fill`` and ``crw_stb_lane``. The PMP of
+each hart holds 32 entries with Smepmp. All figures come from one release
+run of ``make pnr``, which runs ``make synth`` first, made on a clean clone
+of one RTL revision.
 
 The whole design (``crw_top`` with both harts, the crossbar, eight banks, the
 AMO unit, the ECC unit and the AXI slave) is synthesized by ``make synth`` at
 the slow corner of IHP SG13G2 (1.08 V, 125 C), with the Liberty and LEF views
 of both macros. The constraints are those of ``syn/crw_top.sdc``: a 15.6 ns
 clock with 0.3 ns of uncertainty, and maximum and minimum delays on every
-input and output, set per port group (hart ports, CSR ports, AXI slave and
-reset). Every group has a maximum delay of 4.0 ns, a minimum input delay of
-0.4 ns and a minimum output delay of 0.2 ns. The constraints hold no timing
-exception.
+input and on every output except ``ecc_irq``, set per port group (hart ports,
+CSR ports, AXI slave and reset). Every group has a maximum delay of 4.0 ns, a
+minimum input delay of 0.4 ns and a minimum output delay of 0.2 ns. The
+constraints hold no timing exception. ``ecc_irq`` is in no port group, so it
+has no output delay and is not timed. The floorplan step of ``make pnr``
+warns of one output port without an output delay, which matches.
 
 The port delays are given against a virtual clock ``port_clk`` of the same
 period and uncertainty, which carries 1.3 ns of source latency. The flops that
@@ -75,21 +81,21 @@ The overall results of ``make synth`` are listed below.
    ===================================== ============================
    Figure                                Value
    ===================================== ============================
-   Cells                                 141,177
+   Cells                                 148,218
    Registers                             13,498
    SRAM macros                           24 (16 of 4096x16, 8 of 4096x8)
-   Area, macros included                 7.222 mm2
-   Area, standard cells only             1.929 mm2
+   Area, macros included                 7.314 mm2
+   Area, standard cells only             2.021 mm2
    Area, macros only                     5.293 mm2
-   Worst slack, path report (sign-off)   +0.25 ns
+   Worst slack, path report (sign-off)   +0.26 ns
    Total negative slack, path report     0.00 ns
-   Period of the layout estimate         12.54 ns
+   Period of the layout estimate         12.555 ns
    ===================================== ============================
 
 The cell count includes the 24 macros. The layout estimate puts its latest
-path from an output of data macro 0 of bank 6 (``A_DOUT[11]``) through the
-decoder to the write-back register of the same bank (``wb_data_q``), 3.06 ns
-inside the 15.6 ns clock of the constraints.
+path from an output of data macro 0 of bank 7 (``A_DOUT[12]``) through the
+decoder to the write-back register of the same bank (``wb_data_q[18]``),
+3.045 ns inside the 15.6 ns clock of the constraints.
 
 4. Worst slack by stage
 =======================
@@ -99,93 +105,95 @@ each report title of ``tools/synth.tcl``. The C0 rows to the encoder and the
 C1 rows to the output and fill registers are the bank paths of the design
 review (item S-5). The write grant path runs from a fill register through the
 merge or an AMO ALU and the encoder to a data input of the check-bit macro.
-The encode paths run from the registers of the lanes outside the banks, or
-from the inputs, through the arbitration and the codeword select to the same
-inputs. The decode paths run from the clock of a macro through its
-clock-to-output and the decoder to the output register, a fill register or any
-other register.
+The encode paths run from the lane registers outside the banks, or from the
+inputs, through the arbitration at one bank and the effective grant of a
+second entry at another bank to the codeword select and the same inputs. The
+decode paths run from the clock of a macro through its clock-to-output and
+the decoder to the output register, a fill register or any other register.
 
 .. table:: Worst slack by stage (``make synth``, path report)
 
    ================================ =============================================== ==========
    Stage                            Worst path (start, end)                         Slack (ns)
    ================================ =============================================== ==========
-   C0 write grant, fill to encoder  ``g_bank[2].u_bank.fill_data_q[65]``,           +2.77
-                                    check-bit macro ``A_DIN[5]`` (bank 2)
-   C0 lanes to encoder              ``u_hart1.u_stb.head_ptr_q[0]``,                +1.39
-                                    check-bit macro ``A_DIN[5]`` (bank 4)
-   C0 inputs to encoder             ``h1_req_op[0]``,                               +2.46
-                                    check-bit macro ``A_DIN[1]`` (bank 0)
+   C0 write grant, fill to encoder  ``g_bank[6].u_bank.fill_data_q[97]``,           +4.12
+                                    check-bit macro ``A_DIN[6]`` (bank 6)
+   C0 lanes to encoder              ``u_hart0.u_ldq.state_q[3][2]``,                +3.37
+                                    check-bit macro ``A_DIN[1]`` (bank 4)
+   C0 inputs to encoder             ``h0_sq_from[2]``,                              +3.41
+                                    check-bit macro ``A_DIN[1]`` (bank 4)
    C1 macro to macro                no path found                                   none
-   C0 inputs to macro               ``h1_req_op[0]``,                               +2.23
-                                    data macro 0 ``A_MEN`` (bank 0)
-   C0 registers to macro            ``u_hart0.u_stb.head_ptr_q[2]``,                +1.14
-                                    data macro 0 ``A_MEN`` (bank 6)
-   C1 macro to output register      data macro 0 (bank 5),                          +2.90
-                                    ``g_bank[5].u_bank.rdata_q[29]``
-   C1 macro to fill registers       data macro 0 (bank 4),                          +2.61
-                                    ``g_bank[4].u_bank.fill_ue_q[1]``
-   C1 macro to other registers      data macro 0 (bank 7),                          +2.54
-                                    ``g_bank[7].u_bank.wb_data_q[7]``
-   C1 BK stage to load queue        ``u_hart1.u_agu.bk_addr_q[2]``,                 +1.82
-                                    ``u_hart1.u_ldq.state_q[2][1]``
-   C1 BK stage to registers         same path as the row above                      +1.82
-   C2 output register to outputs    ``g_bank[2].u_bank.rdata_q[7]``,                +7.35
-                                    ``h0_rsp_data[24]``
-   C2 registers to outputs          ``u_bxb.ret_code_q[1][0]``,                     +5.88
+   C0 inputs to macro               ``h0_sq_from[2]``,                              +2.39
+                                    data macro 0 ``A_MEN`` (bank 1)
+   C0 registers to macro            ``u_hart0.u_ldq.state_q[3][2]``,                +2.67
+                                    data macro 0 ``A_MEN`` (bank 1)
+   C1 macro to output register      data macro 0 (bank 1),                          +2.85
+                                    ``g_bank[1].u_bank.rdata_q[11]``
+   C1 macro to fill registers       data macro 0 (bank 1),                          +2.68
+                                    ``g_bank[1].u_bank.fill_ue_q[2]``
+   C1 macro to other registers      data macro 1 (bank 3),                          +2.40
+                                    ``g_bank[3].u_bank.wb_row_q[1]``
+   C1 BK stage to load queue        ``u_hart1.u_agu.bk_addr_q[2]``,                 +2.06
+                                    ``u_hart1.u_ldq.state_q[7][0]``
+   C1 BK stage to registers         same path as the row above                      +2.06
+   C2 output register to outputs    ``g_bank[5].u_bank.rdata_q[23]``,               +7.53
                                     ``h1_rsp_data[24]``
-   CSR inputs to registers          ``h1_csr_req_addr[10]``,                        +0.25
-                                    ``u_ecc.ce_count_q[10]``
-   CSR PMP registers to registers   ``u_hart1.u_mpu.u_rules.group_q[2]``,           +1.09
-                                    ``u_hart1.u_mpu.u_rules.rule_below[441]``
-   CSR registers to PMP registers   same path as the row above                      +1.09
-   registers to registers           ``u_hart0.u_stb.head_ptr_q[2]``,                +0.26
-                                    ``u_hart1.u_stb.lane_next_fdone_q[0]``
-   inputs to registers              same path as CSR inputs to registers            +0.25
-   inputs to outputs                ``h0_req_op[0]``, ``h0_req_ready``              +4.21
+   C2 registers to outputs          ``u_hart1.u_agu.wb_off_q[1]``,                  +5.35
+                                    ``h1_rsp_data[31]``
+   CSR inputs to registers          ``h1_csr_req_addr[4]``,                         +0.78
+                                    ``u_ecc.ue_count_q[3]``
+   CSR PMP registers to registers   ``u_hart1.u_mpu.u_rules.group_q[1]``,           +0.26
+                                    ``u_hart1.u_mpu.u_rules.rule_below[19]``
+   CSR registers to PMP registers   same path as the row above                      +0.26
+   registers to registers           same path as CSR PMP registers to registers     +0.26
+   inputs to registers              same path as CSR inputs to registers            +0.78
+   inputs to outputs                ``h1_req_op[0]``, ``h1_req_ready``              +5.32
    ================================ =============================================== ==========
 
 The report from the macro outputs to the macro inputs finds no path, because
-the AMO result is now computed from the fill register in the cycle of the
-write grant and no path of the design runs from a macro output to a macro
-input in one cycle. The AMO path of the earlier releases therefore has no
-counterpart. The write grant path starts at a fill register and keeps
-+2.77 ns. Of the bank paths, the encode path from the head pointer of the
-store buffer of hart 1 keeps the least slack. The worst PMP path lies inside
-the rule registers of ``crw_mpu`` (``u_rules``), and the region base register
-named in this section for release 1.1 has no counterpart in this design.
+the AMO result is computed from the fill register in the cycle of the write
+grant and no path of the design runs from a macro output to a macro input in
+one cycle. The write grant path starts at a fill register and keeps
++4.12 ns. The two encode paths, which carry the cross-bank term of the
+effective grant, keep +3.37 ns from the load-queue state of hart 0 and
++3.41 ns from the squash tag input ``h0_sq_from`` of hart 0, both to the
+check-bit macro of bank 4. Of the bank paths, the decode path into the fill
+registers keeps the least slack (+2.68 ns).
+
+The BK stage is reported twice. Its path into the load queue keeps +2.06 ns,
+and the report to all registers finds the same path. The path report has no
+stage of its own for the BK-stage paths into the store buffer, so their worst
+figure was not read. Because the report to all registers covers them, each
+keeps at least +2.06 ns.
+
+The sign-off figure is set inside the rule registers of ``crw_mpu``
+(``u_rules``) of hart 1, from a group register to a ``rule_below`` bit. The
+region base register named in this section for release 1.1 has no
+counterpart in this design.
 
 5. Top paths
 ============
 
-The worst 400 endpoints of the path report fall into the groups listed below,
-worst first. A group is one start and one register or port, and each line
-gives its worst endpoint.
+The worst 400 endpoints of the path report fall into the four groups listed
+below, worst first. A group is one start and one register or port, and each
+line gives its worst endpoint and the number of endpoints of the group.
 
 .. table:: Top paths (``make synth``, path report)
 
-   ==== ================================ ============================================ ==========
-   Rank Start                            End                                          Slack (ns)
-   ==== ================================ ============================================ ==========
-   1    ``h1_csr_req_addr[10]``          ``u_ecc.ce_count_q[10]``                     +0.25
-   2    ``u_hart0.u_stb.head_ptr_q[2]``  ``u_hart1.u_stb.lane_next_fdone_q[0]``       +0.26
-   3    ``u_hart0.u_stb.head_ptr_q[2]``  ``u_hart1.u_stb.lane_head_fripe_q[1]``       +0.30
-   4    ``u_hart1.u_stb.head_ptr_q[0]``  ``u_hart0.u_stb.lane_head_done_q[1]``        +0.32
-   5    ``u_hart0.u_stb.head_ptr_q[2]``  ``u_hart1.u_stb.lane_head_fdone_q[0]``       +0.34
-   6    ``u_hart0.u_stb.head_ptr_q[2]``  ``u_hart1.u_stb.lane_head_fown_q[0]``        +0.36
-   7    ``u_hart0.u_stb.head_ptr_q[2]``  ``u_hart1.u_stb.lane_next_fripe_q[1]``       +0.36
-   8    ``h1_csr_req_addr[10]``          ``u_ecc.ue_count_q[6]``                      +0.39
-   9    ``u_hart0.u_stb.head_ptr_q[2]``  ``u_hart1.u_stb.lane_next_ok_q``             +0.41
-   10   ``u_hart1.u_stb.head_ptr_q[0]``  ``u_hart0.u_stb.lane_next_done_q[1]``        +0.41
-   ==== ================================ ============================================ ==========
+   ==== ====================================== ============================================ ========= ==========
+   Rank Start                                  End                                          Endpoints Slack (ns)
+   ==== ====================================== ============================================ ========= ==========
+   1    ``u_hart1.u_mpu.u_rules.group_q[1]``   ``u_hart1.u_mpu.u_rules.rule_below[19]``     270       +0.26
+   2    ``u_hart1.u_mpu.u_rules.group_q[1]``   ``u_hart1.u_mpu.u_rules.rule_last[413]``     51        +0.76
+   3    ``h1_csr_req_addr[4]``                 ``u_ecc.ue_count_q[3]``                      14        +0.78
+   4    ``u_hart1.u_mpu.u_rules.group_q[2]``   ``u_hart1.u_mpu.u_rules.rule_last[381]``     65        +0.85
+   ==== ====================================== ============================================ ========= ==========
 
-Paths 1 and 8 run from the CSR address input of hart 1 to the saturating error
-counters of ``crw_ecc``. The other eight run from the head pointer of the
-store buffer of one hart to the lane registers of the other hart's store
-buffer, which hold the fill state of the head and the next entry. Of the 400
-endpoints, 320 are bits of the fill registers of the banks, reached from the
-same head pointers, the worst with +0.73 ns
-(``g_bank[6].u_bank.fill_data_q[49]``).
+Groups 1, 2 and 4 run from the group registers of the PMP rules of hart 1 to
+its ``rule_below`` and ``rule_last`` registers, 386 endpoints in all. Group 3
+runs from the CSR address input of hart 1 to the UE counter of ``crw_ecc``.
+The 400th endpoint keeps +1.00 ns. No register of a bank or of a store
+buffer is among the 400 endpoints.
 
 6. Netlist reset check
 ======================
@@ -295,19 +303,22 @@ endpoints under the margin that it found.
    ==================================== ================= =============
    Step                                 Ends under margin Buffers added
    ==================================== ================= =============
-   Floorplan (timing repair)            23                21
-   After clock tree synthesis, repair 1 13,779            21,218
-   After clock tree synthesis, repair 2 19                18
-   On the global routes, repair 1       33                5
-   On the global routes, repair 2       963               570
-   On the detailed routes               274               2,493
+   Floorplan (timing repair)            8                 8
+   After clock tree synthesis, repair 1 2                 2
+   After clock tree synthesis, repair 2 13,385            20,783
+   On the global routes                 1,267             866
+   On the detailed routes               178               1,977
    ==================================== ================= =============
 
-Clock tree synthesis reports an insertion delay of 1.79 ns to 1.83 ns on
-``clk``, with 0.04 ns of skew, against the 1.3 ns of source latency that
-``port_clk`` carries. Where the hold buffers sit in the design was not read.
-The repair on the detailed routes changed 4,846 nets. The buffers add up to
-24,325 over all repairs.
+The second repair after clock tree synthesis follows the setup repair of the
+same step. The logs of this run report one hold repair on the global routes.
+The repair on the detailed routes changed 3,862 nets. The buffers add up to
+23,636 over all repairs. Where the hold buffers sit in the design was not
+read.
+
+Clock tree synthesis reports an insertion delay of 1.55 ns to 1.60 ns on
+``clk``, with 0.05 ns of skew, against the 1.3 ns of source latency that
+``port_clk`` carries.
 
 9. Layout results
 =================
@@ -315,92 +326,114 @@ The repair on the detailed routes changed 4,846 nets. The buffers add up to
 The sign-off of ``make pnr`` requires every net routed, no violation left by
 the router, and no negative setup or hold slack at the slow and the fast
 corner at the 15.6 ns period, with clocks propagated through the clock tree
-and wires extracted from the routed layout. This layout does not meet the
-sign-off. The worst setup slack at the slow corner is -0.49 ns, and the reset
-path to the SRAM pins misses setup at the slow corner (section 12). The report
-reader, the equivalence check and the routed reset check had not ended when
-this document was written, and the figures below were read from the reports of
-the layout. The overall results of the layout are listed below.
+and wires extracted from the routed layout. This layout meets the sign-off.
+Setup and hold are met at both corners, the report reader, the equivalence
+check and the routed reset check passed, and ``make pnr`` ended with its
+sign-off passed. The worst setup slack at the slow corner is +0.66 ns.
+
+The layout of the earlier form of the design missed setup at the slow corner
+by 0.49 ns, mostly on reset paths through the flop clears into the bank fill
+registers. The rework of the store-buffer fill window and lane and of the
+write offers to the banks closed it (microarchitecture, sections 2, 4, 5.1,
+5.2 and 6.4). The overall results of the layout are listed below.
 
 .. table:: Overall layout results (``make pnr``)
 
    ================================ =========
    Figure                           Value
    ================================ =========
-   Routed nets                      183,715
+   Routed nets                      193,157
    Unrouted nets                    0
    Router DRC violations            0
    Core area                        8.616 mm2
-   Utilization, macros included     88.2 %
-   Cells, macros included           182,995
-   Hold buffers added after routing 2,493
+   Utilization, macros included     89.0 %
+   Cells, macros included           192,469
+   Hold buffers added after routing 1,977
    ================================ =========
 
 The cell count includes the clock tree, the buffers and the hold buffers added
-by the layout, and leaves out fill cells. Run times are not given, because the
-machine ran other release runs at the same time. The timing figures of each
-corner are listed below.
+by the layout, and leaves out fill cells. Run times are not given, because
+other runs shared the machine. The timing figures of each corner are listed
+below.
 
 .. table:: Timing by corner (``make pnr``)
 
    ========================== ========= =========
    Figure                     Slow      Fast
    ========================== ========= =========
-   Worst setup slack          -0.49 ns  +4.60 ns
-   Total negative setup slack -65.42 ns 0.00 ns
-   Worst hold slack           +0.37 ns  +0.20 ns
+   Worst setup slack          +0.66 ns  +4.99 ns
+   Total negative setup slack 0.00 ns   0.00 ns
+   Worst hold slack           +0.38 ns  +0.16 ns
    Total negative hold slack  0.00 ns   0.00 ns
-   Worst recovery slack       +8.15 ns  +12.25 ns
-   Worst removal slack        +1.13 ns  +0.28 ns
+   Worst recovery slack       +9.24 ns  +12.70 ns
+   Worst removal slack        +1.04 ns  +0.25 ns
    ========================== ========= =========
 
 The worst hold slack is above the 0.2 ns margin of the hold repair at the slow
-corner and below it at the fast corner. The bank paths of the design review
-(item S-5) are reported at both corners by ``make pnr`` and listed below. Each
-row names the worst path at the slow corner, and the fast column gives the
-worst path of the same group at the fast corner.
+corner. At the fast corner it is below the margin, +0.16 ns from
+``u_hart1.u_ldq.keep_q[1]`` to the output ``h1_rsp_data[1]``, and still
+positive, as the sign-off requires. The bank paths of the design review
+(item S-5) are reported at both corners by ``make pnr`` and listed below.
+Each row names the worst path at the slow corner, and the fast column gives
+the worst path of the same group at the fast corner.
 
 .. table:: Bank paths (``make pnr``)
 
-   =========== =========================================== ========= =========
-   Path        Start and end (slow corner)                 Slow (ns) Fast (ns)
-   =========== =========================================== ========= =========
-   Write grant ``g_bank[5].u_bank.fill_data_q[66]``,       +3.63     +10.46
-               ``g_bank[5].u_bank.u_ram.g_check.u_macro``
-   Encode      ``u_hart1.u_stb.wo_head_mask_q[0]``,        +0.60     +9.27
-               ``g_bank[0].u_bank.u_ram.g_check.u_macro``
-   Encode      ``h1_req_op[2]``,                           +0.25     +5.98
+   =========== ================================================ ========= =========
+   Path        Start and end (slow corner)                      Slow (ns) Fast (ns)
+   =========== ================================================ ========= =========
+   Write grant ``g_bank[3].u_bank.fill_data_q[0]``,             +3.70     +10.51
+               ``g_bank[3].u_bank.u_ram.g_check.u_macro``
+   Encode      ``u_hart0.u_stb.u_lane.wo_head_data_q[2]``,      +1.97     +9.75
                ``g_bank[2].u_bank.u_ram.g_check.u_macro``
-   Decode      ``g_bank[2].u_bank.u_ram.g_check.u_macro``, +0.48     +9.62
-               ``g_bank[2].u_bank.fill_data_q[55]``
-   =========== =========================================== ========= =========
+   Encode      ``h0_sq_from[2]``,                               +1.40     +6.42
+               ``g_bank[1].u_bank.u_ram.g_check.u_macro``
+   Decode      ``g_bank[2].u_bank.u_ram.g_macro[1].u_macro``,   +1.31     +9.90
+               ``g_bank[2].u_bank.fill_data_q[14]``
+   =========== ================================================ ========= =========
+
+The encode path from the lanes starts at an offer register of the store lane
+of hart 0. At the fast corner the worst encode path from the inputs starts at
+``rst_ni`` and ends at the check-bit macro of bank 1, and the worst decode
+path ends at ``g_bank[3].u_bank.fill_ue_q[4]``. At the slow corner the
+encode path from the inputs and the decode path each pass a hold delay cell
+of about 0.7 ns (``sg13g2_dlygate4sd3_1``) near their endpoint.
 
 10. Worst paths by corner
 =========================
 
-The setup check at the slow corner fails in this layout, with -65.42 ns of
-total negative slack. The three worst endpoints of each check and corner, over
-every path group of the endpoint lists of ``make pnr``, are given below. The
-lists do not name the start of a path.
+Setup and hold are met at both corners, with no negative slack. The three
+worst endpoints of each check and corner, over every path group of the
+endpoint lists of ``make pnr``, are given below. The lists do not name the
+start of a path.
 
 .. table:: Worst endpoints (``make pnr``)
 
    ====== ===== ====================================================== ==========
    Corner Check End                                                    Slack (ns)
    ====== ===== ====================================================== ==========
-   slow   setup ``g_bank[5].u_bank.fill_data_q[134]``                  -0.49
-   slow   setup ``g_bank[7].u_bank.fill_data_q[94]``                   -0.49
-   slow   setup ``g_bank[5].u_bank.fill_data_q[32]``                   -0.47
-   fast   setup ``s_axi_awready``                                      +4.60
-   fast   setup ``s_axi_rvalid``                                       +4.64
-   fast   setup ``h0_csr_rsp_valid``                                   +4.82
-   slow   hold  ``u_hart1.u_ldq.addr_q[4][18]``                        +0.37
-   slow   hold  ``u_hart0.u_mpu.cfg_q[48]``                            +0.48
-   slow   hold  ``u_hart1.u_mpu.cfg_q[23]``                            +0.52
-   fast   hold  ``u_hart0.u_mpu.mseccfg_q[1]``                         +0.20
-   fast   hold  ``g_bank[1].u_bank.u_ram.g_macro[1].u_macro/A_DIN[0]`` +0.20
-   fast   hold  ``u_hart1.u_mpu.u_rules.rule_last[227]``               +0.20
+   slow   setup ``g_bank[4].u_bank.fill_data_q[11]``                   +0.66
+   slow   setup ``g_bank[4].u_bank.fill_data_q[1]``                    +0.67
+   slow   setup ``g_bank[4].u_bank.fill_data_q[5]``                    +0.68
+   fast   setup ``s_axi_rvalid``                                       +4.99
+   fast   setup ``s_axi_awready``                                      +5.35
+   fast   setup ``s_axi_bvalid``                                       +5.39
+   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[810]``                       +0.38
+   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[775]``                       +0.38
+   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[807]``                       +0.40
+   fast   hold  ``h1_rsp_data[1]``                                     +0.16
+   fast   hold  ``s_axi_rdata[2]``                                     +0.20
+   fast   hold  ``u_hart0.u_mpu.u_rules.rule_last[445]``               +0.20
    ====== ===== ====================================================== ==========
+
+The final report of the layout gives the worst setup path at the slow corner
+in full. It runs from the input ``h0_req_op[3]`` to
+``g_bank[4].u_bank.fill_data_q[11]`` and passes three hold delay cells,
+1.84 ns in all. The worst output at the slow corner, ``h0_rsp_data[20]``
+with +0.93 ns, is reached from the reset synchronizer through the flop
+clears. At the fast corner, ``h0_csr_rsp_valid`` has the same slack as
+``s_axi_bvalid`` (+5.39 ns), and more endpoints of the clock group share
++0.20 ns of hold slack than are listed.
 
 11. Hold on macro pins
 ======================
@@ -413,24 +446,25 @@ have no path to time. ``make pnr`` lists them by name in its reports, and
 fails when an address or enable input is tied, when a tied and a timed count
 do not add up to the inputs of the macros, or when a timed input is missing
 from the hold report. Hold is checked on the other 672 inputs at both corners.
-Of the 1,000 inputs, 672 are timed and 328 tied in this run. The worst hold
-slack of each pin group is listed below.
+Of the 1,000 inputs, 672 are timed and 328 tied in this run, and all 672
+timed inputs are in the hold report at both corners. The worst hold slack of
+each pin group is listed below.
 
 .. table:: Hold slack on macro pins (``make pnr``)
 
    ========== ======= ===== ========= =========
    Pins       Macro   Count Slow (ns) Fast (ns)
    ========== ======= ===== ========= =========
-   ``A_DIN``  4096x16 256   +0.81     +0.20
-   ``A_ADDR`` 4096x16 192   +0.87     +0.20
-   ``A_MEN``  4096x16 16    +1.21     +0.29
-   ``A_WEN``  4096x16 16    +1.00     +0.22
-   ``A_REN``  4096x16 16    +1.10     +0.26
-   ``A_DIN``  4096x8  56    +0.82     +0.21
-   ``A_ADDR`` 4096x8  96    +1.07     +0.29
-   ``A_MEN``  4096x8  8     +1.51     +0.42
-   ``A_WEN``  4096x8  8     +1.46     +0.41
-   ``A_REN``  4096x8  8     +1.49     +0.46
+   ``A_DIN``  4096x16 256   +0.91     +0.25
+   ``A_ADDR`` 4096x16 192   +1.01     +0.27
+   ``A_MEN``  4096x16 16    +1.29     +0.31
+   ``A_WEN``  4096x16 16    +1.12     +0.26
+   ``A_REN``  4096x16 16    +1.13     +0.27
+   ``A_DIN``  4096x8  56    +0.99     +0.26
+   ``A_ADDR`` 4096x8  96    +1.06     +0.29
+   ``A_MEN``  4096x8  8     +1.54     +0.42
+   ``A_WEN``  4096x8  8     +1.25     +0.32
+   ``A_REN``  4096x8  8     +1.25     +0.32
    ``A_BM``   4096x16 256   tied      tied
    ``A_BM``   4096x8  64    tied      tied
    ``A_DIN``  4096x8  8     tied      tied
@@ -442,27 +476,31 @@ slack of each pin group is listed below.
 The path from the reset synchronizer through the flop clears to the SRAM pins
 is reported on its own, with setup and hold at both corners, on every timed
 macro input. Recovery and removal are checked at the clear of every flop. The
-reset path to the SRAM pins misses setup at the slow corner in this layout.
-The worst paths are listed below.
+reset path to the SRAM pins meets setup and hold at both corners in this
+layout. The worst paths are listed below.
 
 .. table:: Reset timing (``make pnr``)
 
-   ========================= ====== ============================================= ==========
-   Check                     Corner Worst path                                    Slack (ns)
-   ========================= ====== ============================================= ==========
-   Reset to SRAM pins, setup slow   ``u_rst_sync.sync_q[1]`` to                   -0.23
-                                    ``g_bank[2].u_bank.u_ram.g_check.u_macro``
-   Reset to SRAM pins, setup fast   ``u_rst_sync.sync_q[1]`` to                   +8.71
-                                    ``g_bank[2].u_bank.u_ram.g_check.u_macro``
-   Reset to SRAM pins, hold  slow   ``u_rst_sync.sync_q[1]`` to                   +3.03
-                                    ``g_bank[1].u_bank.u_ram.g_macro[1].u_macro``
-   Reset to SRAM pins, hold  fast   ``u_rst_sync.sync_q[1]`` to                   +1.05
-                                    ``g_bank[1].u_bank.u_ram.g_macro[1].u_macro``
-   Recovery                  slow   ``u_axs.awq_addr[3][17]``                     +8.15
-   Recovery                  fast   ``u_axs.awq_addr[3][17]``                     +12.25
-   Removal                   slow   ``u_hart0.u_mpu.u_rules.rule_below[465]``     +1.13
-   Removal                   fast   ``u_hart1.u_agu.wb_idx_q[1]``                 +0.28
-   ========================= ====== ============================================= ==========
+   ========================= ====== =============================================== ==========
+   Check                     Corner Worst path                                      Slack (ns)
+   ========================= ====== =============================================== ==========
+   Reset to SRAM pins, setup slow   ``u_rst_sync.sync_q[1]`` to                     +0.83
+                                    ``g_bank[4].u_bank.u_ram.g_macro[0].u_macro``
+   Reset to SRAM pins, setup fast   ``u_rst_sync.sync_q[1]`` to                     +9.15
+                                    ``g_bank[1].u_bank.u_ram.g_macro[0].u_macro``
+   Reset to SRAM pins, hold  slow   ``u_rst_sync.sync_q[1]`` to                     +3.43
+                                    ``g_bank[5].u_bank.u_ram.g_macro[1].u_macro``
+   Reset to SRAM pins, hold  fast   ``u_rst_sync.sync_q[1]`` to                     +1.27
+                                    ``g_bank[5].u_bank.u_ram.g_macro[1].u_macro``
+   Recovery                  slow   ``u_hart1.u_mpu.pmpaddr_q[670]``                +9.24
+   Recovery                  fast   ``u_hart1.u_mpu.pmpaddr_q[670]``                +12.70
+   Removal                   slow   ``u_hart1.u_stb.dwaddr_q[11]``                  +1.04
+   Removal                   fast   ``u_hart1.u_stb.dwaddr_q[11]``                  +0.25
+   ========================= ====== =============================================== ==========
+
+The setup paths end at ``A_DIN[4]`` of their macro, and the hold paths at
+``A_ADDR[5]``. The slow setup path to bank 4 is also the worst setup path to
+any macro input at the slow corner.
 
 13. Routed netlist checks
 =========================
@@ -508,6 +546,8 @@ The following checks were not run on this layout:
   LVS (``syn/drc_lvs.py``) were not started. The merged GDS holds no metal
   fill.
 - Crosstalk, and IR drop with switching activity.
+- Timing of the output ``ecc_irq``, which has no output delay in the
+  constraints (section 1).
 - A top-level test with traffic on the routed netlist. The netlist tests of
   section 7 run on the synthesized netlist, and the reset check is the only
   simulation of the routed netlist.
