@@ -102,8 +102,8 @@ two ``RM_IHPSG13_1P_4096x16_c3_bm_bist`` macros for the data and one
 ``RM_IHPSG13_1P_4096x8_c3_bm_bist`` for the check bits, whose bit 7 is
 written as 0 and not read. The BIST pins are tied off and ``A_DLY`` is tied
 high. Every write is a whole codeword, so the bit masks are tied on inside
-the wrapper. The eight check-bit macros are estimated to add about
-1.2 mm2 to the 4.1 mm2 of the data macros. No layout of them has been made.
+the wrapper. The area of the macros and of the block is given in section 3
+of the synthesis and layout results.
 
 3. Per-hart pipeline
 ====================
@@ -526,10 +526,9 @@ runs through the merge or the ALU and the encoder to the codeword select.
 The path from the arbitration holds only the select, the XOR and the macro
 setup. A second entry's grant depends on the grant of its head at another
 bank, so ``req``, ``op`` and ``wsel`` of a second entry arrive late, and the
-select is placed after the encoders for that reason. No layout of this
-form has been made. In the layout of release 1.1 the encoder path from the
-hart inputs, which this change removes, had +0.61 ns at the slow corner
-(synthesis and layout results, section 9).
+select is placed after the encoders for that reason. The slack of these
+paths in the layout is given in section 9 of the synthesis and layout
+results.
 
 5.2 Fill registers
 ------------------
