@@ -31,17 +31,38 @@ rm -f "$out"/dat/*.dat "$out"/*.result
 # Line coverage also gives the if/else and case arms that are counted as
 # branches. Random start states need unique X values at build time.
 build() {
-  local top=$1 flist=$2
+  local top=$1 flist=$2 threads=$3
   "$verilator" --binary --timing --assert --coverage-line --coverage-user \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-    --top-module "$top" -f "$flist" -Mdir "$out/obj_$top" -j "$jobs" -o sim \
+    --top-module "$top" -f "$flist" -Mdir "$out/obj_$top" -j "$threads" -o sim \
     >"$out/build_$top.log" 2>&1 || { tail -20 "$out/build_$top.log"; return 1; }
 }
 
-runs=()
+# The builds run side by side, because most of a build is the single-threaded
+# translation of the sources. The unit builds compile on two threads each, to
+# keep the memory of all compilers within that of a small machine.
+pids=()
+tops=()
 if [ -f "$top_f" ] && [ -s "$tests" ]; then
   echo "coverage: building crw_tb from $top_f"
-  build crw_tb "$top_f" || fail "build of crw_tb failed"
+  build crw_tb "$top_f" "$jobs" &
+  pids+=($!)
+  tops+=(crw_tb)
+fi
+[ -s "$units" ] || fail "$units is missing or empty"
+for top in $(grep -vE '^\s*(#|$)' "$units" | awk '{print $1}' | sort -u); do
+  [ -f "dv/unit/$top.f" ] || fail "dv/unit/$top.f is missing"
+  echo "coverage: building $top"
+  build "$top" "dv/unit/$top.f" 2 &
+  pids+=($!)
+  tops+=("$top")
+done
+for i in "${!pids[@]}"; do
+  wait "${pids[$i]}" || fail "build of ${tops[$i]} failed"
+done
+
+runs=()
+if [ -f "$top_f" ] && [ -s "$tests" ]; then
   # The longest runs start first, so that they do not set the end of the run.
   long_runs=()
   while read -r name seed start _; do
@@ -55,12 +76,6 @@ else
   echo "coverage: top-level testbench or test list missing, unit testbenches only"
 fi
 
-[ -s "$units" ] || fail "$units is missing or empty"
-for top in $(grep -vE '^\s*(#|$)' "$units" | awk '{print $1}' | sort -u); do
-  [ -f "dv/unit/$top.f" ] || fail "dv/unit/$top.f is missing"
-  echo "coverage: building $top"
-  build "$top" "dv/unit/$top.f" || fail "build of $top failed"
-done
 while read -r top seed _; do
   runs+=("unit $top $top $seed")
 done < <(grep -vE '^\s*(#|$)' "$units")
