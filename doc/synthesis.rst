@@ -26,12 +26,11 @@ AMO unit, the ECC unit and the AXI slave) is synthesized by ``make synth`` at
 the slow corner of IHP SG13G2 (1.08 V, 125 C), with the Liberty and LEF views
 of both macros. The constraints are those of ``syn/crw_top.sdc``: a 15.6 ns
 clock with 0.3 ns of uncertainty, and maximum and minimum delays on every
-input and on every output except ``ecc_irq``, set per port group (hart ports,
-CSR ports, AXI slave and reset). Every group has a maximum delay of 4.0 ns, a
-minimum input delay of 0.4 ns and a minimum output delay of 0.2 ns. The
-constraints hold no timing exception. ``ecc_irq`` is in no port group, so it
-has no output delay and is not timed. The floorplan step of ``make pnr``
-warns of one output port without an output delay, which matches.
+input and every output, set per port group (hart ports, CSR ports, AXI slave,
+reset and the ECC interrupt ``ecc_irq``). Every group has a maximum delay of
+4.0 ns, a minimum input delay of 0.4 ns and a minimum output delay of 0.2 ns.
+The constraints hold no timing exception. The floorplan step of ``make pnr``
+warned of no port without a delay in this run.
 
 The port delays are given against a virtual clock ``port_clk`` of the same
 period and uncertainty, which carries 1.3 ns of source latency. The flops that
@@ -304,20 +303,21 @@ endpoints under the margin that it found.
    Step                                 Ends under margin Buffers added
    ==================================== ================= =============
    Floorplan (timing repair)            8                 8
-   After clock tree synthesis, repair 1 2                 2
-   After clock tree synthesis, repair 2 13,385            20,783
-   On the global routes                 1,267             866
-   On the detailed routes               178               1,977
+   After clock tree synthesis, repair 1 15                6
+   After clock tree synthesis, repair 2 8                 1
+   After clock tree synthesis, repair 3 13,345            20,958
+   On the global routes                 778               376
+   On the detailed routes               274               1,837
    ==================================== ================= =============
 
-The second repair after clock tree synthesis follows the setup repair of the
-same step. The logs of this run report one hold repair on the global routes.
-The repair on the detailed routes changed 3,862 nets. The buffers add up to
-23,636 over all repairs. Where the hold buffers sit in the design was not
-read.
+The first two repairs after clock tree synthesis run before the setup repair
+of the same step, and the third follows it. The logs of this run report one
+hold repair on the global routes. The repair on the detailed routes changed
+3,629 nets. The buffers add up to 23,186 over all repairs. Where the hold
+buffers sit in the design was not read.
 
-Clock tree synthesis reports an insertion delay of 1.55 ns to 1.60 ns on
-``clk``, with 0.05 ns of skew, against the 1.3 ns of source latency that
+Clock tree synthesis reports an insertion delay of 1.54 ns to 1.61 ns on
+``clk``, with 0.07 ns of skew, against the 1.3 ns of source latency that
 ``port_clk`` carries.
 
 9. Layout results
@@ -329,7 +329,7 @@ corner at the 15.6 ns period, with clocks propagated through the clock tree
 and wires extracted from the routed layout. This layout meets the sign-off.
 Setup and hold are met at both corners, the report reader, the equivalence
 check and the routed reset check passed, and ``make pnr`` ended with its
-sign-off passed. The worst setup slack at the slow corner is +0.66 ns.
+sign-off passed. The worst setup slack at the slow corner is +0.27 ns.
 
 The layout of the earlier form of the design missed setup at the slow corner
 by 0.49 ns, mostly on reset paths through the flop clears into the bank fill
@@ -342,36 +342,35 @@ write offers to the banks closed it (microarchitecture, sections 2, 4, 5.1,
    ================================ =========
    Figure                           Value
    ================================ =========
-   Routed nets                      193,157
+   Routed nets                      192,003
    Unrouted nets                    0
    Router DRC violations            0
    Core area                        8.616 mm2
-   Utilization, macros included     89.0 %
-   Cells, macros included           192,469
-   Hold buffers added after routing 1,977
+   Utilization, macros included     88.9 %
+   Cells, macros included           191,328
+   Hold buffers added after routing 1,837
    ================================ =========
 
 The cell count includes the clock tree, the buffers and the hold buffers added
-by the layout, and leaves out fill cells. Run times are not given, because
-other runs shared the machine. The timing figures of each corner are listed
-below.
+by the layout, and leaves out fill cells. Run times are not given. The timing
+figures of each corner are listed below.
 
 .. table:: Timing by corner (``make pnr``)
 
    ========================== ========= =========
    Figure                     Slow      Fast
    ========================== ========= =========
-   Worst setup slack          +0.66 ns  +4.99 ns
+   Worst setup slack          +0.27 ns  +4.61 ns
    Total negative setup slack 0.00 ns   0.00 ns
-   Worst hold slack           +0.38 ns  +0.16 ns
+   Worst hold slack           +0.46 ns  +0.17 ns
    Total negative hold slack  0.00 ns   0.00 ns
-   Worst recovery slack       +9.24 ns  +12.70 ns
-   Worst removal slack        +1.04 ns  +0.25 ns
+   Worst recovery slack       +7.41 ns  +12.01 ns
+   Worst removal slack        +1.15 ns  +0.27 ns
    ========================== ========= =========
 
 The worst hold slack is above the 0.2 ns margin of the hold repair at the slow
-corner. At the fast corner it is below the margin, +0.16 ns from
-``u_hart1.u_ldq.keep_q[1]`` to the output ``h1_rsp_data[1]``, and still
+corner. At the fast corner it is below the margin, +0.17 ns from
+``u_axs.rb_data[1][6]`` to the output ``s_axi_rdata[6]``, and still
 positive, as the sign-off requires. The bank paths of the design review
 (item S-5) are reported at both corners by ``make pnr`` and listed below.
 Each row names the worst path at the slow corner, and the fast column gives
@@ -382,22 +381,23 @@ the worst path of the same group at the fast corner.
    =========== ================================================ ========= =========
    Path        Start and end (slow corner)                      Slow (ns) Fast (ns)
    =========== ================================================ ========= =========
-   Write grant ``g_bank[3].u_bank.fill_data_q[0]``,             +3.70     +10.51
+   Write grant ``g_bank[3].u_bank.fill_data_q[33]``,            +4.20     +10.64
                ``g_bank[3].u_bank.u_ram.g_check.u_macro``
-   Encode      ``u_hart0.u_stb.u_lane.wo_head_data_q[2]``,      +1.97     +9.75
-               ``g_bank[2].u_bank.u_ram.g_check.u_macro``
-   Encode      ``h0_sq_from[2]``,                               +1.40     +6.42
-               ``g_bank[1].u_bank.u_ram.g_check.u_macro``
-   Decode      ``g_bank[2].u_bank.u_ram.g_macro[1].u_macro``,   +1.31     +9.90
-               ``g_bank[2].u_bank.fill_data_q[14]``
+   Encode      ``u_hart1.u_stb.u_lane.wo_next_mask_q[7]``,      +1.82     +9.73
+               ``g_bank[5].u_bank.u_ram.g_check.u_macro``
+   Encode      ``h1_req_addr[0]``,                              +1.08     +6.28
+               ``g_bank[5].u_bank.u_ram.g_check.u_macro``
+   Decode      ``g_bank[5].u_bank.u_ram.g_macro[0].u_macro``,   +1.32     +9.90
+               ``g_bank[5].u_bank.fill_data_q[159]``
    =========== ================================================ ========= =========
 
 The encode path from the lanes starts at an offer register of the store lane
-of hart 0. At the fast corner the worst encode path from the inputs starts at
-``rst_ni`` and ends at the check-bit macro of bank 1, and the worst decode
-path ends at ``g_bank[3].u_bank.fill_ue_q[4]``. At the slow corner the
-encode path from the inputs and the decode path each pass a hold delay cell
-of about 0.7 ns (``sg13g2_dlygate4sd3_1``) near their endpoint.
+of hart 1. At the fast corner the worst decode path runs from data macro 1 of
+bank 3 to ``g_bank[3].u_bank.rdata_q[24]``, and the other three groups have
+the same worst path as at the slow corner. At the slow corner both encode
+paths pass the same hold delay cell of 0.68 ns (``sg13g2_dlygate4sd3_1``)
+just before the check-bit macro, and the decode path passes one of 0.61 ns
+near its endpoint. The write grant path passes no hold delay cell.
 
 10. Worst paths by corner
 =========================
@@ -409,31 +409,34 @@ start of a path.
 
 .. table:: Worst endpoints (``make pnr``)
 
-   ====== ===== ====================================================== ==========
-   Corner Check End                                                    Slack (ns)
-   ====== ===== ====================================================== ==========
-   slow   setup ``g_bank[4].u_bank.fill_data_q[11]``                   +0.66
-   slow   setup ``g_bank[4].u_bank.fill_data_q[1]``                    +0.67
-   slow   setup ``g_bank[4].u_bank.fill_data_q[5]``                    +0.68
-   fast   setup ``s_axi_rvalid``                                       +4.99
-   fast   setup ``s_axi_awready``                                      +5.35
-   fast   setup ``s_axi_bvalid``                                       +5.39
-   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[810]``                       +0.38
-   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[775]``                       +0.38
-   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[807]``                       +0.40
-   fast   hold  ``h1_rsp_data[1]``                                     +0.16
-   fast   hold  ``s_axi_rdata[2]``                                     +0.20
-   fast   hold  ``u_hart0.u_mpu.u_rules.rule_last[445]``               +0.20
-   ====== ===== ====================================================== ==========
+   ====== ===== ============================================================ ==========
+   Corner Check End                                                          Slack (ns)
+   ====== ===== ============================================================ ==========
+   slow   setup ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro`` ``A_DIN[3]``   +0.27
+   slow   setup ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro`` ``A_DIN[5]``   +0.32
+   slow   setup ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro`` ``A_DIN[4]``   +0.34
+   fast   setup ``s_axi_arready``                                            +4.61
+   fast   setup ``s_axi_rvalid``                                             +5.01
+   fast   setup ``s_axi_awready``                                            +5.03
+   slow   hold  ``u_axs.wb_data[1][27]``                                     +0.46
+   slow   hold  ``u_axs.wb_data[0][42]``                                     +0.49
+   slow   hold  ``u_axs.wb_data[1][48]``                                     +0.49
+   fast   hold  ``s_axi_rdata[6]``                                           +0.17
+   fast   hold  ``h1_rsp_data[20]``                                          +0.20
+   fast   hold  ``u_hart0.u_ldq.age_q[4][1]``                                +0.20
+   ====== ===== ============================================================ ==========
 
 The final report of the layout gives the worst setup path at the slow corner
-in full. It runs from the input ``h0_req_op[3]`` to
-``g_bank[4].u_bank.fill_data_q[11]`` and passes three hold delay cells,
-1.84 ns in all. The worst output at the slow corner, ``h0_rsp_data[20]``
-with +0.93 ns, is reached from the reset synchronizer through the flop
-clears. At the fast corner, ``h0_csr_rsp_valid`` has the same slack as
-``s_axi_bvalid`` (+5.39 ns), and more endpoints of the clock group share
-+0.20 ns of hold slack than are listed.
+in full. It runs from the reset synchronizer (``u_rst_sync.sync_q[1]``)
+through the clear of ``u_hart0.u_stb.u_lane.wo_head_mask_q[1]`` to
+``A_DIN[3]`` of data macro 0 of bank 6, and passes two hold delay cells,
+1.3 ns in all. The worst output at the slow corner, ``h0_rsp_data[29]``
+with +0.61 ns, is also reached from the reset synchronizer through the flop
+clears. At the slow corner three more endpoints of the clock group have
++0.49 ns of hold slack, as the last two listed, and at the fast corner more
+endpoints of the clock group share +0.20 ns of hold slack than are listed.
+``ecc_irq`` is not among the ten worst outputs of any list, so its own slack
+was not read.
 
 11. Hold on macro pins
 ======================
@@ -455,16 +458,16 @@ each pin group is listed below.
    ========== ======= ===== ========= =========
    Pins       Macro   Count Slow (ns) Fast (ns)
    ========== ======= ===== ========= =========
-   ``A_DIN``  4096x16 256   +0.91     +0.25
-   ``A_ADDR`` 4096x16 192   +1.01     +0.27
-   ``A_MEN``  4096x16 16    +1.29     +0.31
-   ``A_WEN``  4096x16 16    +1.12     +0.26
-   ``A_REN``  4096x16 16    +1.13     +0.27
-   ``A_DIN``  4096x8  56    +0.99     +0.26
-   ``A_ADDR`` 4096x8  96    +1.06     +0.29
-   ``A_MEN``  4096x8  8     +1.54     +0.42
-   ``A_WEN``  4096x8  8     +1.25     +0.32
-   ``A_REN``  4096x8  8     +1.25     +0.32
+   ``A_DIN``  4096x16 256   +0.84     +0.23
+   ``A_ADDR`` 4096x16 192   +0.86     +0.23
+   ``A_MEN``  4096x16 16    +1.32     +0.33
+   ``A_WEN``  4096x16 16    +1.24     +0.28
+   ``A_REN``  4096x16 16    +1.13     +0.25
+   ``A_DIN``  4096x8  56    +0.86     +0.25
+   ``A_ADDR`` 4096x8  96    +0.87     +0.23
+   ``A_MEN``  4096x8  8     +1.28     +0.34
+   ``A_WEN``  4096x8  8     +1.28     +0.31
+   ``A_REN``  4096x8  8     +1.35     +0.36
    ``A_BM``   4096x16 256   tied      tied
    ``A_BM``   4096x8  64    tied      tied
    ``A_DIN``  4096x8  8     tied      tied
@@ -484,23 +487,24 @@ layout. The worst paths are listed below.
    ========================= ====== =============================================== ==========
    Check                     Corner Worst path                                      Slack (ns)
    ========================= ====== =============================================== ==========
-   Reset to SRAM pins, setup slow   ``u_rst_sync.sync_q[1]`` to                     +0.83
-                                    ``g_bank[4].u_bank.u_ram.g_macro[0].u_macro``
-   Reset to SRAM pins, setup fast   ``u_rst_sync.sync_q[1]`` to                     +9.15
-                                    ``g_bank[1].u_bank.u_ram.g_macro[0].u_macro``
-   Reset to SRAM pins, hold  slow   ``u_rst_sync.sync_q[1]`` to                     +3.43
-                                    ``g_bank[5].u_bank.u_ram.g_macro[1].u_macro``
-   Reset to SRAM pins, hold  fast   ``u_rst_sync.sync_q[1]`` to                     +1.27
-                                    ``g_bank[5].u_bank.u_ram.g_macro[1].u_macro``
-   Recovery                  slow   ``u_hart1.u_mpu.pmpaddr_q[670]``                +9.24
-   Recovery                  fast   ``u_hart1.u_mpu.pmpaddr_q[670]``                +12.70
-   Removal                   slow   ``u_hart1.u_stb.dwaddr_q[11]``                  +1.04
-   Removal                   fast   ``u_hart1.u_stb.dwaddr_q[11]``                  +0.25
+   Reset to SRAM pins, setup slow   ``u_rst_sync.sync_q[1]`` to                     +0.27
+                                    ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro``
+   Reset to SRAM pins, setup fast   ``u_rst_sync.sync_q[1]`` to                     +9.04
+                                    ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro``
+   Reset to SRAM pins, hold  slow   ``u_rst_sync.sync_q[1]`` to                     +2.83
+                                    ``g_bank[6].u_bank.u_ram.g_check.u_macro``
+   Reset to SRAM pins, hold  fast   ``u_rst_sync.sync_q[1]`` to                     +0.97
+                                    ``g_bank[2].u_bank.u_ram.g_check.u_macro``
+   Recovery                  slow   ``u_hart0.u_ldq.addr_q[3][26]``                 +7.41
+   Recovery                  fast   ``u_hart0.u_ldq.addr_q[3][26]``                 +12.01
+   Removal                   slow   ``u_hart1.u_stb.dwaddr_q[88]``                  +1.15
+   Removal                   fast   ``u_hart1.u_agu.wb_cause_q[1]``                 +0.27
    ========================= ====== =============================================== ==========
 
-The setup paths end at ``A_DIN[4]`` of their macro, and the hold paths at
-``A_ADDR[5]``. The slow setup path to bank 4 is also the worst setup path to
-any macro input at the slow corner.
+Both setup paths end at ``A_DIN[3]`` of their macro. The hold paths end at a
+check-bit macro, at ``A_DIN[5]`` at the slow corner and at ``A_DIN[4]`` at
+the fast corner. The slow setup path to bank 6 is also the worst setup path
+of the layout at the slow corner (section 10).
 
 13. Routed netlist checks
 =========================
@@ -546,8 +550,6 @@ The following checks were not run on this layout:
   LVS (``syn/drc_lvs.py``) were not started. The merged GDS holds no metal
   fill.
 - Crosstalk, and IR drop with switching activity.
-- Timing of the output ``ecc_irq``, which has no output delay in the
-  constraints (section 1).
 - A top-level test with traffic on the routed netlist. The netlist tests of
   section 7 run on the synthesized netlist, and the reset check is the only
   simulation of the routed netlist.
