@@ -64,11 +64,8 @@ Release 1.1, which wrote one store per cycle, measured 0.697 / 0.715 and
 0.620 / 0.635 in the last two rows.
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout of the present design, with 16 data macros and 8 check-bit
-macros. The slow corner misses setup on the fill registers of the banks and
-on the reset path to the SRAM pins (known issues, item 33), so the present
-design is not a release. Synthesis meets the clock with +0.25 ns (`make
-synth`). The report
+routed layout of the release commit, with 16 data macros and 8 check-bit
+macros. Synthesis meets the clock with +0.26 ns (`make synth`). The report
 reader `syn/pnr_report.py` printed all but the last two rows, which are the
 equivalence check and the reset check of the routed netlist. Every write
 stores a whole codeword, so the bit-mask inputs of all 24 macros and the
@@ -77,14 +74,14 @@ timing path. The hold row covers the other 672 inputs.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Unrouted nets | 0 | 0 of 183,715 |
+| Unrouted nets | 0 | 0 of 192,003 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, slow corner | 0 ns or more | -0.49 ns (missed) |
-| Worst hold slack, slow corner | 0 ns or more | +0.37 ns |
-| Worst setup slack, fast corner | 0 ns or more | +4.60 ns |
-| Worst hold slack, fast corner | 0 ns or more | +0.20 ns |
-| Reset through the flop clears to the SRAM pins, setup, slow corner | 0 ns or more | -0.23 ns (missed) |
-| Core area, utilization, cells | | 8.616 mm2, 88.2 %, 182,995 |
+| Worst setup slack, slow corner | 0 ns or more | +0.27 ns |
+| Worst hold slack, slow corner | 0 ns or more | +0.46 ns |
+| Worst setup slack, fast corner | 0 ns or more | +4.61 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.17 ns |
+| Reset through the flop clears to the SRAM pins, setup, slow corner | 0 ns or more | +0.27 ns |
+| Core area, utilization, cells | | 8.616 mm2, 88.9 %, 191,328 |
 | Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
 | Reset check of the routed netlist | pass | pass |
 
