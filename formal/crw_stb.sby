@@ -2,7 +2,7 @@
 # crw_stb.sby : Store-buffer proofs
 # ============================================================================
 #
-# ctrl, lane and reach run on the shipped eight slots. The byte tasks run on
+# ctrl, lane, reach and reach_full run on the shipped eight slots. The byte tasks run on
 # four slots, where a full buffer after a head wrap with queued bytes is
 # reached at step 9, and allow squash and failed checks. They take stores
 # only, so they narrow the assumptions of ctrl and nothing else. Every prove
@@ -41,11 +41,15 @@
 # fill over, let a head half hold back its FILL, let a register be released,
 # and let the byte check see a full wrapped buffer with queued bytes, a drain
 # that passes over merged bytes, a pair that writes both watched bytes in one
-# cycle, and a squash next to a dead entry while bytes are queued.
+# cycle, and a squash next to a dead entry while bytes are queued. The two
+# covers of a full wrapped buffer need nine steps, so they run in reach_full
+# on their own and the other covers of the eight slots in reach, which keeps
+# each task well inside the time limit of a proof.
 
 [tasks]
 ctrl        ctrl_side
 reach       ctrl_side
+reach_full  ctrl_side
 lane        ctrl_side
 bytes_ctrl  bytes_side
 slots       bytes_side
@@ -58,6 +62,8 @@ ctrl: mode prove
 ctrl: depth 3
 reach: mode cover
 reach: depth 16
+reach_full: mode cover
+reach_full: depth 16
 lane: mode prove
 lane: depth 3
 bytes_ctrl: mode prove
@@ -82,6 +88,10 @@ ctrl: chformal -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*
 ctrl: chformal -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
 reach: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
 reach: chformal -assert -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
+reach: chformal -cover -remove c:c_full c:c_squash_full
+reach_full: chformal -assert -remove c:a_head_* c:a_amo_* c:a_nx_* c:*.a_head_* c:*.a_nx_* c:*.a_cand_* c:*.a_own_* c:*.a_hand_*
+reach_full: chformal -assert -remove c:*.a_fill_live c:h_* c:*.h_* c:a_rel_* c:*.a_rel_* c:a_fwait_* c:a_wo_*
+reach_full: chformal -cover -remove c:c_head_grows c:c_amo_back c:c_pair c:c_cand_both c:c_two_regs c:c_hand_over c:c_fwait c:c_release
 lane: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*
 bytes_ctrl: chformal -remove c:*.b_* c:b_last c:b_queue c:a_byte_* c:a_queue_bound
 slots: chformal -assert2assume c:a_tail c:a_order c:a_commit_ptr c:a_lane_slot c:a_occupancy c:a_committed_kept c:a_lane_live c:a_pf_* c:*.a_slot_*

@@ -32,7 +32,8 @@ rm -f "$out"/dat/*.dat "$out"/*.result
 # branches. Random start states need unique X values at build time.
 build() {
   local top=$1 flist=$2 threads=$3
-  "$verilator" --binary --timing --assert --coverage-line --coverage-user \
+  shift 3
+  "$verilator" --binary --timing --assert --coverage-line --coverage-user "$@" \
     --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
     --top-module "$top" -f "$flist" -Mdir "$out/obj_$top" -j "$threads" -o sim \
     >"$out/build_$top.log" 2>&1 || { tail -20 "$out/build_$top.log"; return 1; }
@@ -40,7 +41,10 @@ build() {
 
 # The builds run side by side, because most of a build is the single-threaded
 # translation of the sources. The unit builds compile on two threads each, to
-# keep the memory of all compilers within that of a small machine.
+# keep the memory of all compilers within that of a small machine, and
+# without optimization, because the store-buffer unit build holds one C++
+# function of some 30 MB that takes many minutes to optimize and the unit
+# runs are short.
 pids=()
 tops=()
 if [ -f "$top_f" ] && [ -s "$tests" ]; then
@@ -53,7 +57,7 @@ fi
 for top in $(grep -vE '^\s*(#|$)' "$units" | awk '{print $1}' | sort -u); do
   [ -f "dv/unit/$top.f" ] || fail "dv/unit/$top.f is missing"
   echo "coverage: building $top"
-  build "$top" "dv/unit/$top.f" 2 &
+  build "$top" "dv/unit/$top.f" 2 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 &
   pids+=($!)
   tops+=("$top")
 done
