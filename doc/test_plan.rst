@@ -542,7 +542,8 @@ depth. The crw_axs proofs and the crw_stb tasks ctrl, lane, reach and
 reach_full run at the shipped queue sizes. The crw_stb byte tasks (bytes_ctrl, slots, groups,
 bytes and bytes_reach) run on a store buffer of four entries. A k-induction
 task holds in every reachable state, and its depth is the induction length.
-The unbounded task is proved by PDR. A bounded task holds for the stated number of cycles
+The unbounded task is proved by PDR. Every SMT task runs Bitwuzla, but
+reach_full, which runs Yices. A bounded task holds for the stated number of cycles
 after reset only. A cover task shows, by a trace from reset, that the
 assumptions of the proofs of its unit let the unit reach the states listed
 in section 2.4. In the release run every task finished within the time
@@ -597,7 +598,7 @@ tasks for the SECDED change and fill-ahead is given after the table.
                                                   a_slot_pair, a_pf_record, a_pf_step
    crw_stb      reach       cover          16     c_head_grows, c_amo_back, c_pair, c_cand_both,
                                                   c_two_regs, c_hand_over, c_fwait, c_release
-   crw_stb      reach_full  cover          16     c_full, c_squash_full
+   crw_stb      reach_full  cover          16     c_full, c_squash_full (Yices)
    crw_stb      bytes_ctrl  k-induction    3      The properties of ctrl, at four entries
    crw_stb      slots       k-induction    1      Byte check invariants of the slot fields and the merge
                                                   target, at four entries

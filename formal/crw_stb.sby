@@ -43,8 +43,8 @@
 # that passes over merged bytes, a pair that writes both watched bytes in one
 # cycle, and a squash next to a dead entry while bytes are queued. The two
 # covers of a full wrapped buffer need nine steps, so they run in reach_full
-# on their own and the other covers of the eight slots in reach, which keeps
-# each task well inside the time limit of a proof.
+# on their own and the other covers of the eight slots in reach. Yices finds
+# those two traces in well under a minute, where Bitwuzla takes several.
 
 [tasks]
 ctrl        ctrl_side
@@ -78,7 +78,8 @@ bytes_reach: mode cover
 bytes_reach: depth 16
 
 [engines]
-smtbmc bitwuzla
+~reach_full: smtbmc bitwuzla
+reach_full: smtbmc yices
 
 [script]
 ctrl_side: read_slang -I include crw_stb_fwd.v crw_stb_fill.v crw_stb_lane.v crw_stb.v crw_stb_formal.sv --top crw_stb_formal
