@@ -542,7 +542,7 @@ depth. The crw_axs proofs and the crw_stb tasks ctrl, lane, reach and
 reach_full run at the shipped queue sizes. The crw_stb byte tasks (bytes_ctrl, slots, groups,
 bytes and bytes_reach) run on a store buffer of four entries. A k-induction
 task holds in every reachable state, and its depth is the induction length.
-The unbounded task is proved by PDR. Every SMT task runs Bitwuzla, but
+The unbounded task is proved by PDR. Every SMT task runs Bitwuzla except
 reach_full, which runs Yices. A bounded task holds for the stated number of cycles
 after reset only. A cover task shows, by a trace from reset, that the
 assumptions of the proofs of its unit let the unit reach the states listed
