@@ -1572,60 +1572,50 @@ bound, and they were taken out of the list. Both tests, and ``latency``,
 7. Runs behind this plan
 ========================
 
-7.1 Run of the pair drain and Smepmp
-------------------------------------
+7.1 Release 1.3 run
+-------------------
 
-The pair drain and Smepmp with 32 PMP entries were run together on one
-commit, on a machine with 8 cores. ``.ci/run`` ran the six CI targets side
-by side on a clean clone with an empty HOME and only the search path in the
-environment. ``make pnr``, which runs ``make synth`` first, ran on a second
-clean clone of a commit with the same RTL while the CI run was under way,
-and ``make model`` on a third. The commits after the run fix two pair tests
-for the coverage build and stop a mutant simulation at its 50th error, and
-change documents. The result of each target is listed below. The layout
-misses setup at the slow corner, so the design is not a release.
+Release 1.3 (Smepmp with 32 PMP entries) and release 1.2 (the pair drain)
+were run together on one commit, on a machine with 8 cores. ``.ci/run`` ran
+the six CI targets side by side on a clean clone of the release commit with
+an empty HOME and only the search path in the environment, in 1,058 s in
+all. ``make pnr``, which runs ``make synth`` first, ran on a clean clone of
+an earlier commit with the same RTL, constraints, layout settings and tool
+scripts, and ``make model`` on another. The commits between them change
+tests, proofs, CI scripts and documents only, and the commits after the CI
+run change documents only. The result of each target is listed below.
 
-.. table:: Run of the pair drain and Smepmp
+.. table:: Release 1.3 run
 
    ================= =============================================================== ==========
    Target            Result                                                          Time
    ================= =============================================================== ==========
-   ``make lint``     Passed                                                          63 s
-   ``make elab``     Passed                                                          2 s
-   ``make test``     176 of 176 tests passed (157 top-level, 19 unit), none listed   543 s
+   ``make lint``     Passed                                                          75 s
+   ``make elab``     Passed                                                          1 s
+   ``make test``     179 of 179 tests passed (160 top-level, 19 unit), none listed   605 s
                      as a known failure, no order error
-   ``make formal``   25 of 25 tasks passed, each within its limit of 540 s           765 s
-   ``make coverage`` Failed in this run. Lines 99.9 % (1,940 of 1,941) and branches  2,866 s
-                     99.9 % (1,727 of 1,729) of ``rtl/``, 168 of 170 cover points.
-                     Seven of 176 runs did not finish: pair_split and
-                     pair_fault_fill (two seeds each) crashed in the coverage build
-                     (fixed after the run), and latency, latency_amo and latency_ecc
-                     ran into the 1,200 s guard under the load of the layout run.
-                     c_frel_refill and c_pair_with_lr were not hit (the latter is
-                     now known issue 34)
-   ``make mutants``  Stopped after 37 of 41 rows: 35 killed, M04 and M18 ran into    about
-                     the time limit under load (both killed when rerun with the      3,000 s
-                     error stop). M13, M35 (equivalent by their proofs in an earlier
-                     run of the same rows), M30 and M43 (waived) were not finished
-   ``make model``    crw_protocol passed with 87,273 states, crw_pipeline with       197 s
+   ``make formal``   26 of 26 tasks passed, each within its limit of 540 s           732 s
+   ``make coverage`` Lines 100.0 % (2,244 of 2,245) and branches 99.9 % (1,970 of    1,058 s
+                     1,972) of ``rtl/``, 169 of 169 cover points
+   ``make mutants``  40 of 41 rows killed, 1 waived (M30)                            315 s
+   ``make model``    crw_protocol passed with 87,273 states, crw_pipeline with       200 s
                      113,489 states and crw_fill with 1,186,840 states, each within
                      its limit of 300 s
-   ``make synth``    Worst slack +0.25 ns at the slow corner, 141,177 cells, netlist with pnr
+   ``make synth``    Worst slack +0.26 ns at the slow corner, 148,218 cells, netlist with pnr
                      reset check and the five netlist tests passed
-   ``make pnr``      Every net routed, no router DRC violation, slow-corner setup    3,360 s
-                     missed (-0.49 ns, reset to the SRAM pins -0.23 ns), fast corner
-                     and hold at both corners met, equivalence proved (exit 0),
-                     routed reset check passed
+   ``make pnr``      Every net routed, no router DRC violation, setup and hold met   with synth
+                     at both corners (+0.27 and +0.46 ns slow, +4.61 and +0.17 ns
+                     fast), reset to the SRAM pins +0.27 ns, equivalence proved
+                     (exit 0), routed reset check passed
    ================= =============================================================== ==========
 
-In ``make test`` the reference model named the write behind 1,301,170
-reads in 9,045,559 order checks, with no order error. The worst-case load
+In ``make test`` the reference model named the write behind 1,302,123
+reads in 9,046,068 order checks, with no order error. The worst-case load
 latency was 7 cycles in ``latency``, ``latency_amo`` and ``latency_ecc``,
 and the throughput figures were those of section 7 of the interface
-specification. Under the load of the layout run, two mutant rows whose
-fault fires an assertion every cycle (M04 and M18) ran into the time limit
-of their simulation in the CI run. Rerun alone with the error stop of the
-mutant runner, both were killed by their tests.
+specification. In the coverage run the latency tests run a quarter of their
+100,000 loads, because there they count coverage only. The mutant runner
+reports the waived row M30 without running it.
 
 7.2 Release 1.1 run
 -------------------

@@ -149,46 +149,54 @@ The tools that run each step and their versions are listed in
 
 CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
-`build/ci`, and prints every log when all have ended. The coverage and mutant
-runs take a lower priority, so that the proofs stay inside their time limit.
-In the release 1.1 run on a machine with 8 cores the whole run took 1,284 s,
-set by the coverage run, whose slowest tests (latency, latency_amo and
-latency_ecc) take several minutes each in the Verilator build. The run of
-the present design, with a layout run beside it, took 2,866 s for coverage,
-and its three latency tests ran into the 1,200 s guard of the coverage
-script, which is now 3,600 s. `make model` needs the Debian package
+`build/ci`, and prints every log when all have ended. The tests, and more so
+the coverage and mutant runs, take a lower priority, so that the proofs stay
+inside their time limit. In the release 1.3 run on a machine with 8 cores the
+whole run took 1,058 s, set by the coverage run, which builds the
+testbenches in Verilator side by side and runs the latency tests on a quarter
+of their loads. `make model` needs the Debian package
 `rumur`, which `.ci/run` does not install.
 
-## Pair drain and Smepmp
+## Release 1.3
 
-The present design adds to release 1.1 the wider drain of the store buffer
-(pair write of the oldest and the next store, four fill-ahead candidates from
-the BK check, two fill registers per hart and bank with a release to the
-bank, write codewords formed before the grant) and Smepmp with 32 PMP
-entries per hart. It meets every target of the requirements in simulation
-and in synthesis, and has no known data corruption or hang. It is not a
-release, because its layout misses setup at the slow corner (known issues,
-item 33). The targets below were run on one commit on a machine with 8
-cores: the six CI targets by `.ci/run` on a clean clone, and `make pnr`
-(which runs `make synth` first) and `make model` on a second clean clone of
-a commit with the same RTL.
+Release 1.3 adds Smepmp with 32 PMP entries per hart to release 1.2, and
+both are released from one commit. Release 1.2 widens the drain of the store
+buffer: the oldest and the next store are written in one cycle where the
+bank of the next is otherwise idle, four later stores fill ahead from the
+BK check, and each hart has two fill registers at every bank. Every target
+of the requirements is met, and the release has no known data corruption or
+hang. The CI targets were run by `.ci/run` on a clean clone of the release
+commit on a machine with 8 cores, in 1,058 s in all, and the commits after
+that run change documents only. `make pnr` (which
+runs `make synth` first) ran on a clean clone of an earlier commit with the
+same RTL, constraints, layout settings and tool scripts, and `make model`
+on another; the commits between them change tests, proofs, CI scripts and
+documents only.
 
 | Target | Result | Time |
 |---|---|---|
-| lint | passed | 63 s |
-| elab | passed | 2 s |
-| test | 176 of 176 passed (157 top-level, 19 unit), none a known failure, no write-order error | 543 s |
-| formal | 25 of 25 proof tasks passed | 765 s |
-| coverage | failed in this run: lines 99.9 % (1,940 of 1,941), branches 99.9 % (1,727 of 1,729), 168 of 170 cover points; two pair tests crashed in the coverage build (fixed after the run) and the three latency tests ran into the 1,200 s guard under the load of the layout run | 2,866 s |
-| mutants | stopped after 37 of 41 rows, 35 killed; M04 and M18 ran into the time limit under load and were killed when rerun alone | about 3,000 s |
-| model | the three Murphi models passed (87,273, 113,489 and 1,186,840 states) | 197 s |
-| synth | slow-corner worst slack +0.25 ns, 141,177 cells, netlist reset check and 5 netlist tests passed | with pnr |
-| pnr | every net routed, no router DRC violation, slow-corner setup missed (-0.49 ns), fast corner and hold met, equivalence proved, routed reset check passed | 3,360 s |
+| lint | passed | 75 s |
+| elab | passed | 1 s |
+| test | 179 of 179 passed (160 top-level, 19 unit), none a known failure, no write-order error | 605 s |
+| formal | 26 of 26 proof tasks passed | 732 s |
+| coverage | lines 100.0 % (2,244 of 2,245), branches 99.9 % (1,970 of 1,972) of `rtl/`, 169 of 169 cover points | 1,058 s |
+| mutants | 40 of 41 rows killed, 1 waived | 315 s |
+| model | the three Murphi models passed (87,273, 113,489 and 1,186,840 states) | 200 s |
+| synth | slow-corner worst slack +0.26 ns, 148,218 cells, netlist reset check and 5 netlist tests passed | with pnr |
+| pnr | every net routed, no router DRC violation, worst setup and hold slack +0.27 and +0.46 ns (slow), +4.61 and +0.17 ns (fast), reset to the SRAM pins +0.27 ns, hold on all 672 timed macro pins, equivalence proved, routed reset check passed; 8.616 mm2 core, 191,328 cells | with synth |
 
-Not run: the whole top-level list on the netlist, netlist simulation with
-cell delays, an equivalence proof with paired registers, and a complete rule
-check and LVS of the merged layout. Section 7 of the test plan gives the
-runs in full.
+Not run for the release: the whole top-level list on the netlist, netlist
+simulation with cell delays, an equivalence proof with paired registers, and
+a complete rule check and LVS of the merged layout. These and the other open
+items are in the known issues. Section 7 of the test plan gives the runs in
+full.
+
+## Release 1.2
+
+Release 1.2, the pair drain and fill-ahead from allocation, closes the
+throughput target of store-only streams with partial stores that release
+1.1 missed (0.697 / 0.715 and 0.620 / 0.635 there). It was released
+together with release 1.3, so its figures are those of the table above.
 
 ## Release 1.1
 
