@@ -570,12 +570,38 @@ An LR does not arm a guard in any of these cases:
 
 * a guard is active on the granule and does not end in that cycle;
 * a write to the granule counts as waiting (below);
+* the other hart holds the claim on the granule (below);
 * the LR of the other hart to the same granule performs in the same cycle and
   has the turn.
 
 Hart 0 has the turn first after reset. The turn passes to the other hart
 after each cycle in which the LRs of both harts to one granule perform and
 both could arm a guard.
+
+An LR that performs and arms no guard gives its hart the claim on its
+granule, unless the other hart holds the claim on that granule. When the LRs
+of both harts to one granule perform in one cycle, neither arms a guard and
+neither hart holds the claim on it, the hart with the turn takes the claim.
+A hart holds one claim at most. The claim is held from the cycle after the
+LR that took it up to and including the first cycle in which one of these
+occurs:
+
+* an LR of its hart performs, to any granule;
+* a write or AMO of its hart other than an SC is granted;
+* the claim has been held for 128 cycles.
+
+An LR that ends its hart's claim takes a new one under the rule above when
+it arms no guard. An SC leaves the claim of its hart, so a hart whose SC
+failed after an LR that armed no guard still holds the claim at its next LR.
+That LR arms a guard unless the guard of the other hart is still active or a
+write to the granule counts as waiting, and the other hart arms no guard on
+the granule in between. The guard of the other hart has ended by then when
+the SC was held by it. A write held by that guard counts as waiting at most
+up to the bounds of the table above. Take two harts that each run a
+constrained LR/SC loop on one granule, present each LR after the response of
+the SC before it, and stay within the 128 cycles, while no agent other than
+the DMA port writes the granule. Neither hart then fails more than two SCs in
+a row.
 
 A write counts as waiting from the first cycle in which a guard holds it up to
 and including the cycle in which its last 32-bit word is granted. For a held
@@ -1095,29 +1121,39 @@ the ECC registers, the scrubber and an initialization is stated in section
 10.12. The TCM contents are kept, except after power-up, when they are
 undefined.
 
-Cycle r is the first cycle at whose end ``rst_ni`` is low. Every request,
-store data, commit, squash and CSR request and every AXI transfer presented
-from cycle r until reset ends is ignored. Because the reset is synchronized,
-the block goes on for cycles r and r + 1 with what it already holds, and from
-r + 2 it grants nothing until reset ends. A write granted at its bank in r or
-r + 1 completes (section 5.6), and a write not granted by r + 1 is dropped,
-each 32-bit word on its own, so a store or DMA beat can be left half written.
-Both writes of a pair (section 5.6) granted in r or r + 1 complete. For a partial word or an AMO the write grant counts. One whose write grant
-falls in r or r + 1 completes, although its fill was granted earlier, so an
-AMO whose write is granted in r + 1 is carried out. One whose fill was
-granted but whose write was not granted by r + 1 writes nothing and leaves
-its word unchanged. A committed store is therefore certainly written when
-section 5.6 puts its grant at r + 1 or earlier. Examples are a store followed
-by an accepted FENCE with W in its predecessor set, and a store that was not
-held, had no older write, LR, SC or AMO of its hart left and was committed in
-r - 5 or earlier, or in r - 12 or earlier when it writes a partial word.
+Cycle r is the first cycle at whose end ``rst_ni`` is low. A fall inside
+the setup window of an edge is taken at that edge or at the next, so r is
+then either cycle. ``rst_ni`` reaches nothing but the first of the two flops
+of the reset synchronizer. The ports therefore work as usual in cycles r and
+r + 1, and a transfer there is taken exactly when the port shows it taken.
+From r + 2 until the end of the second cycle after reset every ready and
+valid output is low, and every request, store data, commit, squash and CSR
+request and every AXI transfer is ignored. No port accepts or presents a
+transfer while the logic behind it is in reset.
+
+The block goes on for cycles r and r + 1, and from r + 2 it grants nothing
+until reset ends. Operations taken in r and r + 1 are handled like any other,
+so a commit taken in r can let its store be granted in r + 1. Every
+operation still in flight at r + 2 is dropped without a response. A write
+granted at its bank in r or r + 1 completes (section 5.6), and a write not
+granted by r + 1 is dropped, each 32-bit word on its own, so a store or DMA
+beat can be left half written. Both writes of a pair (section 5.6) granted in
+r or r + 1 complete. For a partial word or an AMO the write grant counts. One
+whose write grant falls in r or r + 1 completes, although its fill was
+granted earlier, so an AMO whose write is granted in r + 1 is carried out.
+One whose fill was granted but whose write was not granted by r + 1 writes
+nothing and leaves its word unchanged. Every word that no write granted by
+r + 1 addresses keeps its contents. A committed store is certainly written
+when section 5.6 puts its grant at r + 1 or earlier. Examples are a store
+followed by an accepted FENCE with W in its predecessor set, and a store that
+was not held, had no older write, LR, SC or AMO of its hart left and was
+committed in r - 5 or earlier, or in r - 12 or earlier when it writes a
+partial word.
 
 The first cycle after reset is the one that ends at the first rising edge of
-``clk`` after ``rst_ni`` rises. Every ready and valid output is low while
-``rst_ni`` is low and in the first two cycles after reset, so no port accepts
-or presents a transfer while the logic behind it is in reset. Any port may
-present a request from the first cycle, and a request is accepted from the
-third cycle on, as section 4.2 states.
+``clk`` after ``rst_ni`` rises. Any port may present a request from the first
+cycle, and a request is accepted from the third cycle on, as section 4.2
+states.
 
 10. Error correction and scrubbing
 ==================================

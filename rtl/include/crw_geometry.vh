@@ -45,3 +45,5 @@ localparam integer        CRW_PMP_IDX_W    = 5;
 // ---------------------------------------------------------------- atomics
 localparam integer        CRW_GUARD_CYCLES = 64;
 localparam integer        CRW_GUARD_CNT_W  = 7;
+localparam integer        CRW_CLAIM_CYCLES = 128;
+localparam integer        CRW_CLAIM_CNT_W  = 8;
