@@ -250,15 +250,14 @@ module crw_top (
   );
 
   // ---------------------------------------------------------------- port gating
-  // The raw reset forces every handshake output low at once, before the
-  // synchronized reset reaches the units two edges later. The synchronized
-  // reset keeps them low until the units have left reset, because an empty
-  // queue in reset would otherwise signal ready. Incoming valids are gated
-  // the same way, so a request presented while the units are in reset
-  // reaches no bank.
+  // Every handshake output and every incoming valid is gated with the
+  // synchronized reset only. The raw reset can fall anywhere in a cycle, and
+  // through a valid it would move the SRAM inputs inside their setup window.
+  // The gate also keeps ready low while the units are in reset, because an
+  // empty queue in reset would otherwise signal ready.
   wire port_open;
 
-  assign port_open = rst_ni & rst_sync_n;
+  assign port_open = rst_sync_n;
 
   // ---------------------------------------------------------------- load and store lanes
   wire [                          CRW_NUM_HARTS*2-1:0] ld_valid;
