@@ -257,11 +257,11 @@ operation.
                                     is in its pred set, the response of every older load
    ================================ ==========================================================
 
-A load waits for a barrier only when it is accepted while the barrier is
-pending and before its last pending cycle. A load accepted in the last
-pending cycle (the cycle before the barrier is no longer pending) does not
-wait, because every operation that the barrier orders it after has then been
-granted or has answered.
+A load accepted while a barrier is pending waits for it only when a read of
+the load is granted before the barrier's last pending cycle (the cycle before
+the barrier is no longer pending). A read granted in the last pending cycle
+or later does not wait, because every operation that the barrier orders the
+load after has then been granted or has answered.
 
 4.3 Store-data channel
 ----------------------
@@ -422,26 +422,33 @@ ready is low in t + 1 only for this reason. An AMO whose fill is granted in
 t + 1 and whose write is granted in t + 3 answers in t + 5, and ready is low
 from t + 1 to t + 3 only for this reason.
 
-A load that waits drops its read in C1 and replays in the cycle listed
-below, or later while the slot is taken by an operation of higher priority.
-It is then granted like any other load.
+Whether a load waits is decided in the cycle after each grant of its reads,
+from the state at the end of the grant cycle (g below). A load that waits
+drops its read in g + 1 and replays in the cycle listed below, or later while
+the slot is taken by an operation of higher priority. It is then granted like
+any other load.
 
 .. table:: Replay of a waiting load
 
-   ======================================== ==============================================
-   The load waits for                       It replays in
-   ======================================== ==============================================
-   Store data of an older store, given in   Cycle d + 2
-   cycle d
-   An older load of the hart to an          The cycle two after that load's last grant,
-   overlapping word                         its response cycle when it answers then
-   An older LR, SC or AMO to overlapping    The response cycle of that operation, and
-   bytes                                    also cycle d + 2 when the data of that SC or
-                                            AMO is given in a cycle d at or after the
-                                            load's C0 (the load then waits again)
-   A barrier                                The cycle after the first cycle in which
-                                            the barrier is no longer pending (section 4.2)
-   ======================================== ==============================================
+   ====================== ====================================== ============================================
+   The load waits for     Only when                              It replays in
+   ====================== ====================================== ============================================
+   Data of an older store The store writes bytes read in g and   Cycle d + 2
+                          its data is given after g, in cycle d
+   An older load          It is to an overlapping word and, by   The cycle two after that load's last grant,
+                          the end of g, has not been granted     its response cycle when it answers then
+                          every word it reads since its
+                          acceptance or since it last dropped
+                          its read
+   An older LR, SC or AMO It is to bytes read in g and, by the   The response cycle of that operation, and
+                          end of g, has not been granted, for an also cycle d + 2 when the data of that SC
+                          AMO its write                          or AMO is given in a cycle d at or after g
+                                                                 (the load then waits again unless that
+                                                                 operation has been granted, for an AMO its
+                                                                 write, before the replay)
+   A barrier              As section 4.2 states                  The cycle after the first cycle in which
+                                                                 the barrier is no longer pending
+   ====================== ====================================== ============================================
 
 A replayed load that finds another reason to wait waits again and replays
 again by the same table.
