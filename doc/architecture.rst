@@ -753,8 +753,10 @@ forwards the bytes in its BK stage. A load granted later reads the written
 bank and must not forward them, because another agent may have overwritten
 the word in between.
 
-A load that overlaps an older entry whose data has not arrived, or an older
-unperformed LR, SC or AMO, waits on that entry and replays when it changes.
+A load that overlaps an older entry whose data has not arrived by the end of
+its grant cycle, or an older LR, SC or AMO still in the buffer then, waits on
+that entry and replays when it changes. Data given in the grant cycle is
+forwarded in BK.
 
 6.4 Drain and atomics
 ---------------------
@@ -875,9 +877,11 @@ through the BK and WB stage registers, and the crossbar returns read data by
 hart and word. An entry records the operation, the address, the store-buffer
 tail at issue and a state of free, waiting, ready, retrying or in flight. The
 first word of a split load is kept in one buffer of the queue, because only
-the retrying load can be half done. A load is held in order behind every
-older unperformed load that overlaps the same word. A waiting load names what
-it waits on: a store-buffer entry, an older load or the barrier of the hart.
+the retrying load can be half done. A load whose BK check finds an older load
+to the same word waiting, ready or retrying is held in order behind it. An
+older load in flight is not waited for, because its read came first. A waiting
+load names what it waits on: a store-buffer entry, an older load or the
+barrier of the hart.
 Replay selects the oldest ready entry. Loads complete out of order, and an
 entry is freed in the WB cycle that produces its response.
 
@@ -899,10 +903,13 @@ until ``stb_empty`` is set, and every FENCE answers in its own WB cycle.
 crw_ord holds one barrier per hart. A FENCE whose successor set contains R,
 or an atomic with aq, sets the barrier. It records the store-buffer tail
 (including the atomic itself) and, for a FENCE whose predecessor set contains
-R, the set of older loads still in the queue. Younger loads wait in the load
-queue until the head has passed the recorded tail and those loads have
-answered. A second barrier operation stalls the request port until the first
-is satisfied. crw_agu turns FENCE.TSO into the sets of FENCE RW,RW.
+R, the set of older loads still in the queue. A younger load whose BK check
+finds the barrier still set waits in the load queue until the head has passed
+the recorded tail and those loads have answered. The barrier is cleared at
+the end of the first cycle in which it is satisfied, so a load granted in
+that cycle does not wait. A second barrier operation stalls the request port
+until the first is satisfied. crw_agu turns FENCE.TSO into the sets of FENCE
+RW,RW.
 
 9. Atomics and LR/SC
 ====================

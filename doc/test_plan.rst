@@ -290,10 +290,11 @@ The top-level tests are listed below with the seed they run at.
                                  ordered after the SC, which succeeds (5.4)
    fence_r_atomic          241   A load behind a FENCE R,R or R,RW that follows an AMO or SC
                                  held by the other hart's guard, placed at 14 points across
-                                 the end of the barrier: accepted before its last pending cycle
-                                 it replays exactly in the cycle after the barrier ends, later
-                                 it does not wait, and it returns the atomic's value. A held AMO
-                                 has its fill in E + 1 and its write in E + 3 (4.2, 4.7)
+                                 the end of the barrier: accepted and read before its last
+                                 pending cycle it replays exactly in the cycle after the barrier
+                                 ends, accepted in it or later it does not wait, and it returns
+                                 the atomic's value. A held AMO has its fill in E + 1 and its
+                                 write in E + 3 (4.2, 4.7)
    fence_rw_atomic         242   The same with FENCE RW,RW, FENCE.TSO and FENCE W,R, accepted
                                  in the cycle after the atomic's grant (4.2, 4.7)
    guard_end_lr            243   An LR granted in the cycle the other hart's guard runs out or
