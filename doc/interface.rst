@@ -97,7 +97,8 @@ the ECC registers (section 10.9). All inputs are sampled at the rising edge of
    X_csr_req_wdata      in    32    Write data
    X_csr_rsp_valid      out   1     CSR response, one cycle after the request
    X_csr_rsp_rdata      out   32    Register value before the request
-   X_csr_rsp_error      out   1     CSR number not implemented, nothing changed
+   X_csr_rsp_error      out   1     CSR number not implemented, nothing changed,
+                                    read data 0
    ==================== ===== ===== =====================================================
 
 The operation codes are listed below. Loads use ``op[1:0]`` as the size and
@@ -192,10 +193,11 @@ The interrupt output is listed below.
 --------
 
 The hart assigns a 6-bit tag to every request in program order, one per call.
-Every uncommitted or unanswered tag lies within a window of 32, so tag ``a``
-is at or after tag ``b`` when ``(a - b) mod 64 < 32``. After a squash the hart
-restarts numbering at ``from``. Tags of committed store-buffer entries are
-never compared.
+The tags of every operation that has not answered, of every store, LR, SC and
+AMO not yet committed, and of every operation whose barrier is pending
+(section 4.2) lie within a window of 32, so tag ``a`` is at or after tag ``b``
+when ``(a - b) mod 64 < 32``. After a squash the hart restarts numbering at
+``from``.
 
 4.2 Request channel
 -------------------
@@ -203,7 +205,9 @@ never compared.
 A request is accepted in a cycle in which ``X_req_valid`` and ``X_req_ready``
 are both high. The hart must hold the request stable while valid is high and
 ready is low, except that it may withdraw the request in a cycle in which it
-squashes. Ready is computed from registered state and may depend on the
+squashes. A request that is presented and not accepted in a squash cycle is
+withdrawn in that cycle, so the hart may present a different request in the
+next cycle. Ready is computed from registered state and may depend on the
 operation class and address of the presented request. The conditions for
 ready are listed below. In addition, ready is low while the issue slot is
 taken by the block itself (section 4.7) and during reset (section 9).
