@@ -97,7 +97,8 @@ the ECC registers (section 10.9). All inputs are sampled at the rising edge of
    X_csr_req_wdata      in    32    Write data
    X_csr_rsp_valid      out   1     CSR response, one cycle after the request
    X_csr_rsp_rdata      out   32    Register value before the request
-   X_csr_rsp_error      out   1     CSR number not implemented, nothing changed
+   X_csr_rsp_error      out   1     CSR number not implemented, nothing changed,
+                                    read data 0
    ==================== ===== ===== =====================================================
 
 The operation codes are listed below. Loads use ``op[1:0]`` as the size and
@@ -192,10 +193,11 @@ The interrupt output is listed below.
 --------
 
 The hart assigns a 6-bit tag to every request in program order, one per call.
-Every uncommitted or unanswered tag lies within a window of 32, so tag ``a``
-is at or after tag ``b`` when ``(a - b) mod 64 < 32``. After a squash the hart
-restarts numbering at ``from``. Tags of committed store-buffer entries are
-never compared.
+The tags of every operation that has not answered, of every store, LR, SC and
+AMO not yet committed, and of every operation whose barrier is pending
+(section 4.2) lie within a window of 32, so tag ``a`` is at or after tag ``b``
+when ``(a - b) mod 64 < 32``. After a squash the hart restarts numbering at
+``from``.
 
 4.2 Request channel
 -------------------
@@ -203,7 +205,9 @@ never compared.
 A request is accepted in a cycle in which ``X_req_valid`` and ``X_req_ready``
 are both high. The hart must hold the request stable while valid is high and
 ready is low, except that it may withdraw the request in a cycle in which it
-squashes. Ready is computed from registered state and may depend on the
+squashes. A request that is presented and not accepted in a squash cycle is
+withdrawn in that cycle, so the hart may present a different request in the
+next cycle. Ready is computed from registered state and may depend on the
 operation class and address of the presented request. The conditions for
 ready are listed below. In addition, ready is low while the issue slot is
 taken by the block itself (section 4.7) and during reset (section 9).
@@ -257,11 +261,11 @@ operation.
                                     is in its pred set, the response of every older load
    ================================ ==========================================================
 
-A load waits for a barrier only when it is accepted while the barrier is
-pending and before its last pending cycle. A load accepted in the last
-pending cycle (the cycle before the barrier is no longer pending) does not
-wait, because every operation that the barrier orders it after has then been
-granted or has answered.
+A load accepted while a barrier is pending waits for it only when a read of
+the load is granted before the barrier's last pending cycle (the cycle before
+the barrier is no longer pending). A read granted in the last pending cycle
+or later does not wait, because every operation that the barrier orders the
+load after has then been granted or has answered.
 
 4.3 Store-data channel
 ----------------------
@@ -422,26 +426,33 @@ ready is low in t + 1 only for this reason. An AMO whose fill is granted in
 t + 1 and whose write is granted in t + 3 answers in t + 5, and ready is low
 from t + 1 to t + 3 only for this reason.
 
-A load that waits drops its read in C1 and replays in the cycle listed
-below, or later while the slot is taken by an operation of higher priority.
-It is then granted like any other load.
+Whether a load waits is decided in the cycle after each grant of its reads,
+from the state at the end of the grant cycle (g below). A load that waits
+drops its read in g + 1 and replays in the cycle listed below, or later while
+the slot is taken by an operation of higher priority. It is then granted like
+any other load.
 
 .. table:: Replay of a waiting load
 
-   ======================================== ==============================================
-   The load waits for                       It replays in
-   ======================================== ==============================================
-   Store data of an older store, given in   Cycle d + 2
-   cycle d
-   An older load of the hart to an          The cycle two after that load's last grant,
-   overlapping word                         its response cycle when it answers then
-   An older LR, SC or AMO to overlapping    The response cycle of that operation, and
-   bytes                                    also cycle d + 2 when the data of that SC or
-                                            AMO is given in a cycle d at or after the
-                                            load's C0 (the load then waits again)
-   A barrier                                The cycle after the first cycle in which
-                                            the barrier is no longer pending (section 4.2)
-   ======================================== ==============================================
+   ====================== ====================================== ============================================
+   The load waits for     Only when                              It replays in
+   ====================== ====================================== ============================================
+   Data of an older store The store writes bytes read in g and   Cycle d + 2
+                          its data is given after g, in cycle d
+   An older load          It is to an overlapping word and, by   The cycle two after that load's last grant,
+                          the end of g, has not been granted     its response cycle when it answers then
+                          every word it reads since its
+                          acceptance or since it last dropped
+                          its read
+   An older LR, SC or AMO It is to bytes read in g and, by the   The response cycle of that operation, and
+                          end of g, has not been granted, for an also cycle d + 2 when the data of that SC
+                          AMO its write                          or AMO is given in a cycle d at or after g
+                                                                 (the load then waits again unless that
+                                                                 operation has been granted, for an AMO its
+                                                                 write, before the replay)
+   A barrier              As section 4.2 states                  The cycle after the first cycle in which
+                                                                 the barrier is no longer pending
+   ====================== ====================================== ============================================
 
 A replayed load that finds another reason to wait waits again and replays
 again by the same table.
