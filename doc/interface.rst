@@ -1140,7 +1140,9 @@ r + 1, and a transfer there is taken exactly when the port shows it taken.
 From r + 2 until the end of the second cycle after reset every ready and
 valid output is low, and every request, store data, commit, squash and CSR
 request and every AXI transfer is ignored. No port accepts or presents a
-transfer while the logic behind it is in reset.
+transfer while the logic behind it is in reset. After power-up the ready and
+valid outputs are undefined until two rising edges of ``clk`` have passed
+with ``rst_ni`` low, because the synchronizer has no asynchronous clear.
 
 The block goes on for cycles r and r + 1, and from r + 2 it grants nothing
 until reset ends. Operations taken in r and r + 1 are handled like any other,
