@@ -55,8 +55,10 @@ module crw_amo (
   localparam integer HARTS = CRW_NUM_HARTS;
   localparam integer DW = CRW_DWADDR_W;
   localparam integer CNT_W = CRW_GUARD_CNT_W;
+  localparam integer CLAIM_W = CRW_CLAIM_CNT_W;
 
   localparam [CNT_W-1:0] GUARD_LOAD = CRW_GUARD_CYCLES[CNT_W-1:0] - 1'b1;
+  localparam [CLAIM_W-1:0] CLAIM_LOAD = CRW_CLAIM_CYCLES[CLAIM_W-1:0] - 1'b1;
 
   integer                      h;
   integer                      g;
@@ -169,6 +171,14 @@ module crw_amo (
   reg [            HARTS-1:0] arm;
   reg                         tie;
 
+  reg [            HARTS-1:0] claim_on_q;
+  reg [         HARTS*DW-1:0] claim_dwaddr_q;
+  reg [    HARTS*CLAIM_W-1:0] claim_count_q;
+
+  reg [            HARTS-1:0] claim_block;
+  reg [            HARTS-1:0] claim_end;
+  reg [            HARTS-1:0] take;
+
   // ---------------------------------------------------------------- guard end
   always @* begin
     for (h = 0; h < HARTS; h = h + 1) begin
@@ -199,13 +209,27 @@ module crw_amo (
     end
   end
 
+  // ---------------------------------------------------------------- granule claimed by the other hart
+  // Compared from the claim flops and the lane address only, so the grants
+  // stay off this path. A claim ending in this cycle still blocks.
+  always @* begin
+    for (h = 0; h < HARTS; h = h + 1) begin
+      claim_block[h] = 1'b0;
+      for (g = 0; g < HARTS; g = g + 1) begin
+        if (g != h && claim_on_q[g] && claim_dwaddr_q[g*DW+:DW] == st_dwaddr[h*DW+:DW]) begin
+          claim_block[h] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------- arming
   // A guard ending in this cycle no longer counts as active, so an LR granted
   // with the guard's own SC, LR or expiry can arm at once unless a held write
   // is still waiting on the granule.
   always @* begin
     for (h = 0; h < HARTS; h = h + 1) begin
-      eligible[h] = lr_gnt[h];
+      eligible[h] = lr_gnt[h] & ~claim_block[h];
       for (g = 0; g < HARTS; g = g + 1) begin
         if (guard_stays[g] && guard_dwaddr_q[g*DW+:DW] == st_dwaddr[h*DW+:DW]) begin
           eligible[h] = 1'b0;
@@ -222,6 +246,22 @@ module crw_amo (
     arm = eligible;
     if (tie) begin
       arm = turn_q ? 2'b10 : 2'b01;
+    end
+  end
+
+  // ---------------------------------------------------------------- claim take and end
+  // An LR that arms nothing claims its granule unless the other hart holds
+  // it. Two such LRs to one granule in one cycle go by the turn, which is
+  // left alone here.
+  always @* begin
+    for (h = 0; h < HARTS; h = h + 1) begin
+      take[h] = lr_gnt[h] & ~arm[h] & ~claim_block[h];
+      claim_end[h] = claim_on_q[h]
+                     & (lr_gnt[h] | (wr_gnt[h] & ~lane_sc[h]) | wr2_gnt[h]
+                        | (claim_count_q[h*CLAIM_W+:CLAIM_W] == {CLAIM_W{1'b0}}));
+    end
+    if (take[0] && take[1] && st_dwaddr[0+:DW] == st_dwaddr[DW+:DW]) begin
+      take = turn_q ? 2'b10 : 2'b01;
     end
   end
 
@@ -246,6 +286,27 @@ module crw_amo (
       end
       if (tie) begin
         turn_q <= ~turn_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- claim state
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_on_q     <= {HARTS{1'b0}};
+      claim_dwaddr_q <= {HARTS * DW{1'b0}};
+      claim_count_q  <= {HARTS * CLAIM_W{1'b0}};
+    end else begin
+      for (h = 0; h < HARTS; h = h + 1) begin
+        if (take[h]) begin
+          claim_on_q[h]                     <= 1'b1;
+          claim_dwaddr_q[h*DW+:DW]          <= st_dwaddr[h*DW+:DW];
+          claim_count_q[h*CLAIM_W+:CLAIM_W] <= CLAIM_LOAD;
+        end else if (claim_end[h]) begin
+          claim_on_q[h] <= 1'b0;
+        end else if (claim_on_q[h]) begin
+          claim_count_q[h*CLAIM_W+:CLAIM_W] <= claim_count_q[h*CLAIM_W+:CLAIM_W] - 1'b1;
+        end
       end
     end
   end
