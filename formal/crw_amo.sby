@@ -2,9 +2,9 @@
 # crw_amo.sby : Reservation, guard and AMO ALU proofs
 # ============================================================================
 #
-# The prove task is a complete proof by k-induction of the reservations and
-# guards, with the second write of each hart free apart from the rules the
-# crossbar keeps. The alu task proves the ALU of a write source against the
+# The prove task is a complete proof by k-induction of the reservations,
+# guards and claims, with the second write of each hart free apart from the
+# rules the crossbar keeps. The alu task proves the ALU of a write source against the
 # instruction definitions for every input. It has no state, so depth 1 is
 # the whole proof.
 

@@ -123,7 +123,7 @@ module crw_amo_formal (
   end
 
   // ==========================================================================
-  // Reference reservations and guard age
+  // Reference reservations, guard age and claims
   // ==========================================================================
 
   logic [1:0]  resv_valid_q;
@@ -166,11 +166,50 @@ module crw_amo_formal (
 
   wire lr_same = lr_gnt == 2'b11 && st_dwaddr[13:0] == st_dwaddr[27:14];
 
+  // ---------------------------------------------------------------- claims and turn
+  // The arming and the claim follow the rules, with the turn kept here.
+  logic [1:0]  claim_q;
+  logic [27:0] claim_dwaddr_q;
+  logic [7:0]  claim_age_q [0:1];
+  logic        turn_q;
+  logic [1:0]  claim_blocked;
+  logic [1:0]  claim_own;
+  logic [1:0]  lr_eligible;
+  logic [1:0]  lr_arm;
+  logic [1:0]  claim_take;
+  logic [1:0]  claim_end;
+  logic        lr_tie;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      claim_blocked[h] = claim_q[1-h] && claim_dwaddr_q[(1-h)*14+:14] == st_dwaddr[h*14+:14];
+      claim_own[h]     = claim_q[h] && claim_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14];
+      lr_eligible[h]   = lr_gnt[h] && !lr_blocked[h] && !claim_blocked[h];
+    end
+    lr_tie = lr_same && lr_eligible == 2'b11;
+    for (int h = 0; h < 2; h++) begin
+      lr_arm[h] = lr_eligible[h] && !(lr_tie && turn_q != h[0]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      claim_take[h] = lr_gnt[h] && !lr_arm[h] && !claim_blocked[h] &&
+                      !(lr_same && !lr_arm[1-h] && !claim_blocked[1-h] && turn_q != h[0]);
+      claim_end[h]  = claim_q[h] &&
+                      (lr_gnt[h] || (wr_gnt[h] && !lane_sc[h]) || wr2_gnt[h] ||
+                       claim_age_q[h] == 8'd127);
+    end
+  end
+
   // ---------------------------------------------------------------- LR answered with a UE
   logic [1:0] lr_ue_alone_q;
 
   // ---------------------------------------------------------------- second write of the hart
   logic [1:0] second_alone_q;
+
+  // ---------------------------------------------------------------- LR against the claims
+  logic [1:0] lr_q;
+  logic [1:0] claim_take_q;
+  logic [1:0] claim_blocked_q;
+  logic [1:0] claim_free_q;
 
   always_ff @(posedge clk) begin
     if (!rst_ni) begin
@@ -180,6 +219,10 @@ module crw_amo_formal (
       lr_tie_free_q <= 1'b0;
       lr_ue_alone_q <= '0;
       second_alone_q <= '0;
+      lr_q          <= '0;
+      claim_take_q  <= '0;
+      claim_blocked_q <= '0;
+      claim_free_q  <= '0;
     end else begin
       lr_ue_alone_q <= lr_ue & ~lr_gnt;
       second_alone_q <= wr2_gnt & ~lr_gnt;
@@ -189,8 +232,12 @@ module crw_amo_formal (
                                           held_dwaddr_q[a*14+:14] == wr_dwaddr[a*14+:14]));
       end
       lr_blocked_q  <= lr_gnt & lr_blocked;
-      lr_free_q     <= lr_same ? 2'b00 : lr_gnt & ~lr_blocked;
+      lr_free_q     <= lr_same ? 2'b00 : lr_gnt & ~lr_blocked & ~claim_blocked;
       lr_tie_free_q <= lr_same && lr_blocked == 2'b00;
+      lr_q          <= lr_gnt;
+      claim_take_q  <= claim_take;
+      claim_blocked_q <= lr_gnt & claim_blocked;
+      claim_free_q  <= lr_gnt & claim_own & ~lr_blocked;
     end
     held_dwaddr_q <= wr_dwaddr;
     lr_dwaddr_q   <= st_dwaddr;
@@ -202,7 +249,15 @@ module crw_amo_formal (
       resv_dwaddr_q <= '0;
       guard_age_q[0] <= '0;
       guard_age_q[1] <= '0;
+      claim_q        <= '0;
+      claim_dwaddr_q <= '0;
+      claim_age_q[0] <= '0;
+      claim_age_q[1] <= '0;
+      turn_q         <= 1'b0;
     end else begin
+      if (lr_tie) begin
+        turn_q <= !turn_q;
+      end
       for (int h = 0; h < 2; h++) begin
         logic        valid;
         logic [13:0] dwaddr;
@@ -239,6 +294,20 @@ module crw_amo_formal (
         end else if (guard_age_q[h] != 7'd127) begin
           guard_age_q[h] <= guard_age_q[h] + 7'd1;
         end
+
+        if (claim_take[h]) begin
+          claim_q[h]               <= 1'b1;
+          claim_dwaddr_q[h*14+:14] <= st_dwaddr[h*14+:14];
+        end else if (claim_end[h]) begin
+          claim_q[h] <= 1'b0;
+        end
+
+        // counted over the claim the design holds
+        if (lr_gnt[h] || !dut.claim_on_q[h]) begin
+          claim_age_q[h] <= 8'd0;
+        end else if (claim_age_q[h] != 8'd255) begin
+          claim_age_q[h] <= claim_age_q[h] + 8'd1;
+        end
       end
     end
   end
@@ -256,6 +325,13 @@ module crw_amo_formal (
       a_arm_tie:   assert (!lr_tie_free_q ||
                            (guard_valid[0] != guard_valid[1] &&
                             guard_dwaddr[(guard_valid[1] ? 14 : 0)+:14] == lr_dwaddr_q[13:0]));
+
+      // ---------------------------------------------------------------- one claim per granule
+      a_one_claim: assert (!(dut.claim_on_q == 2'b11 &&
+                             dut.claim_dwaddr_q[13:0] == dut.claim_dwaddr_q[27:14]));
+
+      // ---------------------------------------------------------------- induction helper
+      a_turn_state: assert (turn_q == dut.turn_q);
     end
   end
 
@@ -287,6 +363,22 @@ module crw_amo_formal (
         a_arm_free:    assert (!lr_free_q[h] ||
                                (guard_valid[h] && guard_dwaddr[h*14+:14] == lr_dwaddr_q[h*14+:14]));
 
+        // ---------------------------------------------------------------- no guard against the other claim
+        a_no_arm_claimed: assert (!(claim_blocked_q[h] && guard_valid[h]));
+
+        // ---------------------------------------------------------------- claim holder arms when free
+        a_arm_claim:   assert (!claim_free_q[h] ||
+                               (guard_valid[h] && guard_dwaddr[h*14+:14] == lr_dwaddr_q[h*14+:14]));
+
+        // ---------------------------------------------------------------- claim taken by the rule
+        a_claim_take:  assert (!lr_q[h] ||
+                               (dut.claim_on_q[h] == claim_take_q[h] &&
+                                (!claim_take_q[h] ||
+                                 dut.claim_dwaddr_q[h*14+:14] == lr_dwaddr_q[h*14+:14])));
+
+        // ---------------------------------------------------------------- claim length
+        a_claim_ends:  assert (!dut.claim_on_q[h] || claim_age_q[h] <= 8'd127);
+
         // ---------------------------------------------------------------- SC success
         a_sc_reserved: assert (!sc_ok[h] ||
                                (resv_valid_q[h] &&
@@ -310,6 +402,11 @@ module crw_amo_formal (
                                 resv_dwaddr_q[h*14+:14] == dut.resv_dwaddr_q[h*14+:14]));
         a_guard_count: assert (!guard_valid[h] ||
                                guard_age_q[h] + dut.guard_count_q[h*7+:7] == 7'd63);
+        a_claim_state: assert (claim_q[h] == dut.claim_on_q[h] &&
+                               (!claim_q[h] ||
+                                claim_dwaddr_q[h*14+:14] == dut.claim_dwaddr_q[h*14+:14]));
+        a_claim_count: assert (!dut.claim_on_q[h] ||
+                               {1'b0, claim_age_q[h]} + {1'b0, dut.claim_count_q[h*8+:8]} == 9'd127);
       end
     end
   end

@@ -23,7 +23,9 @@ module crw_amo_props (
     input logic [2:0]  wait_q,
     input logic [2:0]  wait_last_q,
     input logic [41:0] wait_dwaddr_q,
-    input logic [1:0]  dut_resv_valid
+    input logic [1:0]  dut_resv_valid,
+    input logic [1:0]  dut_claim_on,
+    input logic [27:0] dut_claim_dwaddr
 );
 
   `include "crw_chk_reset.svh"
@@ -55,12 +57,19 @@ module crw_amo_props (
     end
   end
 
-  // ---------------------------------------------------------------- reference reservations
+  // ---------------------------------------------------------------- reference reservations and claims
   // A write performed in the cycle of an LR to the granule is ordered before
   // the LR.
   logic [1:0]  resv_valid_q;
   logic [27:0] resv_dwaddr_q;
   logic [6:0]  guard_age_q [0:1];
+  logic [1:0]  claim_q;
+  logic [27:0] claim_dwaddr_q;
+  logic [7:0]  claim_age_q [0:1];
+  logic        turn_q;
+  logic [1:0]  claim_take;
+  logic [1:0]  claim_end;
+  logic        lr_tie;
 
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -68,7 +77,15 @@ module crw_amo_props (
       resv_dwaddr_q  <= '0;
       guard_age_q[0] <= '0;
       guard_age_q[1] <= '0;
+      claim_q        <= '0;
+      claim_dwaddr_q <= '0;
+      claim_age_q[0] <= '0;
+      claim_age_q[1] <= '0;
+      turn_q         <= 1'b0;
     end else begin
+      if (lr_tie) begin
+        turn_q <= !turn_q;
+      end
       for (int h = 0; h < 2; h++) begin
         logic        valid;
         logic [13:0] dwaddr;
@@ -103,6 +120,20 @@ module crw_amo_props (
           guard_age_q[h] <= 7'd0;
         end else if (guard_age_q[h] != 7'd127) begin
           guard_age_q[h] <= guard_age_q[h] + 7'd1;
+        end
+
+        if (claim_take[h]) begin
+          claim_q[h]               <= 1'b1;
+          claim_dwaddr_q[h*14+:14] <= st_dwaddr[h*14+:14];
+        end else if (claim_end[h]) begin
+          claim_q[h] <= 1'b0;
+        end
+
+        // counted over the claim the design holds
+        if (lr_gnt[h] || !dut_claim_on[h]) begin
+          claim_age_q[h] <= 8'd0;
+        end else if (claim_age_q[h] != 8'd255) begin
+          claim_age_q[h] <= claim_age_q[h] + 8'd1;
         end
       end
     end
@@ -149,6 +180,31 @@ module crw_amo_props (
 
   wire lr_same = lr_gnt == 2'b11 && st_dwaddr[13:0] == st_dwaddr[27:14];
 
+  // ---------------------------------------------------------------- arming and claims by the rules
+  logic [1:0] claim_blocked;
+  logic [1:0] claim_own;
+  logic [1:0] lr_eligible;
+  logic [1:0] lr_arm;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      claim_blocked[h] = claim_q[1-h] && claim_dwaddr_q[(1-h)*14+:14] == st_dwaddr[h*14+:14];
+      claim_own[h]     = claim_q[h] && claim_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14];
+      lr_eligible[h]   = lr_gnt[h] && !lr_blocked[h] && !claim_blocked[h];
+    end
+    lr_tie = lr_same && lr_eligible == 2'b11;
+    for (int h = 0; h < 2; h++) begin
+      lr_arm[h] = lr_eligible[h] && !(lr_tie && turn_q != h[0]);
+    end
+    for (int h = 0; h < 2; h++) begin
+      claim_take[h] = lr_gnt[h] && !lr_arm[h] && !claim_blocked[h] &&
+                      !(lr_same && !lr_arm[1-h] && !claim_blocked[1-h] && turn_q != h[0]);
+      claim_end[h]  = claim_q[h] &&
+                      (lr_gnt[h] || (wr_gnt[h] && !lane_sc[h]) || wr2_gnt[h] ||
+                       claim_age_q[h] == 8'd127);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_ni) begin
     if (!rst_ni) begin
       held_wait_q <= '0;
@@ -170,6 +226,8 @@ module crw_amo_props (
                                 |=> guard_valid[0] != guard_valid[1] &&
                                     guard_dwaddr[(guard_valid[1] ? 14 : 0)+:14] ==
                                     $past(st_dwaddr[13:0]));
+  p_one_claim: assert property (!(dut_claim_on == 2'b11 &&
+                                  dut_claim_dwaddr[13:0] == dut_claim_dwaddr[27:14]));
 
   for (genvar a = 0; a < 3; a++) begin : g_agent
     p_wait_ends: assert property (wait_q[a] && !wait_last_q[a]
@@ -180,9 +238,21 @@ module crw_amo_props (
   for (genvar h = 0; h < 2; h++) begin : g_hart
     p_guard_ends:  assert property (guard_valid[h] |-> guard_age_q[h] <= 7'd63);
     p_no_arm_held: assert property (lr_gnt[h] && lr_blocked[h] |=> !guard_valid[h]);
-    p_arm_free:    assert property (lr_gnt[h] && !lr_blocked[h] && !lr_same
+    p_arm_free:    assert property (lr_gnt[h] && !lr_blocked[h] && !claim_blocked[h] && !lr_same
                                     |=> guard_valid[h] &&
                                         guard_dwaddr[h*14+:14] == $past(st_dwaddr[h*14+:14]));
+    p_no_arm_claimed: assert property (lr_gnt[h] && claim_blocked[h] |=> !guard_valid[h]);
+    p_arm_claim:   assert property (lr_gnt[h] && claim_own[h] && !lr_blocked[h]
+                                    |=> guard_valid[h] &&
+                                        guard_dwaddr[h*14+:14] == $past(st_dwaddr[h*14+:14]));
+    p_claim_take:  assert property (lr_gnt[h]
+                                    |=> dut_claim_on[h] == $past(claim_take[h]) &&
+                                        (!dut_claim_on[h] ||
+                                         dut_claim_dwaddr[h*14+:14] == $past(st_dwaddr[h*14+:14])));
+    p_claim_state: assert property (dut_claim_on[h] == claim_q[h] &&
+                                    (!claim_q[h] ||
+                                     dut_claim_dwaddr[h*14+:14] == claim_dwaddr_q[h*14+:14]));
+    p_claim_ends:  assert property (dut_claim_on[h] |-> claim_age_q[h] <= 8'd127);
     p_sc_reserved: assert property (sc_ok[h] |-> resv_valid_q[h] &&
                                     resv_dwaddr_q[h*14+:14] == st_dwaddr[h*14+:14]);
     p_end_second:  assert property (wr2_gnt[h] && !lr_gnt[h] |=> !guard_valid[h]);
@@ -195,25 +265,27 @@ module crw_amo_props (
 endmodule
 
 bind crw_amo crw_amo_props u_amo_props (
-    .clk           (clk),
-    .rst_ni        (rst_ni),
-    .st_valid      (st_valid),
-    .st_kind       (st_kind),
-    .st_dwaddr     (st_dwaddr),
-    .sc_ok         (sc_ok),
-    .lr_gnt        (lr_gnt),
-    .sc_gnt        (sc_gnt),
-    .wr_valid      (wr_valid),
-    .wr_dwaddr     (wr_dwaddr),
-    .wr_gnt        (wr_gnt),
-    .wr_last       (wr_last),
-    .wr2_gnt       (wr2_gnt),
-    .wr2_dwaddr    (wr2_dwaddr),
-    .lr_ue         (lr_ue),
-    .guard_valid   (guard_valid),
-    .guard_dwaddr  (guard_dwaddr),
-    .wait_q        (wait_q),
-    .wait_last_q   (wait_last_q),
-    .wait_dwaddr_q (wait_dwaddr_q),
-    .dut_resv_valid(resv_valid_q)
+    .clk             (clk),
+    .rst_ni          (rst_ni),
+    .st_valid        (st_valid),
+    .st_kind         (st_kind),
+    .st_dwaddr       (st_dwaddr),
+    .sc_ok           (sc_ok),
+    .lr_gnt          (lr_gnt),
+    .sc_gnt          (sc_gnt),
+    .wr_valid        (wr_valid),
+    .wr_dwaddr       (wr_dwaddr),
+    .wr_gnt          (wr_gnt),
+    .wr_last         (wr_last),
+    .wr2_gnt         (wr2_gnt),
+    .wr2_dwaddr      (wr2_dwaddr),
+    .lr_ue           (lr_ue),
+    .guard_valid     (guard_valid),
+    .guard_dwaddr    (guard_dwaddr),
+    .wait_q          (wait_q),
+    .wait_last_q     (wait_last_q),
+    .wait_dwaddr_q   (wait_dwaddr_q),
+    .dut_resv_valid  (resv_valid_q),
+    .dut_claim_on    (claim_on_q),
+    .dut_claim_dwaddr(claim_dwaddr_q)
 );
