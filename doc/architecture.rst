@@ -981,6 +981,31 @@ longer counts as active for an LR of that cycle. The turn for same-cycle LRs
 alternates between the harts, and it
 changes only in a cycle in which one of two same-cycle LRs arms a guard.
 
+Each hart also has one claim, held in the registers listed below, which
+gives a hart whose LR was refused a guard the next guard on that granule. An
+LR that performs and arms no guard loads the claim of its hart with its
+granule, unless the other hart holds the claim on that granule. Of two such
+LRs to one granule in one cycle, the hart with the turn takes it, and the
+turn does not change. A claim of the other hart on the LR's granule makes the
+LR ineligible, like an active guard or a waiting write. That compare uses the
+claim registers and the lane address only, so no grant reaches it, and a
+claim that ends in the cycle of the LR still counts. The claim ends after 128
+cycles (``CRW_CLAIM_CYCLES``), when an LR of its hart performs, or when a
+write or AMO of its hart other than an SC has its write grant (``wr_gnt``,
+``wr2_gnt``). It never holds a write back, so the bounds on held writes and
+the load latency are unchanged.
+
+.. table:: Claim registers of one hart
+
+   ================== ===== ================================================
+   Register           Bits  Content
+   ================== ===== ================================================
+   ``claim_on_q``     1     Claim held
+   ``claim_dwaddr_q`` 14    Granule of the claim
+   ``claim_count_q``  8     Cycles left, loaded with 127 when the claim is
+                            taken (``CRW_CLAIM_CNT_W``)
+   ================== ===== ================================================
+
 crw_amo keeps a wait record per agent with the granule of its blocking
 write. A write blocks new guards while a guard holds it and, after the guard,
 while its agent presents it with the record set, so every write is held by
