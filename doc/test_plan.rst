@@ -558,7 +558,10 @@ tasks for the SECDED change and fill-ahead is given after the table.
    crw_amo      prove       k-induction    4      a_one_guard, a_guard_ends, a_no_arm_held, a_sc_reserved,
                                                   a_sc_exact, a_resv_state, a_guard_count, a_held_state,
                                                   a_wait_ends, a_arm_free, a_arm_tie, a_lr_ue_resv,
-                                                  a_lr_ue_guard
+                                                  a_lr_ue_guard, a_second_end, a_one_claim,
+                                                  a_no_arm_claimed, a_arm_claim, a_claim_take,
+                                                  a_claim_ends, a_claim_state, a_claim_count,
+                                                  a_turn_state
    crw_axs      prove       k-induction    2      a_w_in_burst, a_b_after_data, a_b_order, a_w_outst,
                                                   a_r_in_burst, a_r_order, a_r_last, a_r_outst
    crw_axs      reach       cover          24     c_w_outst, c_w_done, c_wb_full, c_r_outst, c_r_full
@@ -1333,9 +1336,9 @@ state of every word it reads through the reference model.
 ===============
 
 The cover points are the ``cover property`` statements of the eleven bound
-checkers and of the PMP unit testbench ``crw_mpu_tb``. There are 169
-statements, 132 in the checkers and 37 in the testbench. The top-level build
-holds 603 instances of the checker statements, and ``crw_mpu_tb`` holds one
+checkers and of the PMP unit testbench ``crw_mpu_tb``. There are 171
+statements, 134 in the checkers and 37 in the testbench. The top-level build
+holds 605 instances of the checker statements, and ``crw_mpu_tb`` holds one
 instance of each of its own. A checker bound into a per-hart unit has two
 instances and the bank checker eight. A statement inside a generate loop has
 one instance per loop value, so a crossbar point in the bank and hart loops
@@ -1352,7 +1355,15 @@ testbench also fails by itself if one of its points is never reached.
 The last run of ``make coverage`` of record is that of section 7.1. Its
 checkers held the statements of the table below and ``c_frel_refill`` of the
 crossbar checker, 170 in all, and it hit 168 of them. Every row of the table
-except C-118 was hit in that run, C-108 to C-117 and C-119 to C-142 included.
+up to C-142 except C-118 was hit in that run, C-108 to C-117 and C-119 to
+C-142 included. C-143 and C-144 were added with the LR claim after that run
+and have not been through a run of ``make coverage``. Turned into assertions
+of their negation on a copy of the checker, both fired in ``lock_handoff``
+at seed 27 in the simulator of ``make test``. Neither fired in the other
+tests run that way: ``amo_lrsc_counter``, ``lr_same_cycle``,
+``lrsc_steady_both``, ``lrsc_steady_dma``, ``r2_guard_steady``,
+``r2_guard_steady_dma``, ``guard_end_lr`` at both of its seeds and
+``lrsc_write_stream`` at seed 230.
 Seven of its 176 simulations did not finish (section 7.1), and the hits of
 that run come from the others. The two points it missed were the following:
 
@@ -1521,6 +1532,9 @@ unused. The cover points are listed below.
    C-140 crw_stb_chk  c_fill_handover        2     Store merged at commit holds a fill that its target lacks
    C-141 crw_stb_chk  c_youngest_gives_up    2     Youngest holder gives up its fill register
    C-142 crw_stb_chk  c_squash_holder        2     Squash of an entry that holds a fill register
+   C-143 crw_amo_chk  c_claim_arms           1     LR of hart 0 to the granule it claims, with no active guard of
+                                                   hart 1 and no waiting write on it
+   C-144 crw_amo_chk  c_claim_blocks         1     LR of hart 1 to a granule that hart 0 claims
    ===== ============ ====================== ===== =============================================================
 
 5. Features without a test
