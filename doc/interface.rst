@@ -1127,7 +1127,7 @@ inputs never change close to a clock edge.
 
 Reset empties every queue, drops every operation in flight without a
 response, returns the PMP registers to their reset values (section 6), clears
-reservations and guards, and drops AXI transactions in flight. What it does to
+reservations, guards and claims, and drops AXI transactions in flight. What it does to
 the ECC registers, the scrubber and an initialization is stated in section
 10.12. The TCM contents are kept, except after power-up, when they are
 undefined.
