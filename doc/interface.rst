@@ -1125,11 +1125,11 @@ The block is reset by asserting ``rst_ni`` low for at least 4 cycles of a
 running clock. The assertion is synchronized inside the block, so the SRAM
 inputs never change close to a clock edge.
 
-Reset empties every queue, drops every operation in flight without a
-response, returns the PMP registers to their reset values (section 6), clears
-reservations, guards and claims, and drops AXI transactions in flight. What it does to
-the ECC registers, the scrubber and an initialization is stated in section
-10.12. The TCM contents are kept, except after power-up, when they are
+Reset empties every queue, drops every operation in flight without a response,
+returns the PMP registers to their reset values (section 6), clears
+reservations, guards and claims, and drops AXI transactions in flight. What it
+does to the ECC registers, the scrubber and an initialization is stated in
+section 10.12. The TCM contents are kept, except after power-up, when they are
 undefined.
 
 Cycle r is the first cycle at whose end ``rst_ni`` is low. A fall inside
