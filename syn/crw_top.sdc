@@ -104,6 +104,6 @@ set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.010 [all_outputs]
 
 # ---------------------------------------------------------------- exceptions
-# None. The raw reset is timed like any other input, because it feeds only the
-# reset synchronizer and the gating of the ready and valid outputs, and both
-# meet the port budgets.
+# None. rst_ni feeds only the first flop of the reset synchronizer, so it is
+# timed like any other input and reaches no SRAM macro pin. The ports and the
+# unit flops take the synchronized reset.
