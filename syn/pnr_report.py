@@ -25,6 +25,7 @@ END_ROW = re.compile(r"^(\S+) \((\S+)\)\s+(-?\d+\.\d+)\s+(-?\d+\.\d+)\s+(-?\d+\.
 END_HEADER = re.compile(r"^((min|max)_delay/(hold|setup) group \S+|\s*Required\s+Actual|"
                         r"Endpoint\s+Delay\s+Delay\s+Slack|-+|)$")
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+NO_PATHS = "No paths found."
 
 
 class ReportError(Exception):
@@ -79,6 +80,22 @@ def endpoint_slacks(path):
         elif not END_HEADER.match(line):
             raise ReportError(f"{path.name}:{number}: cannot parse '{line}'")
     return slacks
+
+
+def raw_reset_ends(path):
+    ends = []
+    empty = False
+    for number, line in enumerate(read(path), 1):
+        match = END_ROW.match(line)
+        if match:
+            ends.append(match.group(1))
+        elif line.strip() == NO_PATHS:
+            empty = True
+        elif not END_HEADER.match(line):
+            raise ReportError(f"{path.name}:{number}: cannot parse '{line}'")
+    if empty == bool(ends):
+        raise ReportError(f"{path.name}: {len(ends)} endpoints and {'a' if empty else 'no'} '{NO_PATHS}'")
+    return ends
 
 
 def tied_pins(path, count):
@@ -163,6 +180,13 @@ def main(reports, logs):
             rows.append((f"{corner} {label} WNS (ns)", "%.3f" % worst))
             if worst < 0:
                 failures.append(f"{corner} {label}")
+
+        ends = raw_reset_ends(reports / f"signoff_raw_reset_macro_{corner}.rpt")
+        rows.append((f"{corner} rst_ni paths to SRAM pins", "%d" % len(ends)))
+        for end in ends:
+            print(f"pnr_report: {corner} path from rst_ni to {end}")
+        if ends:
+            failures.append(f"{corner} rst_ni reaches SRAM pins")
 
         for name, label in BANK_PATHS:
             worst = min(path_slacks(reports / f"signoff_{name}_{corner}.rpt"))

@@ -67,6 +67,11 @@ foreach pin $macro_timed {
     }
 }
 set async_pins    [all_registers -async_pins]
+set reset_port    [get_ports -quiet rst_ni]
+set macro_all_ins [get_pins -of_objects $macros -filter "direction == input"]
+if {[llength $reset_port] != 1} {
+    error "signoff: port rst_ni not found"
+}
 set sync_clocks   [get_pins u_rst_sync.sync_q*/CLK]
 
 # ---------------------------------------------------------------- bank paths
@@ -199,6 +204,12 @@ foreach corner $corners {
         -group_path_count 5 -endpoint_path_count 1 > $report_dir/signoff_recovery_$corner.rpt
     report_checks -corner $corner -path_delay min -to $async_pins \
         -group_path_count 5 -endpoint_path_count 1 > $report_dir/signoff_removal_$corner.rpt
+}
+# rst_ni may fall anywhere in a cycle, so it must reach no macro input at all.
+foreach corner $corners {
+    report_checks -corner $corner -path_delay min_max -from $reset_port -to $macro_all_ins \
+        -group_path_count 100000 -endpoint_path_count 1 -format end \
+        > $report_dir/signoff_raw_reset_macro_$corner.rpt
 }
 foreach corner $corners {
     report_checks -corner $corner -path_delay max -from $sync_clocks -through $async_pins \
