@@ -29,6 +29,10 @@ module crw_top_chk #(
     s_axi_bvalid
 );
 
+  // Own time unit, so that the 0.1 ns wait of the raw reset check is not
+  // rounded to zero under the simulator's default precision.
+  timeunit 1ns; timeprecision 1ps;
+
   `include "crw_geometry.vh"
   `include "crw_ops.vh"
   `include "crw_axi.vh"
@@ -66,14 +70,15 @@ module crw_top_chk #(
 
   `include "crw_chk_reset.svh"
 
-  // The units are in reset from the port reset until the synchronized
-  // reset has risen again.
+  // The ports close with the synchronized reset alone. rst_ni falls in cycle
+  // r, the ports close from r + 2 and open again in the third cycle after
+  // reset, so cycles r and r + 1 work as usual.
   logic closed;
 
-  assign closed = rst_ni !== 1'b1 || rst_sync_n !== 1'b1;
+  assign closed = rst_sync_n !== 1'b1;
 
-  // The port reset is sampled to disable the hold rules, which Verilator
-  // reports as a synchronous use of an asynchronous net.
+  // The port reset is sampled to disable the hold rules of the requesters,
+  // which Verilator reports as a synchronous use of an asynchronous net.
   /* verilator lint_off SYNCASYNCNET */
   default clocking cb @(posedge clk);
   endclocking
@@ -98,7 +103,7 @@ module crw_top_chk #(
 
     a_hart_quiet: assert property (
         @(posedge clk) disable iff (!reset_seen)
-        reset_seen && rst_ni !== 1'b1
+        reset_seen && closed
         |-> !req_ready[h] && !rsp_valid[h] && !csr_req_ready[h] && !csr_rsp_valid[h])
       else $error("hart %0d port ready or valid high in reset", h);
   end
@@ -127,10 +132,33 @@ module crw_top_chk #(
 
   a_axi_quiet: assert property (
       @(posedge clk) disable iff (!reset_seen)
-      reset_seen && rst_ni !== 1'b1 |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
+      reset_seen && closed |-> !s_axi_awready && !s_axi_wready && !s_axi_arready
                        && !s_axi_rvalid && !s_axi_bvalid)
     else $error("AXI ready or valid high in reset");
 
+  // ---------------------------------------------------------------- raw reset
+  // rst_ni reaches only the synchronizer, so no ready or valid output moves
+  // at the instant rst_ni falls. Only the fall is checked, because the
+  // testbench lets it fall a quarter nanosecond off the instants at which it
+  // drives the other inputs, while the release shares an instant with them.
+  logic [12:0] handshake_out;
+  realtime     handshake_change = -1ns;
+
+  assign handshake_out = {req_ready, rsp_valid, csr_req_ready, csr_rsp_valid, s_axi_awready,
+                          s_axi_wready, s_axi_arready, s_axi_rvalid, s_axi_bvalid};
+
+  always @(handshake_out) handshake_change = $realtime;
+
+  // The stamps are compared a little later, so the order of the two events
+  // inside the instant does not matter.
+  always @(negedge rst_ni) begin
+    realtime fall;
+    fall = $realtime;
+    #0.1ns;
+    if (reset_seen)
+      a_raw_reset_output: assert (handshake_change != fall)
+      else $error("ready or valid output moved with the fall of rst_ni");
+  end
 
 endmodule
 
