@@ -9,6 +9,7 @@ module crw_gate_reset_tb;
   localparam real PERIOD        = 15.6;
   localparam int  RESET_CYCLES  = 4;
   localparam int  CHECK_CYCLES  = 32;
+  localparam real LATE_FALL     = 1.0;
 
   logic clk    = 1'b0;
   logic rst_ni = 1'b0;
@@ -155,36 +156,84 @@ module crw_gate_reset_tb;
       .s_axi_rready     (s_axi_rready)
   );
 
+  // ---------------------------------------------------------------- reset cycles
+  // Cycle r is the first cycle at whose end rst_ni is low. The ports close
+  // from r + 2 up to the end of the second cycle after reset, which ends at
+  // the second rising edge after the release.
+  int  low_edges  = 0;
+  int  high_edges = 0;
+  wire closed     = low_edges >= 2 && high_edges < 2;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      low_edges  <= low_edges + 1;
+      high_edges <= 0;
+    end else begin
+      high_edges <= high_edges + 1;
+      if (high_edges >= 2) low_edges <= 0;
+    end
+  end
+
   // ---------------------------------------------------------------- check
-  // Samples fall mid-cycle. During reset every control output must be low,
-  // and after release it must be known, with every register started unknown.
-  int errors  = 0;
-  int samples = 0;
+  // Samples fall mid-cycle, with every register started unknown. While the
+  // ports are closed every control output must be low, and once they are
+  // open again it must be known. The second reset falls late in a cycle, and
+  // in cycles r and r + 1 the outputs must keep the values they had before
+  // it, because the idle inputs leave nothing to change them.
+  int          errors       = 0;
+  int          closed_count = 0;
+  int          open_count   = 0;
+  int          held_count   = 0;
+  logic [12:0] reference    = 'x;
+
+  task automatic sample(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      if (closed) begin
+        closed_count++;
+        if (control !== '0) begin
+          errors++;
+          $display("ports closed, control outputs %b at %t", control, $time);
+        end
+      end else if (rst_ni === 1'b1) begin
+        open_count++;
+        reference = control;
+        if ($isunknown(control)) begin
+          errors++;
+          $display("ports open, control outputs %b at %t", control, $time);
+        end
+      end else if (!$isunknown(reference)) begin
+        held_count++;
+        if (control !== reference) begin
+          errors++;
+          $display("cycle r + 1, control outputs %b, before reset %b at %t", control, reference,
+                   $time);
+        end
+      end
+    end
+  endtask
 
   initial begin
-    repeat (RESET_CYCLES) begin
-      @(negedge clk);
-      samples++;
-      if (control !== '0) begin
-        errors++;
-        $display("reset asserted, control outputs %b at %t", control, $time);
-      end
-    end
-
+    // power-up reset
+    sample(RESET_CYCLES);
     rst_ni = 1'b1;
-    repeat (CHECK_CYCLES) begin
-      @(negedge clk);
-      samples++;
-      if ($isunknown(control)) begin
-        errors++;
-        $display("reset released, control outputs %b at %t", control, $time);
-      end
-    end
+    sample(CHECK_CYCLES);
 
-    if (errors == 0 && samples == RESET_CYCLES + CHECK_CYCLES) begin
-      $display("crw_gate_reset_tb: PASS (%0d samples)", samples);
+    // reset late in a cycle
+    @(posedge clk);
+    #(PERIOD - LATE_FALL);
+    rst_ni = 1'b0;
+    sample(RESET_CYCLES);
+    rst_ni = 1'b1;
+    sample(CHECK_CYCLES);
+
+    if (errors == 0 && closed_count == 2 * RESET_CYCLES && held_count == 1
+        && open_count == 2 * (CHECK_CYCLES - 1)) begin
+      $display("crw_gate_reset_tb: PASS (%0d closed, %0d open, %0d in cycle r + 1)", closed_count,
+               open_count, held_count);
     end else begin
-      $error("crw_gate_reset_tb: FAIL (%0d of %0d samples)", errors, samples);
+      $error("crw_gate_reset_tb: FAIL (%0d errors; %0d closed, %0d open, %0d in cycle r + 1)", errors,
+             closed_count, open_count, held_count);
     end
     $finish;
   end
