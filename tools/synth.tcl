@@ -125,6 +125,46 @@ stage_report $rpt "worst endpoints"                 -path_count 400 -format end
 report_cell_usage                                                  > $out_dir/area.rpt
 report_design_area                                                >> $out_dir/area.rpt
 
+# ---------------------------------------------------------------- raw reset to SRAM
+# rst_ni can fall anywhere in a cycle, so any path from it to a macro input
+# can move that input inside its setup window. Every such timing path and
+# every macro input in the fan-out of rst_ni are listed, and synth.mk fails
+# the run on any of them.
+set reset_port [get_ports -quiet rst_ni]
+set sram_cells {}
+foreach sram $srams {
+    set sram_cells [concat $sram_cells [get_cells -quiet -hierarchical -filter "ref_name == $sram" *]]
+}
+set sram_inputs {}
+if {[llength $sram_cells] > 0} {
+    set sram_inputs [get_pins -quiet -of_objects $sram_cells -filter "direction == input"]
+}
+if {[llength $reset_port] != 1} {
+    error "synth: port rst_ni not found"
+}
+if {[llength $sram_inputs] == 0} {
+    error "synth: no SRAM macro input pin found"
+}
+
+set sram_names [dict create]
+foreach pin $sram_inputs {
+    dict set sram_names [get_full_name $pin] 1
+}
+set reset_rpt $out_dir/reset_sram.rpt
+set channel [open $reset_rpt w]
+puts $channel [format "%-16s %s" "reset port" [get_full_name $reset_port]]
+puts $channel [format "%-16s %d" "SRAM macros" [llength $sram_cells]]
+puts $channel [format "%-16s %d" "SRAM input pins" [llength $sram_inputs]]
+puts $channel "==== fan-out"
+foreach pin [get_fanout -from $reset_port -endpoints_only] {
+    if {[dict exists $sram_names [get_full_name $pin]]} {
+        puts $channel "pin [get_full_name $pin]"
+    }
+}
+puts $channel "==== timing paths"
+close $channel
+report_checks -from $reset_port -to $sram_inputs -path_count 100000 -format end -as_given >> $reset_rpt
+
 # ---------------------------------------------------------------- sign-off
 set worst [worst_slack -max -as_given]
 set channel [open $out_dir/signoff.txt w]
