@@ -1138,9 +1138,11 @@ whose FILL was granted and whose writing grant was not loses its phase and
 its fill register at reset and writes nothing. crw_ecc is reset with the
 other units, so an initialization stops after its write of the second cycle,
 and a pending write-back is dropped. Every ready and valid output of
-``crw_top``, and every valid input, is gated with both the raw and the
-synchronized reset, so the ports are closed from the moment ``rst_ni`` falls
-until the units have left reset. The SRAM contents are not reset.
+``crw_top``, and every valid input, is gated with the synchronized reset
+alone. The ports therefore work as usual in the two cycles in which the units
+run on, and are closed from the third until the units have left reset.
+``rst_ni`` reaches nothing but the first flop of crw_rst_sync, so a fall late
+in a cycle cannot move an SRAM input. The SRAM contents are not reset.
 
 14. Worst-case load latency
 ===========================
