@@ -200,9 +200,15 @@ buffer is among the 400 endpoints.
 ``make synth`` also simulates the synthesized netlist with the cell models of
 the PDK, both macro models of the PDK included, starting with every register
 unknown. The reset input is held low for 4 clock cycles with every valid input
-low and every other input unknown, and is then released for 32 cycles. Every
-ready and valid output (13 in all) must be low while reset is asserted and
-known after it is released. The check passed, with 36 samples taken.
+low and every other input unknown, and is then released for 32 cycles. A
+second reset then falls 1 ns before a clock edge and is held and released in
+the same way. Samples are taken mid-cycle. Every ready and valid output (13 in
+all) must be low from cycle r + 2 of each reset to the end of the second cycle
+after it, as section 9 of the interface specification states, and known in
+every later sample. In cycle r + 1 of the second reset the outputs must keep
+the values of the last sample before it, because the idle inputs leave
+nothing to change them. The check passed, with 71 samples taken
+(8 with the ports closed, 62 with them open and 1 in cycle r + 1).
 
 7. Netlist tests
 ================
@@ -478,9 +484,12 @@ each pin group is listed below.
 
 The path from the reset synchronizer through the flop clears to the SRAM pins
 is reported on its own, with setup and hold at both corners, on every timed
-macro input. Recovery and removal are checked at the clear of every flop. The
-reset path to the SRAM pins meets setup and hold at both corners in this
-layout. The worst paths are listed below.
+macro input. Recovery and removal are checked at the clear of every flop.
+``make synth`` and ``make pnr`` also report every timing path from ``rst_ni``
+to any input of an SRAM macro, and fail when one exists or when the report
+cannot be read, because a fall of ``rst_ni`` late in a cycle would move that
+input inside its setup window. The reset path to the SRAM pins meets setup
+and hold at both corners in this layout. The worst paths are listed below.
 
 .. table:: Reset timing (``make pnr``)
 
