@@ -1166,9 +1166,8 @@ partial word.
 The first cycle after reset is the one that ends at the first rising edge of
 ``clk`` after ``rst_ni`` rises. A rise inside the setup window of that edge
 can be taken one edge later, and every cycle named here then moves with it.
-Any port may present a request from the first
-cycle, and a request is accepted from the third cycle on, as section 4.2
-states.
+Any port may present a request from the first cycle, and a request is accepted
+from the third cycle on, as section 4.2 states.
 
 10. Error correction and scrubbing
 ==================================
