@@ -608,11 +608,19 @@ That LR arms a guard unless the guard of the other hart is still active or a
 write to the granule counts as waiting, and the other hart arms no guard on
 the granule in between. The guard of the other hart has ended by then when
 the SC was held by it. A write held by that guard counts as waiting at most
-up to the bounds of the table above. Take two harts that each run a
-constrained LR/SC loop on one granule, present each LR after the response of
-the SC before it, and stay within the 128 cycles, while no agent other than
-the DMA port writes the granule. Neither hart then fails more than two SCs in
-a row.
+up to the bounds of the table above.
+
+Take two harts that each run a constrained LR/SC loop on one granule and
+perform each LR after the response of the SC before it and within 128 cycles
+of the LR before, while no agent other than the DMA port writes the granule.
+A hart that takes the claim then arms a guard at its next LR, or at the one
+after when a write held by the guard of the other hart still counts as
+waiting, and that SC succeeds. A hart therefore fails SCs in a row only while
+the other hart holds the claim, which lasts at most two loops of the other
+hart, and in two more loops at most. With P the longest time between two
+consecutive LRs of one hart, the other hart fails no more SCs in a row than
+two plus the largest number of its own LRs that perform in any 2P consecutive
+cycles. When both loops take the same time, that is at most four.
 
 A write counts as waiting from the first cycle in which a guard holds it up to
 and including the cycle in which its last 32-bit word is granted. For a held
