@@ -105,6 +105,8 @@ class crw_axi_master;
   bit          in_reset;
   bit          offer_at_release;
   longint      reset_cycle = -1;
+  longint      reset_first = -1;
+  int          low_edges;
   int unsigned serial_next;
   bit          running;
 
@@ -472,9 +474,11 @@ class crw_axi_master;
 
   // ---------------------------------------------------------------- cycle loop
   // Every step samples the values of the cycle that just ended at the rising
-  // edge, then drives the next cycle with nonblocking assignments. Reset
-  // aborts what is open at its first edge. Bursts queued while it is held
-  // wait for its release, so they are offered in the first cycle they can be.
+  // edge, then drives the next cycle with nonblocking assignments. The port
+  // runs on through the first two reset cycles r and r + 1, and what is open
+  // after the edge that ends r + 1 is aborted. Bursts queued while reset is
+  // held wait for its release, so they are offered in the first cycle they
+  // can be.
   task run();
     fork
       release_watch();
@@ -482,7 +486,17 @@ class crw_axi_master;
     forever begin
       @(vif.cb);
       cycle++;
-      if (!vif.rst_ni) begin
+      if (!vif.rst_ni) low_edges++;
+      else low_edges = 0;
+      if (low_edges == 1) reset_first = cycle;
+      if (low_edges > 0 && low_edges <= 2) begin
+        take_all();
+        if (low_edges == 1) begin
+          drive_all();
+          continue;
+        end
+      end
+      if (low_edges > 0) begin
         if (!in_reset && busy()) abort_all();
         in_reset    = 1;
         reset_cycle = cycle;
@@ -497,19 +511,25 @@ class crw_axi_master;
         continue;
       end
       in_reset = 0;
-
-      if (vif.s_axi_awvalid && vif.cb.s_axi_awready) take_aw();
-      if (vif.s_axi_wvalid && vif.cb.s_axi_wready) take_w();
-      if (vif.cb.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
-      if (vif.s_axi_arvalid && vif.cb.s_axi_arready) take_ar();
-      if (vif.cb.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
-      if (r_queue.size() > reads_peak) reads_peak = r_queue.size();
-
-      drive_aw();
-      drive_w();
-      drive_ar();
-      vif.s_axi_bready <= !bready_hold && ($urandom_range(99) < bready_pct);
-      vif.s_axi_rready <= !rready_hold && ($urandom_range(99) < rready_pct);
+      take_all();
+      drive_all();
     end
   endtask
+
+  function void take_all();
+    if (vif.s_axi_awvalid && vif.cb.s_axi_awready) take_aw();
+    if (vif.s_axi_wvalid && vif.cb.s_axi_wready) take_w();
+    if (vif.cb.s_axi_bvalid === 1'b1 && vif.s_axi_bready) take_b();
+    if (vif.s_axi_arvalid && vif.cb.s_axi_arready) take_ar();
+    if (vif.cb.s_axi_rvalid === 1'b1 && vif.s_axi_rready) take_r();
+    if (r_queue.size() > reads_peak) reads_peak = r_queue.size();
+  endfunction
+
+  function void drive_all();
+    drive_aw();
+    drive_w();
+    drive_ar();
+    vif.s_axi_bready <= !bready_hold && ($urandom_range(99) < bready_pct);
+    vif.s_axi_rready <= !rready_hold && ($urandom_range(99) < rready_pct);
+  endfunction
 endclass

@@ -43,6 +43,7 @@ class crw_env;
   crw_irq_seen        irq_wait[$];
   longint             ecc_csr_checked;
   bit                 in_reset;
+  bit                 closed;
   longint             reset_leave;
   longint             resets;
   longint             reset_cycle = -1;
@@ -81,14 +82,20 @@ class crw_env;
           resets++;
           reset_cycle = crw_log::now;
           if (crw_log::trace) $display("crw_tb: trace %0d reset seen at this edge", crw_log::now);
-          for (int h = 0; h < 2; h++) hart[h].enter_reset(crw_log::now);
-          model.on_reset(crw_log::now);
         end
         if (!rst && in_reset) irq_quiet_until = crw_log::now + 2;
         in_reset = rst;
-        check_irq(rst);
-        for (int h = 0; h < 2; h++) watch_csr(h, rst);
+        closed = rst && crw_log::now >= reset_cycle + 2;
+        check_irq(closed);
+        for (int h = 0; h < 2; h++) watch_csr(h, closed);
         for (int h = 0; h < 2; h++) hart[h].sample(crw_log::now);
+
+        // Cycles r and r + 1 run as usual, and what is still open after
+        // them is dropped.
+        if (rst && crw_log::now == reset_cycle + 1) begin
+          for (int h = 0; h < 2; h++) hart[h].enter_reset(reset_cycle);
+          model.on_reset(reset_cycle);
+        end
         ecc_resolve(0);
         #1;
         for (int h = 0; h < 2; h++) hart[h].drive(crw_log::now);

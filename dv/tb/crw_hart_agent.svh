@@ -36,6 +36,7 @@ class crw_hart_agent;
   bit                 drv_sq_self;
   longint             last_progress;
   longint             last_csr_cycle = -1;
+  bit [31:0]          csr_old;
   longint             reset_leave = -1;
   longint             first_accept_wait = -1;
 
@@ -58,6 +59,7 @@ class crw_hart_agent;
     sb         = new(hart);
     mon        = new(vif, hart);
     drv_sq_idx = -1;
+    in_reset   = 1;
   endfunction
 
   // ------------------------------------------------------------- test API
@@ -101,12 +103,12 @@ class crw_hart_agent;
     drv_sq_idx = -1;
   endfunction
 
-  // The commit presented in the first reset cycle r is ignored by the port,
-  // so its store is never written and its atomic never performed.
-  function void enter_reset(longint now);
+  // Called after the edge that ends r + 1 with r in reset_cycle. Commits up
+  // to r + 1 have been taken, and what has not answered is dropped.
+  function void enter_reset(longint reset_cycle);
     foreach (inflight[i]) begin
       if (inflight[i].committed && crw_is_atomic(inflight[i].op) && !inflight[i].answered)
-        model.atomic_cut(hart, inflight[i], now);
+        model.atomic_cut(hart, inflight[i], reset_cycle);
     end
     reset_state();
     in_reset = 1;
@@ -446,24 +448,39 @@ class crw_hart_agent;
   endfunction
 
   // Raw access. A PMP write checks the old value it returns and updates the
-  // PMP model.
+  // PMP model. A request taken in r + 1 is dropped by reset without a
+  // response, so it is presented again once the ports open.
   task automatic csr_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
                             output bit error);
-    int     waited = 0;
-    int     accepted_at;
-    longint t_req;
-    @(vif.cb);
-    #1;
-    vif.csr_req_valid = 1'b1;
-    vif.csr_req_write = write;
-    vif.csr_req_addr  = addr;
-    vif.csr_req_wdata = wdata;
+    int        waited = 0;
+    int        accepted_at;
+    longint    t_req;
+    bit        low_before;
+    bit        dropped;
+    bit [31:0] old_value;
     do begin
       @(vif.cb);
-      waited++;
-    end while (vif.cb.csr_req_ready !== 1'b1 && waited < 100);
-    #1;
-    vif.csr_req_valid = 1'b0;
+      low_before = vif.cb.rst_ni !== 1'b1;
+      #1;
+      vif.csr_req_valid = 1'b1;
+      vif.csr_req_write = write;
+      vif.csr_req_addr  = addr;
+      vif.csr_req_wdata = wdata;
+      do begin
+        @(vif.cb);
+        waited++;
+        dropped    = low_before && vif.cb.rst_ni !== 1'b1;
+        low_before = vif.cb.rst_ni !== 1'b1;
+      end while (vif.cb.csr_req_ready !== 1'b1 && waited < 100);
+      old_value = model.pmp[hart].csr_read(addr);
+      csr_old   = old_value;
+      #1;
+      vif.csr_req_valid = 1'b0;
+      if (dropped && waited < 100) begin
+        if (crw_log::trace) $display("crw_tb: trace %0d h%0d csr request taken in r + 1", crw_log::now, hart);
+        while (vif.rst_ni !== 1'b1) @(vif.cb);
+      end
+    end while (dropped && waited < 100);
     t_req       = crw_log::now;
     accepted_at = waited;
     do begin
@@ -487,10 +504,12 @@ class crw_hart_agent;
     if (is_ecc_csr(addr)) return;
     if (write && !error) begin
       crw_log::checks++;
-      if (rdata !== model.pmp[hart].csr_read(addr))
+      if (rdata !== old_value)
         crw_log::fail("CSR write returns the old value", hart, 0, "csrw", {20'd0, addr},
-                      $sformatf("0x%08h", model.pmp[hart].csr_read(addr)), $sformatf("0x%08h", rdata));
-      model.pmp[hart].csr_write(addr, wdata);
+                      $sformatf("0x%08h", old_value), $sformatf("0x%08h", rdata));
+      // A write answered in r or r + 1 is undone by the reset of the PMP
+      // registers, which the model may already have applied.
+      if (vif.cb.rst_ni === 1'b1) model.pmp[hart].csr_write(addr, wdata);
     end
   endtask
 
@@ -507,7 +526,7 @@ class crw_hart_agent;
     bit        error;
     csr_access(0, addr, 0, rdata, error);
     if (is_ecc_csr(addr)) return;
-    expected = model.pmp[hart].csr_read(addr);
+    expected = csr_old;
     if (error || rdata !== expected)
       crw_log::fail("CSR read", hart, 0, "csrr", {20'd0, addr}, $sformatf("0x%08h", expected),
                     $sformatf("0x%08h error %0d", rdata, error));

@@ -1474,8 +1474,11 @@ class crw_ref_model;
   endfunction
 
   // ------------------------------------------------------------- reset
-  // Queues are emptied, so a committed store not known to be performed may
-  // or may not have reached its bank.
+  // Called once cycle t + 1 has been sampled, t being r. Queues are emptied,
+  // so a committed write not known to be performed may or may not have
+  // reached its bank. A hart write committed in t + 1 is granted in t + 2 at
+  // the earliest, so it is dropped for certain. It is marked as a cut write
+  // as well, so that it leaves the views of the agents.
   function void on_reset(longint t);
     resolve_cuts();
     ecc.on_reset(t);
@@ -1508,6 +1511,17 @@ class crw_ref_model;
       unretired[h].delete();
       unretired_reads[h].delete();
       pmp[h].reset();
+    end
+    for (int a = 0; a < 2; a++) begin
+      for (int i = by_agent[a].size() - 1; i >= 0; i--) begin
+        crw_write w = by_agent[a][i];
+        if (w.tmax >= CRW_NEVER / 2 && w.tmin > t && w.tmin < CRW_NEVER) begin
+          if (w.fill_lo < CRW_NEVER) w.fill_hi = t + 1;
+          remove_write(w);
+          w.maybe = 1;
+          w.agent = 4;
+        end
+      end
     end
     for (int a = 0; a < 3; a++) begin
       for (int i = 0; i < by_agent[a].size(); i++) begin
@@ -1544,7 +1558,7 @@ class crw_ref_model;
   // values are worked out once both harts have reported their cuts.
   function void atomic_cut(int hart, crw_op o, longint t);
     crw_write made[$];
-    if (o.op == CRW_OP_LR || o.exp_fault) return;
+    if (o.op == CRW_OP_LR || o.exp_fault || o.t_commit > t) return;
     add_range(hart, o.seq, o.addr, 4, o.sdata, o.t_commit, CRW_NEVER, made);
     foreach (made[i]) begin
       remove_from_agent(made[i]);

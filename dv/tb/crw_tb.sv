@@ -262,8 +262,10 @@ module crw_tb;
 `endif
 
   // ---------------------------------------------------------------- reset
-  // Assertion falls at a random point inside a cycle; release comes just
-  // after an edge, so a request can be presented in the first cycle.
+  // Assertion falls at a random point inside a cycle, or with the late knob
+  // between 8.5 ns and 9.8 ns after the edge, well behind every input drive
+  // of the testbench. Release comes just after an edge, so a request can be
+  // presented in the first cycle.
   initial begin
     h0.idle();
     h1.idle();
@@ -274,8 +276,13 @@ module crw_tb;
       @(posedge clk);
       if (crw_reset_ctl::assert_req) begin
         crw_reset_ctl::assert_req = 0;
-        #0.25;
-        repeat ($urandom_range(1, 8)) #1;
+        if (crw_reset_ctl::late) begin
+          #(PERIOD - 1.5);
+          repeat ($urandom_range(0, 13)) #0.1;
+        end else begin
+          #0.25;
+          repeat ($urandom_range(1, 8)) #1;
+        end
         rst_ni = 1'b0;
         if (crw_log::trace) $display("crw_tb: trace rst_ni low at %0t", $time);
         repeat (crw_reset_ctl::hold + 1) @(posedge clk);
@@ -286,6 +293,24 @@ module crw_tb;
   end
 
   // ---------------------------------------------------------------- outputs quiet in reset
+  // The ports run on through cycles r and r + 1. Every ready and valid output
+  // is low from r + 2 to the end of the second cycle after reset.
+  int low_edges;
+  int high_edges;
+  bit ports_closed;
+
+  always @(posedge clk) begin
+    if (rst_ni !== 1'b1) begin
+      if (high_edges > 0) low_edges = 0;
+      high_edges = 0;
+      low_edges++;
+      ports_closed = low_edges >= 2;
+    end else begin
+      high_edges++;
+      ports_closed = high_edges == 1 && low_edges >= 2;
+    end
+  end
+
   function automatic void check_reset_outputs();
     logic [9:0] outs;
     outs = {h0.req_ready, h0.rsp_valid, h0.csr_req_ready, h0.csr_rsp_valid,
@@ -297,8 +322,8 @@ module crw_tb;
       crw_log::fail("ready or valid output not low in reset", -1, 0, "-", 0, "0", $sformatf("%b", outs));
   endfunction
 
-  always @(negedge clk) if (rst_ni === 1'b0) check_reset_outputs();
-  always @(negedge rst_ni) #0.1 check_reset_outputs();
+  always @(negedge clk) if (ports_closed) check_reset_outputs();
+  always @(posedge clk) #0.9 if (ports_closed) check_reset_outputs();
 
   // ---------------------------------------------------------------- closing line
   task automatic end_test();

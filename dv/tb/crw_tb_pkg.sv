@@ -16,6 +16,7 @@ package crw_tb_pkg;
   class crw_reset_ctl;
     static bit assert_req;
     static int hold = 5;
+    static bit late;
   endclass
 
   `include "crw_tb_common.svh"

@@ -524,8 +524,8 @@ class crw_test_axi_reset extends crw_test_axi;
       h[0].prog.delete();
       h[1].prog.delete();
 
-      // the master aborts at the first reset edge, so wait one more
-      env.cycles(1);
+      // the master aborts after the edge that ends r + 1
+      env.cycles(2);
       crw_log::checks++;
       if (env.axi.busy())
         crw_log::fail("AXI bursts in reset", CRW_DMA, 0, "axi", 0, "every burst dropped", "bursts still open");

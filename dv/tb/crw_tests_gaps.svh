@@ -1355,16 +1355,16 @@ class crw_test_reset_exact extends crw_test_gaps;
   endtask
 endclass
 
-// ---------------------------------------------------------------- commit at the first reset cycle
-// A commit presented in the first reset cycle r is ignored, while one
-// presented in r - 1 is taken. Hart 0 presents the commit of a store, an
-// AMO or an SC (after its own LR) either in r or in r - 1, at a bank no
-// other agent uses, with nothing older left to write. Committed in r - 1,
-// the op is first offered in r and granted there, so a store or SC is
-// carried out. An AMO has only its fill granted in r, and its write grant,
-// two cycles later, falls after r + 1, so it leaves its word unchanged, as
-// does every op committed in r. The cycle of the commit is read at the
-// port. Each word is read by both harts and DMA and compared exactly.
+// ---------------------------------------------------------------- commit around the first reset cycle
+// A commit presented in r - 1, r or r + 1 is taken like any other. Hart 0
+// presents the commit of a store, an AMO or an SC (after its own LR) in one
+// of these cycles, at a bank no other agent uses, with nothing older left to
+// write. A store or SC committed in c is first offered in c + 1 and granted
+// there, so it is carried out when c is r - 1 or r and dropped when c is
+// r + 1. An AMO has its fill granted in c + 1 and its write two cycles
+// later, after r + 1 in every case, so it leaves its word unchanged. The
+// cycle of the commit is read at the port. Each word is read by both harts
+// and DMA and compared exactly.
 class crw_test_reset_commit extends crw_test_reset_exact;
   localparam bit [31:0] AREA       = BASE + 32'he00;
   localparam int        HOLD_COMMIT = 8;
@@ -1385,12 +1385,15 @@ class crw_test_reset_commit extends crw_test_reset_exact;
   endtask
 
   // kind 0: SW, 1: AMOADD, 2: AMOXOR, 3: SC after an LR
-  task automatic round(int n, int kind, bit in_r);
+  // place: commit in r - 1, r or r + 1
+  task automatic round(int n, int kind, int place);
     bit [31:0] word = AREA + 32 * n + 4 * (n % 8);
     bit [4:0]  op;
     crw_op     o;
     bit [31:0] result;
+    bit [31:0] expected;
     longint    c;
+    string     when;
     drain(0);
     env.cycles(8);
     case (kind)
@@ -1423,29 +1426,33 @@ class crw_test_reset_commit extends crw_test_reset_exact;
       c = o.t_issue + AMO_COMMIT;
     end
     cmt_edge.delete(o.tag);
-    reset_at(in_r ? c : c + 1);
+    reset_at(c + 1 - place);
 
     check_op("commit not presented in the intended cycle", o, cmt_edge.exists(o.tag) && cmt_edge[o.tag] == c,
              $sformatf("cycle %0d", c), cmt_edge.exists(o.tag) ? $sformatf("cycle %0d", cmt_edge[o.tag]) : "none");
-    if (in_r) begin
-      check_op("commit in the first reset cycle taken by the testbench", o, !o.committed, "not committed", "committed");
-      check_word_everywhere($sformatf("%s committed in r performed", o.name()), word, known[word]);
-    end else if (crw_is_amo(o.op)) begin
-      check_word_everywhere($sformatf("%s committed in r - 1, with its write grant after r + 1, performed", o.name()),
-                            word, known[word]);
-    end else begin
-      known[word] = result;
-      check_word_everywhere($sformatf("%s committed in r - 1 not performed", o.name()), word, result);
-    end
-    crw_log::note($sformatf("round %0d: %s committed in %s", n, o.name(), in_r ? "r" : "r - 1"));
+    check_op("commit around r not taken by the testbench", o, o.committed && o.t_commit == c,
+             $sformatf("committed in cycle %0d", c), o.committed ? $sformatf("cycle %0d", o.t_commit) : "not committed");
+    case (place)
+      0:       when = "r - 1";
+      1:       when = "r";
+      default: when = "r + 1";
+    endcase
+    expected = (place < 2 && !crw_is_amo(o.op)) ? result : known[word];
+    known[word] = expected;
+    if (expected == result)
+      check_word_everywhere($sformatf("%s committed in %s not performed", o.name(), when), word, expected);
+    else
+      check_word_everywhere($sformatf("%s committed in %s, with its write grant after r + 1, performed", o.name(),
+                                      when), word, expected);
+    crw_log::note($sformatf("round %0d: %s committed in %s", n, o.name(), when));
   endtask
 
   virtual task body();
-    settle(AREA, 128);
+    settle(AREA, 192);
     h[0].gap_pct = 0;
     h[1].gap_pct = 0;
     fork watch_commits(); join_none
-    for (int n = 0; n < 16; n++) round(n, n % 4, (n / 4) % 2);
+    for (int n = 0; n < 24; n++) round(n, n % 4, (n / 4) % 3);
   endtask
 endclass
 
