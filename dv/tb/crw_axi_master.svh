@@ -34,6 +34,7 @@ class crw_axi_burst;
   longint      queue_cycle;
   longint      addr_cycle;
   longint      done_cycle;
+  longint      w_cycle[$];
 
   function int beats();
     return len + 1;
@@ -327,6 +328,7 @@ class crw_axi_master;
     crw_axi_burst b = w_queue[0];
     w_beat++;
     b.w_taken = w_beat;
+    b.w_cycle.push_back(cycle);
     if (w_beat == b.len + 1) begin
       void'(w_queue.pop_front());
       b.data_done = 1;

@@ -47,6 +47,7 @@ package crw_tb_pkg;
   `include "crw_tests_gate.svh"
   `include "crw_tests_smepmp.svh"
   `include "crw_tests_window.svh"
+  `include "crw_tests_reset.svh"
 
   // ---------------------------------------------------------------- test selection
   function automatic crw_test crw_make_test(string name, crw_env env);
@@ -88,6 +89,7 @@ package crw_tb_pkg;
       "r2_dead_slot":       begin crw_test_dead_slot t = new(env, 0);       return t; end
       "r2_dead_slot_c2":    begin crw_test_dead_slot t = new(env, 1);       return t; end
       "r2_reset_write":     begin crw_test_reset_write t = new(env);        return t; end
+      "reset_async_late":   begin crw_test_reset_async_late t = new(env);   return t; end
       "r2_guard_steady":    begin crw_test_guard_steady t = new(env, 0);    return t; end
       "r2_guard_steady_dma": begin crw_test_guard_steady t = new(env, 1);   return t; end
       "r2_amo_window":      begin crw_test_amo_window t = new(env);         return t; end
