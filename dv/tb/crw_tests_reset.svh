@@ -31,6 +31,8 @@ class crw_test_reset_async_late extends crw_test_gaps;
   bit [31:0] loose[$];
   int        hit_case;
   int        axi_taken[3][2];
+  int        port_taken[2][5][2];
+  longint    round_r = -1;
 
   function new(crw_env env);
     super.new(env);
@@ -90,6 +92,8 @@ class crw_test_reset_async_late extends crw_test_gaps;
     int        writes = $urandom_range(2, 4);
     int        reads  = $urandom_range(2, 3);
     int        lead   = $urandom_range(0, 3);
+    bit        csr_late = $urandom_range(0, 1);
+    int        csr_hart;
     bit [31:0] a      = word_at(n, row_a, b);
     bit [31:0] bw     = word_at(n, row_b, b);
     bit [31:0] c      = word_at(n, row_c, b1);
@@ -130,6 +134,7 @@ class crw_test_reset_async_late extends crw_test_gaps;
     h[1].push(st_c);
     while (!st_c.issued) step();
     r = st_c.t_issue + 5 + pad;
+    round_r = r;
     st_c.commit_delay = int'(r - 1 + place - (st_c.t_issue + 3));
 
     // hart 0 from r - 4 to r + 1
@@ -166,6 +171,23 @@ class crw_test_reset_async_late extends crw_test_gaps;
     while (crw_log::now < r - 2) step();
     expect_true(crw_log::now == r - 2, "reset requested too late for its cycle", 0, 0,
                 $sformatf("cycle %0d", r - 2), $sformatf("cycle %0d", crw_log::now));
+
+    // CSR requests presented in r or r + 1, a PMP read by one hart and an
+    // ECC read by the other
+    csr_hart = $urandom_range(0, 1);
+    fork
+      begin
+        if (csr_late) @(h[0].vif.cb);
+        h[csr_hart].csr_check(CRW_CSR_PMPADDR0 + 12'($urandom_range(0, 15)));
+      end
+      begin
+        bit [31:0] value;
+        bit        error;
+        if (!csr_late) @(h[0].vif.cb);
+        h[1 - csr_hart].csr_access(0, CRW_CSR_ECCCTL + 12'($urandom_range(0, 5)), 0, value, error);
+      end
+    join_none
+
     crw_reset_ctl::late       = 1;
     crw_reset_ctl::hold       = 4 + $urandom_range(0, 3);
     crw_reset_ctl::assert_req = 1;
@@ -255,7 +277,7 @@ class crw_test_reset_async_late extends crw_test_gaps;
         if (w == g) continue;
         o = mk(CRW_OP_LW, w);
         h[(row + bank) % 2].exec(o);
-        check_value("word touched by no write granted by r + 1", (row + bank) % 2, o, known[w], o.rdata);
+        check_value("word read back after reset", (row + bank) % 2, o, known[w], o.rdata);
       end
     end
     rows = '{row_a, row_b};
@@ -283,12 +305,44 @@ class crw_test_reset_async_late extends crw_test_gaps;
     return w;
   endfunction
 
+  // Transfers of both harts in r and r + 1
+  task automatic watch_ports();
+    forever begin
+      step();
+      if (crw_log::now < round_r || crw_log::now > round_r + 1) continue;
+      for (int k = 0; k < 2; k++) begin
+        int         i = int'(crw_log::now - round_r);
+        logic [4:0] seen;
+        seen = {h[k].vif.cb.req_valid & h[k].vif.cb.req_ready, h[k].vif.cb.sd_valid, h[k].vif.cb.cmt_valid,
+                h[k].vif.cb.sq_valid, h[k].vif.cb.csr_req_valid & h[k].vif.cb.csr_req_ready};
+        for (int kind = 0; kind < 5; kind++) if (seen[4 - kind] === 1'b1) port_taken[k][kind][i]++;
+      end
+    end
+  endtask
+
   virtual task body();
+    fork watch_ports(); join_none
     for (int n = 0; n < ROUNDS; n++) round(n);
     crw_log::note($sformatf("store waiting behind a load granted in r: %0d of %0d rounds", hit_case, ROUNDS));
     crw_log::note($sformatf("AXI handshakes in r and r + 1: AW %0d and %0d, W %0d and %0d, AR %0d and %0d",
                             axi_taken[0][0], axi_taken[0][1], axi_taken[1][0], axi_taken[1][1], axi_taken[2][0],
                             axi_taken[2][1]));
+    foreach (port_taken[k, kind]) begin
+      string names[5] = '{"requests", "store data", "commits", "squashes", "CSR requests"};
+      crw_log::note($sformatf("hart %0d %s in r and r + 1: %0d and %0d", k, names[kind], port_taken[k][kind][0],
+                              port_taken[k][kind][1]));
+    end
+    foreach (port_taken[k, kind, i]) begin
+      // hart 0 never squashes in r, which would withdraw the load B
+      if (k == 0 && kind == 3 && i == 0) continue;
+      // the CSR requests of both harts together cover r and r + 1
+      if (kind == 4) continue;
+      expect_true(port_taken[k][kind][i] > 0, "transfer kind missing in r or r + 1", k, 0,
+                  $sformatf("kind %0d in cycle r + %0d", kind, i), "none");
+    end
+    for (int i = 0; i < 2; i++)
+      expect_true(port_taken[0][4][i] + port_taken[1][4][i] > 0, "no CSR request taken in r or r + 1", 0, 0,
+                  $sformatf("cycle r + %0d", i), "none");
     foreach (axi_taken[i, j])
       expect_true(axi_taken[i][j] > 0, "no AXI handshake in r or r + 1", CRW_DMA, 0, $sformatf("channel %0d cycle r + %0d", i, j),
                   "none");
