@@ -160,6 +160,14 @@ full.
                                                                           leaves no older operation to fill it. The test frel_refill builds
                                                                           the nearest case, an AMO committed late with two stores behind
                                                                           it. A release at all is reached (c_frel)
+   37   The testbench takes r as the cycle at whose end rst_ni is sampled Verification gap. Every simulation of the project runs without
+        low. A fall inside the setup window of an edge may be taken one   delays, the netlist runs included, so a fall before an edge is
+        edge later, and the testbench does not allow for that r           always taken at that edge and the case does not arise. It would
+                                                                          matter in a timing simulation, which is not run
+   38   After a reset the reference model accepts the old value or the    Verification gap. The model does not follow the requests at each
+        written one for a committed write whose grant it cannot bound by  bank. The exact outcome is checked only where the bank is kept
+        r + 1, also when the bank was idle and the write was certainly    idle, by reset_commit, reset_exact and reset_async_late
+        granted
    ==== ================================================================= =================================================================
 
 
@@ -189,8 +197,9 @@ proof, design change or run named.
    The write order check did not require an AMO's write to follow    The model links the two when all four bytes came from one write
    the write it read                                                 (item 4 states the limit)
    The held-write bounds of the guard were never approached          guard_held_worst reaches E + 5 and E + 7
-   A commit in the first reset cycle could count as taken in the     The hart agents ignore it, test reset_commit
-   testbench
+   A commit in the first reset cycle could count as taken in the     Specification, section 9: the ports work as usual in r and r + 1,
+   testbench                                                         so the commit is taken. The hart agents take it, test
+                                                                     reset_commit
    The reference model accepted any value for a cut AMO              The model lists the values a cut AMO may have written
    Fast-corner hold slack of +0.085 ns, under the 0.2 ns margin of   Hold repaired again on the detailed routes with extracted wires
    the hold repair                                                   (``make pnr``)

@@ -88,9 +88,19 @@ the reader's own stores are therefore left out of the last row. A load joins
 the graph when it retires, so a squashed load adds nothing. A store that a
 reset may have dropped is taken out of every agent's view, and it is named
 again only when a read returns its value with no other write matching. A
-store whose commit came in the first reset cycle is dropped. An AMO cut by
-reset may have written only the values it computes from the old words it may
-have read, and the model lists them.
+store committed in r + 1 is dropped for certain, because its write is
+granted in r + 2 at the earliest. An AMO cut by reset may have written only
+the values it computes from the old words it may have read, and the model
+lists them.
+
+The agents, the reference model and the scoreboard treat cycles r and r + 1
+as ordinary cycles. A request, store data, commit, squash, CSR request or
+AXI transfer shown taken there is taken, and a response shown there is
+checked. What has not answered at the end of r + 1 is dropped, and every
+word keeps its contents unless a write granted by r + 1 may have reached it.
+The testbench checks that every ready and valid output is low from r + 2 to
+the end of the second cycle after reset. A CSR request taken in r + 1 gets
+no response and is presented again after reset.
 
 The random tests (``random_private``, ``random_shared``, ``rand_init``,
 ``reset`` and ``reset_late``) give every store, SC, AMOSWAP and DMA write
@@ -255,11 +265,11 @@ The top-level tests are listed below with the seed they run at.
    held_atomic_guard       200   SC of hart 1 held by hart 0's guard is granted in the cycle
                                  after hart 0's next LR ends the guard in E, a held AMO has its
                                  fill in E + 1 and its write in E + 3, that LR arms no guard
-   reset_commit            210   A store, AMO or SC committed in the first reset cycle r leaves
-                                 its word unchanged. A store or SC committed in r - 1 is granted
-                                 in r and carried out, an AMO committed in r - 1 has only its
-                                 fill granted and leaves its word unchanged. Every word read back
-                                 exactly (9)
+   reset_commit            210   A store or SC committed in r - 1 or r at a free bank is granted
+                                 in the next cycle and carried out, one committed in r + 1 leaves
+                                 its word unchanged. An AMO committed in any of the three cycles
+                                 has at most its fill granted by r + 1 and leaves its word
+                                 unchanged. Every word read back exactly (9)
    guard_held_worst        211   Held DMA beat and held store of hart 1 against the worst-case
                                  write traffic from the end of a guard that runs out, granted
                                  after E and by E + 3 and E + 6, both bounds reached (5.4, 5.6)
@@ -480,6 +490,18 @@ The top-level tests are listed below with the seed they run at.
                                  of hart 1, whole or partial. The held write is granted by the
                                  bound of the held-write table, and the SC fails when that write
                                  came after the LR and succeeds otherwise (5.4)
+   reset_async_late        1101  rst_ni falls 8.5 ns to 9.8 ns into cycle r while hart 0's oldest
+                                 store waits at a bank behind its own load granted there in r.
+                                 Both harts and the AXI port present requests, store data,
+                                 commits, squashes, CSR requests and bursts in r and r + 1. The
+                                 waiting store is written in r + 1, a store committed in r - 1 or
+                                 r is written and one committed in r + 1 is not, the load's row
+                                 and every other word of the rows involved keep their contents,
+                                 and each port presents an access in the first cycle after reset
+                                 (9, 5.6)
+   reset_async_late        1102  The same at another seed
+   reset_async_late        1103  The same at another seed
+   reset_async_late        1104  The same at another seed
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the
@@ -1136,13 +1158,16 @@ The reset features are listed below.
    ===== ============================================== =============================== ========== ================ ============
    No.   Feature (specification section)                Top-level                       Unit       Formal           Model
    ===== ============================================== =============================== ========== ================ ============
-   F-69  Every ready and valid output low in reset (9)  every test                      crw_axs_tb --               --
+   F-69  Every ready and valid output low from r + 2 to every test                      crw_axs_tb --               --
+         the end of the second cycle after reset (9)
    F-70  Queues emptied, ops dropped without a response reset, reset_late, axi_reset    crw_stb_tb --               --
          (9)
    F-71  TCM contents kept across a reset in mid-write  r2_reset_write, reset,          crw_axs_tb --               --
          (9)                                            axi_reset
-   F-95  Write granted at reset completes, ungranted    reset_exact, reset_commit       --         --               --
-         write dropped, commit in r ignored (9)
+   F-95  Write granted at reset completes, ungranted    reset_exact, reset_commit,      --         --               --
+         write dropped, commit in r taken (9)           reset_async_late
+   F-135 Transfers shown taken in r and r + 1 taken,    reset_async_late, reset_commit  --         --               --
+         responses there real (9)
    F-96  AMO granted in r carried out, in r + 1 dropped reset_exact                     --         --               --
          whole (9)
    F-72  First request accepted by the third cycle, a   reset, axi_reset_first          crw_axs_tb --               --
@@ -1185,7 +1210,8 @@ pins.
    F-88  DR-7 latency with AMOs of the other hart                  latency, latency_amo, r2_amo_window  crw_bxb,
                                                                                                         crw_ldq
    F-89  DR-8 misaligned load in one issue slot                    load_to_use, latency                 --
-   F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset, reset_late    ``make pnr``
+   F-90  DR-9 words kept across reset in mid-traffic               r2_reset_write, reset, reset_late,   ``make pnr``
+                                                                   reset_async_late
    F-91  DR-10 store-heavy throughput                              throughput, throughput_widths        --
    ===== ========================================================= ==================================== ===============
 
