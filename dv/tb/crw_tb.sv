@@ -325,6 +325,30 @@ module crw_tb;
   always @(negedge clk) if (ports_closed) check_reset_outputs();
   always @(posedge clk) #0.9 if (ports_closed) check_reset_outputs();
 
+  // ---------------------------------------------------------------- outputs held at a late fall
+  // Every input has settled long before a late fall of rst_ni, so a ready or
+  // valid output that moves between the fall and the next edge follows the
+  // raw reset.
+  wire [13:0] handshake_outputs = {h0.req_ready, h0.rsp_valid, h0.csr_req_ready, h0.csr_rsp_valid,
+                                   h1.req_ready, h1.rsp_valid, h1.csr_req_ready, h1.csr_rsp_valid,
+                                   axi.s_axi_awready, axi.s_axi_wready, axi.s_axi_arready,
+                                   axi.s_axi_bvalid, axi.s_axi_rvalid, ecc.ecc_irq};
+  realtime    output_change;
+  realtime    late_fall = -1.0;
+
+  always @(handshake_outputs) output_change = $realtime;
+  always @(negedge rst_ni) if (crw_reset_ctl::late) late_fall = $realtime;
+
+  always @(posedge clk) begin
+    if (late_fall >= 0.0) begin
+      crw_log::checks++;
+      if (output_change > late_fall && output_change < $realtime)
+        crw_log::fail("ready or valid output moved with a late fall of rst_ni", -1, 0, "-", 0,
+                      "held to the edge", $sformatf("changed %0.2f ns before the edge", $realtime - output_change));
+      late_fall = -1.0;
+    end
+  end
+
   // ---------------------------------------------------------------- closing line
   task automatic end_test();
     if (crw_log::errors == 0 && crw_log::checks > 0) begin
