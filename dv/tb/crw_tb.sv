@@ -342,7 +342,7 @@ module crw_tb;
   always @(posedge clk) begin
     if (late_fall >= 0.0) begin
       crw_log::checks++;
-      if (output_change > late_fall && output_change < $realtime)
+      if (output_change >= late_fall && output_change < $realtime)
         crw_log::fail("ready or valid output moved with a late fall of rst_ni", -1, 0, "-", 0,
                       "held to the edge", $sformatf("changed %0.2f ns before the edge", $realtime - output_change));
       late_fall = -1.0;
