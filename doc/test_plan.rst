@@ -99,8 +99,10 @@ AXI transfer shown taken there is taken, and a response shown there is
 checked. What has not answered at the end of r + 1 is dropped, and every
 word keeps its contents unless a write granted by r + 1 may have reached it.
 The testbench checks that every ready and valid output is low from r + 2 to
-the end of the second cycle after reset. A CSR request taken in r + 1 gets
-no response and is presented again after reset.
+the end of the second cycle after reset. When rst_ni falls late in a cycle,
+after every input has settled, a ready or valid output that moves before the
+next edge fails the test. A CSR request taken in r + 1 gets no response and
+is presented again after reset.
 
 The random tests (``random_private``, ``random_shared``, ``rand_init``,
 ``reset`` and ``reset_late``) give every store, SC, AMOSWAP and DMA write
