@@ -307,6 +307,20 @@ The top-level tests are listed below with the seed they run at.
    fence_rw_atomic         247   The same at another seed
    guard_end_lr            248   The same at another seed
    bank_rotation           249   The same at another seed
+   lrsc_two_harts          260   Both harts run a constrained LR/SC loop on their own words of
+                                 one granule, each LR two or more cycles after the SC response,
+                                 first with a gap of 2 from one cycle and then with a drawn
+                                 granule, words, gaps and first cycles, and neither hart fails
+                                 more SCs in a row than two plus its LRs in twice the other
+                                 hart's longest loop, or ends a phase without a success (5.4)
+   lrsc_two_harts_dma      270   The same while the DMA port writes the granule in every cycle
+                                 it can, with whole, narrow and strobed beats (5.4)
+   lrsc_two_harts          261   The same at another seed
+   lrsc_two_harts_dma      271   The same at another seed
+   lrsc_two_harts          262   The same at another seed
+   lrsc_two_harts_dma      272   The same at another seed
+   lrsc_two_harts          263   The same at another seed
+   lrsc_two_harts_dma      273   The same at another seed
    ecc_init_random         500   Initialization from random power-up contents: loads and DMA
                                  reads of words never written answer as the decoded row allows,
                                  then every word reads zero with no error (10.2, 10.8)
@@ -1013,7 +1027,8 @@ The LR/SC features are listed below.
    F-39  No arming over an active guard or a held       lr_same_cycle, lock_handoff,    --         crw_amo          crw_protocol
          write, same-cycle LRs alternate (5.4)          held_atomic_guard
    F-40  Constrained LR/SC loop succeeds within a bound lrsc_steady*, r2_guard_steady*, --         --               crw_protocol
-         (5.4)                                          lrsc_write_stream
+         (5.4)                                          lrsc_write_stream,
+                                                        lrsc_two_harts*
    ===== ============================================== =============================== ========== ================ ============
 
 3.7 Requests on one resource
