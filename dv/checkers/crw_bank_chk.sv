@@ -50,6 +50,8 @@ module crw_bank_chk (
     input logic [38:0]  ram_rdata
 );
 
+  timeunit 1ns; timeprecision 1ps;
+
   `include "crw_chk_reset.svh"
 
   localparam logic [2:0] OP_READ  = 3'd0;
@@ -440,7 +442,7 @@ module crw_bank_chk (
   a_ram_settled: assert property (
       @(posedge clk) disable iff (!reset_seen)
       $realtime - ram_change >= RAM_SETTLE)
-    else $error("RAM inputs changed %0t before the edge", $realtime - ram_change);
+    else $error("RAM inputs changed %0.3f ns before the edge", $realtime - $sampled(ram_change));
 
   // ---------------------------------------------------------------- cover points
   c_fill_merge:    cover property (req && op == OP_FILL ##2 req && op == OP_MERGE);
