@@ -82,9 +82,12 @@ in the last run of ``make model``, which was made on their present files.
        both wait the full 64 cycles.
      - Missed target
      - At most one guard per granule. Same-cycle LRs to one granule
-       alternate the right to arm.
-     - Test ``lr_same_cycle``; crw_amo proof (``a_one_guard``);
-       crw_protocol model, ``make model``
+       alternate the right to arm, and an LR that arms no guard claims the
+       next guard on its granule for its hart.
+     - Tests ``lr_same_cycle``, ``lrsc_two_harts`` and
+       ``lrsc_two_harts_dma``; crw_amo proof (``a_one_guard``,
+       ``a_no_arm_claimed``, ``a_arm_claim``); crw_protocol model,
+       ``make model``
    * - DR-6
      - Hart 0 polls a lock with ``lr.w`` and ``bnez`` while hart 1's releasing
        store is held by the guard. When the guard expires, hart 0's next LR
@@ -122,8 +125,8 @@ in the last run of ``make model``, which was made on their present files.
      - Minor
      - First fixed by allowing that word to be undefined, then replaced by
        the synchronous assertion of R2-3, which keeps every word.
-     - Tests ``reset``, ``reset_late`` and ``r2_reset_write``; reset path
-       timing of ``make pnr``
+     - Tests ``reset``, ``reset_late``, ``r2_reset_write`` and
+       ``reset_async_late``; reset path timing of ``make pnr``
    * - DR-10
      - A 32-bit store whose entry has bytes in one half only waits for a
        grant of the empty half. A store-only stream falls to about 0.80
@@ -155,9 +158,12 @@ in the last run of ``make model``, which was made on their present files.
        words other than the one written can be corrupted.
      - Data corruption
      - The internal reset is asserted and released synchronously through two
-       flops, ``rst_ni`` must be held low for 4 cycles, and every ready and
-       valid output is forced low by ``rst_ni``. Every word is kept.
-     - Test ``r2_reset_write``; reset path timing of ``make pnr``
+       flops, ``rst_ni`` must be held low for 4 cycles, and ``rst_ni``
+       reaches nothing but the first of them. The ports are gated with the
+       synchronized reset. Every word is kept.
+     - Tests ``r2_reset_write`` and ``reset_async_late`` with the settling
+       assertion ``a_ram_settled``; raw reset path check and reset path
+       timing of ``make synth`` and ``make pnr``
    * - R2-4
      - A hart writes a granule every few cycles while the other hart runs an
        LR/SC loop on it. Each waiting write blocks the LR from arming, so
