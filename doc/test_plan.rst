@@ -1255,9 +1255,10 @@ clock edge while the properties sample the state before it.
                                             accepted, withdrawn only in a squash cycle or in fault)
                                             reset (4.2, 9)
    A-02  crw_top_chk a_req_closed,          No request, CSR request or AXI transfer accepted reset, axi_reset_first
-         a_axi_closed                       while reset or the synchronized reset is low (9)
-   A-03  crw_top_chk a_hart_quiet,          Every ready and valid output low while reset is  reset, axi_reset
-         a_axi_quiet                        low (9)
+         a_axi_closed                       while the synchronized reset is low (9)
+   A-03  crw_top_chk a_hart_quiet,          Every ready and valid output low while the       reset, reset_late,
+         a_axi_quiet, a_raw_reset_output    synchronized reset is low, and none moving when  reset_exact, axi_reset
+                                            rst_ni falls (9)
    A-04  crw_top_chk a_ar_stays,            AXI address and write data held until accepted,  axi_stall (testbench
          a_aw_stays, a_w_stays              except in reset (8, 9)                           fault)
    A-05  crw_agu_chk a_req_stays,           Request withdrawn at the unit only by a squash   random_private, reset
@@ -1283,6 +1284,8 @@ clock edge while the properties sample the state before it.
    A-14  crw_axs_chk a_arq_*, a_awq_*,      Queue counts and pointers agree, no overflow or  axi_mix, axi_stall,
          a_wbuf_*, a_rbuf_*, a_bq_*,        underflow, outstanding bursts within limits (8)  axi_strobes, crw_axs_tb
          a_rd_outst, a_wr_outst
+   A-15  crw_bank_chk a_ram_settled         No SRAM input of a bank changes in the last 6 ns reset, reset_async_late
+                                            of a cycle (9)
    ===== ================================== ================================================ ==========================
 
 3.14 Error correction and fill-ahead
