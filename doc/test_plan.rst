@@ -1284,7 +1284,7 @@ clock edge while the properties sample the state before it.
    A-14  crw_axs_chk a_arq_*, a_awq_*,      Queue counts and pointers agree, no overflow or  axi_mix, axi_stall,
          a_wbuf_*, a_rbuf_*, a_bq_*,        underflow, outstanding bursts within limits (8)  axi_strobes, crw_axs_tb
          a_rd_outst, a_wr_outst
-   A-15  crw_bank_chk a_ram_settled         No SRAM input of a bank changes in the last 6 ns reset, reset_async_late
+   A-15  crw_ram_chk a_ram_settled          No SRAM input of a bank changes in the last 6 ns reset, reset_async_late
                                             of a cycle (9)
    ===== ================================== ================================================ ==========================
 

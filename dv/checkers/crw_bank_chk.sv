@@ -50,8 +50,6 @@ module crw_bank_chk (
     input logic [38:0]  ram_rdata
 );
 
-  timeunit 1ns; timeprecision 1ps;
-
   `include "crw_chk_reset.svh"
 
   localparam logic [2:0] OP_READ  = 3'd0;
@@ -426,23 +424,6 @@ module crw_bank_chk (
   a_err_fields:  assert property (err_ce || err_ue |->
                                   err_syndrome == read_word[38:32] && err_row == expect_row[2] &&
                                   err_agent == expect_agent[2]);
-
-  // ---------------------------------------------------------------- SRAM input settling
-  // The testbench drives its inputs up to 2.5 ns after each edge of its 10 ns
-  // clock, and the registers switch at the edge. A change of the RAM inputs
-  // in the last RAM_SETTLE of a cycle can therefore only come from an
-  // asynchronous event, such as the raw reset reaching a valid, and would
-  // fall inside the setup window of the macros. The rule also holds in reset.
-  localparam realtime RAM_SETTLE = 6ns;
-
-  realtime ram_change = 0ns;
-
-  always @(ram_en or ram_we or ram_addr or ram_wdata) ram_change = $realtime;
-
-  a_ram_settled: assert property (
-      @(posedge clk) disable iff (!reset_seen)
-      $realtime - ram_change >= RAM_SETTLE)
-    else $error("RAM inputs changed %0.3f ns before the edge", $realtime - $sampled(ram_change));
 
   // ---------------------------------------------------------------- cover points
   c_fill_merge:    cover property (req && op == OP_FILL ##2 req && op == OP_MERGE);
