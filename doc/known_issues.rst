@@ -14,7 +14,8 @@ missed target. Each reason begins with the class of its item. A verification
 gap is a case that the tests or checkers do not see or do not reach, and a
 proof bound is a proof that holds only to a depth or under assumptions. A
 sign-off gap is a check of the netlist or the layout that was not made in
-full.
+full, and a specification gap is a behaviour seen at the ports that the
+interface specification does not give.
 
 .. table:: Known issues
 
@@ -168,6 +169,17 @@ full.
         written one for a committed write whose grant it cannot bound by  bank. The exact outcome is checked only where the bank is kept
         r + 1, also when the bank was idle and the write was certainly    idle, by reset_commit, reset_exact and reset_async_late
         granted
+   39   The LR claim of a hart is not ended when the LR that took it      Found by reasoning. The claim ends with the hart's next LR or
+        answers with a fault for an uncorrectable word                    write, or after 128 cycles, so the other hart's LRs on that
+                                                                          granule arm no guard for at most that long. Section 5.4 of the
+                                                                          interface specification states the rule as built
+   40   The SRAM settling assertion sees a late input change only where   Verification gap. The raw reset check of make synth and make pnr
+        the testbench drops rst_ni in the last 6 ns of a cycle while a    finds every timing path from rst_ni to a macro pin, and it finds
+        valid is presented, and no simulation runs with cell delays       none. reset_async_late and reset drop rst_ni late in a cycle
+   41   When a load has several reasons to wait, the design waits first   Specification gap. The choice sets the replay cycle, which the
+        for the store buffer, then for an older load, then for a          ports show. Section 4.7 of the interface specification gives the
+        barrier, and among several stores or atomics for the youngest.    replay of each reason alone
+        The interface specification does not give this order
    ==== ================================================================= =================================================================
 
 
