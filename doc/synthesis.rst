@@ -17,9 +17,12 @@ The row, operation and freed fill register of every offer reach the bank
 with the offer, so the bank forms its row compares and write enables before
 the grant. The fill window and the lane next state of each store buffer are
 formed in the sub-modules ``crw_stb_fill`` and ``crw_stb_lane``. The PMP of
-each hart holds 32 entries with Smepmp. All figures come from one release
-run of ``make pnr``, which runs ``make synth`` first, made on a clean clone
-of one RTL revision.
+each hart holds 32 entries with Smepmp. The AMO unit holds the LR claim of
+each hart, and every port handshake is gated by the synchronized reset alone,
+so ``rst_ni`` reaches only the first flop of the reset synchronizer. All
+figures come from one run of ``make pnr``, which runs ``make synth`` first,
+made on a clean clone of commit 6e72141, whose RTL, constraints, layout
+settings and tool scripts are those of this revision.
 
 The whole design (``crw_top`` with both harts, the crossbar, eight banks, the
 AMO unit, the ECC unit and the AXI slave) is synthesized by ``make synth`` at
@@ -35,23 +38,25 @@ warned of no port without a delay in this run.
 The port delays are given against a virtual clock ``port_clk`` of the same
 period and uncertainty, which carries 1.3 ns of source latency. The flops that
 drive and take the ports in an SoC are clocked from the same tree as the
-block, so their edges arrive as late as those of the block's own flops, about
-1.3 ns at the slow corner in the layout of release 1.1. Source latency is kept
-when the clocks are propagated through the tree in the layout, so the ports
-keep this offset at every stage. Before the clock tree exists, ``clk`` is
-given the same 1.3 ns as ideal latency, so that paths from and to the ports
-keep their budget in synthesis and placement. Without the virtual clock, an
-input with a minimum delay of 0.4 ns would arrive well before the propagated
-clock at the flops, and the layout would fill these paths with hold buffers.
+block, so their edges arrive as late as those of the block's own flops. The
+1.3 ns is the insertion delay of an earlier layout of the block, and the
+clock tree of this layout has 1.69 ns to 1.74 ns (section 8). Source latency
+is kept when the clocks are propagated through the tree in the layout, so the
+ports keep this offset at every stage. Before the clock tree exists, ``clk``
+is given the same 1.3 ns as ideal latency, so that paths from and to the
+ports keep their budget in synthesis and placement. Without the virtual
+clock, an input with a minimum delay of 0.4 ns would arrive well before the
+propagated clock at the flops, and the layout would fill these paths with hold
+buffers.
 
 Synthesis leaves the period free and trades it against area at a ratio of 3,
 that is, 1 % of period is worth 3 % of area, which is the trade of the speed
 goal. Every late path therefore gets area instead of stopping at the clock,
-which leaves margin for the wires and the clock tree of the layout. Up to
-release 1.1 the build aimed for speed. Once the design grew past the size at
-which the synthesis tool builds repeated modules without further builds, the
-speed goal stopped at the clock and missed it on this design (Crowthorne-LSU
-known issues, item 25). The tool and its options are given in ``tools/``.
+which leaves margin for the wires and the clock tree of the layout. The
+speed goal of the synthesis tool stops at the clock once a design grows past
+the size at which the tool builds repeated modules without further builds,
+and it missed the clock on this design (Crowthorne-LSU known issues,
+item 25). The tool and its options are given in ``tools/``.
 
 2. Sign-off figure
 ==================
@@ -80,21 +85,21 @@ The overall results of ``make synth`` are listed below.
    ===================================== ============================
    Figure                                Value
    ===================================== ============================
-   Cells                                 148,218
-   Registers                             13,498
+   Cells                                 147,932
+   Registers                             13,543
    SRAM macros                           24 (16 of 4096x16, 8 of 4096x8)
-   Area, macros included                 7.314 mm2
-   Area, standard cells only             2.021 mm2
+   Area, macros included                 7.310 mm2
+   Area, standard cells only             2.017 mm2
    Area, macros only                     5.293 mm2
-   Worst slack, path report (sign-off)   +0.26 ns
+   Worst slack, path report (sign-off)   +0.59 ns
    Total negative slack, path report     0.00 ns
-   Period of the layout estimate         12.555 ns
+   Period of the layout estimate         12.480 ns
    ===================================== ============================
 
 The cell count includes the 24 macros. The layout estimate puts its latest
-path from an output of data macro 0 of bank 7 (``A_DOUT[12]``) through the
-decoder to the write-back register of the same bank (``wb_data_q[18]``),
-3.045 ns inside the 15.6 ns clock of the constraints.
+path from an output of data macro 1 of bank 2 (``A_DOUT[8]``) through the
+decoder to the write-back register of the same bank (``wb_data_q[26]``),
+3.12 ns inside the 15.6 ns clock of the constraints.
 
 4. Worst slack by stage
 =======================
@@ -105,75 +110,78 @@ C1 rows to the output and fill registers are the bank paths of the design
 review (item S-5). The write grant path runs from a fill register through the
 merge or an AMO ALU and the encoder to a data input of the check-bit macro.
 The encode paths run from the lane registers outside the banks, or from the
-inputs, through the arbitration at one bank and the effective grant of a
-second entry at another bank to the codeword select and the same inputs. The
-decode paths run from the clock of a macro through its clock-to-output and
-the decoder to the output register, a fill register or any other register.
+inputs, to the codeword select and the same inputs. The decode paths run from
+the clock of a macro through its clock-to-output and the decoder to the
+output register, a fill register or any other register.
 
 .. table:: Worst slack by stage (``make synth``, path report)
 
    ================================ =============================================== ==========
    Stage                            Worst path (start, end)                         Slack (ns)
    ================================ =============================================== ==========
-   C0 write grant, fill to encoder  ``g_bank[6].u_bank.fill_data_q[97]``,           +4.12
-                                    check-bit macro ``A_DIN[6]`` (bank 6)
-   C0 lanes to encoder              ``u_hart0.u_ldq.state_q[3][2]``,                +3.37
-                                    check-bit macro ``A_DIN[1]`` (bank 4)
-   C0 inputs to encoder             ``h0_sq_from[2]``,                              +3.41
-                                    check-bit macro ``A_DIN[1]`` (bank 4)
+   C0 write grant, fill to encoder  ``g_bank[5].u_bank.fill_data_q[32]``,           +3.55
+                                    check-bit macro ``A_DIN[0]`` (bank 5)
+   C0 lanes to encoder              ``u_hart0.u_stb.u_lane.wo_head_freg_q[1]``,     +3.01
+                                    check-bit macro ``A_DIN[0]`` (bank 5)
+   C0 inputs to encoder             ``h0_sq_from[1]``,                              +3.10
+                                    check-bit macro ``A_DIN[0]`` (bank 4)
    C1 macro to macro                no path found                                   none
-   C0 inputs to macro               ``h0_sq_from[2]``,                              +2.39
-                                    data macro 0 ``A_MEN`` (bank 1)
-   C0 registers to macro            ``u_hart0.u_ldq.state_q[3][2]``,                +2.67
-                                    data macro 0 ``A_MEN`` (bank 1)
-   C1 macro to output register      data macro 0 (bank 1),                          +2.85
-                                    ``g_bank[1].u_bank.rdata_q[11]``
-   C1 macro to fill registers       data macro 0 (bank 1),                          +2.68
-                                    ``g_bank[1].u_bank.fill_ue_q[2]``
-   C1 macro to other registers      data macro 1 (bank 3),                          +2.40
-                                    ``g_bank[3].u_bank.wb_row_q[1]``
-   C1 BK stage to load queue        ``u_hart1.u_agu.bk_addr_q[2]``,                 +2.06
-                                    ``u_hart1.u_ldq.state_q[7][0]``
-   C1 BK stage to registers         same path as the row above                      +2.06
-   C2 output register to outputs    ``g_bank[5].u_bank.rdata_q[23]``,               +7.53
-                                    ``h1_rsp_data[24]``
-   C2 registers to outputs          ``u_hart1.u_agu.wb_off_q[1]``,                  +5.35
-                                    ``h1_rsp_data[31]``
-   CSR inputs to registers          ``h1_csr_req_addr[4]``,                         +0.78
-                                    ``u_ecc.ue_count_q[3]``
-   CSR PMP registers to registers   ``u_hart1.u_mpu.u_rules.group_q[1]``,           +0.26
-                                    ``u_hart1.u_mpu.u_rules.rule_below[19]``
-   CSR registers to PMP registers   same path as the row above                      +0.26
-   registers to registers           same path as CSR PMP registers to registers     +0.26
-   inputs to registers              same path as CSR inputs to registers            +0.78
-   inputs to outputs                ``h1_req_op[0]``, ``h1_req_ready``              +5.32
+   C0 inputs to macro               ``h0_sq_from[1]``,                              +2.89
+                                    data macro 0 ``A_MEN`` (bank 0)
+   C0 registers to macro            same path as C0 lanes to encoder                +3.01
+   C1 macro to output register      data macro 1 (bank 3),                          +2.81
+                                    ``g_bank[3].u_bank.rdata_q[17]``
+   C1 macro to fill registers       data macro 1 (bank 2),                          +2.47
+                                    ``g_bank[2].u_bank.fill_ue_q[1]``
+   C1 macro to other registers      data macro 0 (bank 7),                          +2.29
+                                    ``g_bank[7].u_bank.wb_data_q[7]``
+   C1 BK stage to load queue        ``u_hart1.u_agu.bk_idx_q[0]``,                  +2.09
+                                    ``u_hart1.u_ldq.state_q[5][0]``
+   C1 BK stage to registers         ``u_hart1.u_agu.bk_idx_q[0]``,                  +1.93
+                                    ``u_hart1.u_agu.bk_addr_q[0]``
+   C2 output register to outputs    ``g_bank[2].u_bank.rdata_q[31]``,               +7.41
+                                    ``h1_rsp_data[28]``
+   C2 registers to outputs          ``u_hart1.u_agu.wb_off_q[1]``,                  +5.83
+                                    ``h1_rsp_data[29]``
+   CSR inputs to registers          ``h0_csr_req_addr[9]``,                         +1.32
+                                    ``u_ecc.ce_count_q[10]``
+   CSR PMP registers to registers   ``u_hart1.u_mpu.u_rules.group_q[1]``,           +0.59
+                                    ``u_hart1.u_mpu.u_rules.rule_below[321]``
+   CSR registers to PMP registers   same path as the row above                      +0.59
+   registers to registers           same path as CSR PMP registers to registers     +0.59
+   inputs to registers              same path as CSR inputs to registers            +1.32
+   inputs to outputs                ``h1_req_op[2]``, ``h1_req_ready``              +4.44
    ================================ =============================================== ==========
 
 The report from the macro outputs to the macro inputs finds no path, because
 the AMO result is computed from the fill register in the cycle of the write
 grant and no path of the design runs from a macro output to a macro input in
-one cycle. The write grant path starts at a fill register and keeps
-+4.12 ns. The two encode paths, which carry the cross-bank term of the
-effective grant, keep +3.37 ns from the load-queue state of hart 0 and
-+3.41 ns from the squash tag input ``h0_sq_from`` of hart 0, both to the
-check-bit macro of bank 4. Of the bank paths, the decode path into the fill
-registers keeps the least slack (+2.68 ns).
+one cycle. The write grant path starts at a fill register of bank 5 and
+keeps +3.55 ns. The worst path from the lanes starts at the fill-register
+field of the head offer of the store lane of hart 0 (``wo_head_freg_q``),
+enters the fill-register select of bank 5 and then runs through the same
+cells as the write grant path to the check-bit macro, with +3.01 ns. It is
+also the worst path of the report from all registers to the macros. The
+worst path from the inputs starts at the squash tag input ``h0_sq_from`` of
+hart 0 and keeps +3.10 ns to the check-bit macro of bank 4. The same input
+reaches a memory enable of bank 0 with +2.89 ns. Of the decode paths of the
+design review, the one into the fill registers keeps the least slack
+(+2.47 ns).
 
-The BK stage is reported twice. Its path into the load queue keeps +2.06 ns,
-and the report to all registers finds the same path. The path report has no
+The BK stage is reported twice. Its path into the load queue keeps +2.09 ns.
+The report to all registers finds a path inside the AGU of hart 1, from
+``bk_idx_q[0]`` to ``bk_addr_q[0]``, with +1.93 ns. The path report has no
 stage of its own for the BK-stage paths into the store buffer, so their worst
 figure was not read. Because the report to all registers covers them, each
-keeps at least +2.06 ns.
+keeps at least +1.93 ns.
 
 The sign-off figure is set inside the rule registers of ``crw_mpu``
-(``u_rules``) of hart 1, from a group register to a ``rule_below`` bit. The
-region base register named in this section for release 1.1 has no
-counterpart in this design.
+(``u_rules``) of hart 1, from a group register to a ``rule_below`` bit.
 
 5. Top paths
 ============
 
-The worst 400 endpoints of the path report fall into the four groups listed
+The worst 400 endpoints of the path report fall into the five groups listed
 below, worst first. A group is one start and one register or port, and each
 line gives its worst endpoint and the number of endpoints of the group.
 
@@ -182,17 +190,21 @@ line gives its worst endpoint and the number of endpoints of the group.
    ==== ====================================== ============================================ ========= ==========
    Rank Start                                  End                                          Endpoints Slack (ns)
    ==== ====================================== ============================================ ========= ==========
-   1    ``u_hart1.u_mpu.u_rules.group_q[1]``   ``u_hart1.u_mpu.u_rules.rule_below[19]``     270       +0.26
-   2    ``u_hart1.u_mpu.u_rules.group_q[1]``   ``u_hart1.u_mpu.u_rules.rule_last[413]``     51        +0.76
-   3    ``h1_csr_req_addr[4]``                 ``u_ecc.ue_count_q[3]``                      14        +0.78
-   4    ``u_hart1.u_mpu.u_rules.group_q[2]``   ``u_hart1.u_mpu.u_rules.rule_last[381]``     65        +0.85
+   1    ``u_hart1.u_mpu.u_rules.group_q[1]``   ``u_hart1.u_mpu.u_rules.rule_below[321]``    257       +0.59
+   2    ``u_hart1.u_mpu.u_rules.group_q[1]``   ``u_hart1.u_mpu.u_rules.rule_last[363]``     109       +1.30
+   3    ``h0_csr_req_addr[9]``                 ``u_ecc.ce_count_q[10]``                     14        +1.32
+   4    ``h0_sq_from[1]``                      ``u_amo.claim_dwaddr_q[14]``                 14        +1.34
+   5    ``h1_sq_from[1]``                      ``u_axs.u_rd_agen.addr_q[8]``                6         +1.41
    ==== ====================================== ============================================ ========= ==========
 
-Groups 1, 2 and 4 run from the group registers of the PMP rules of hart 1 to
-its ``rule_below`` and ``rule_last`` registers, 386 endpoints in all. Group 3
-runs from the CSR address input of hart 1 to the UE counter of ``crw_ecc``.
-The 400th endpoint keeps +1.00 ns. No register of a bank or of a store
-buffer is among the 400 endpoints.
+Groups 1 and 2 run from a group register of the PMP rules of hart 1 to its
+``rule_below`` and ``rule_last`` registers, 366 endpoints in all. Group 3
+runs from the CSR address input of hart 0 to the CE counter of ``crw_ecc``.
+Group 4 runs from the squash tag input of hart 0 to the granule registers of
+the LR claim in ``crw_amo``, and group 5 from the squash tag input of hart 1
+to the address register of the AXI read address generator. The 400th
+endpoint keeps +1.69 ns. No register of a bank or of a store buffer is among
+the 400 endpoints.
 
 6. Netlist reset check
 ======================
@@ -231,17 +243,19 @@ test log.
    ================ ===== ======== ======
    Test             Seed  Cycles   Result
    ================ ===== ======== ======
-   random_shared    37    8,885    pass
-   random_shared    38    8,902    pass
-   amo_contention   24    8,748    pass
-   reset            32    5,723    pass
-   ecc_gate         41    12,498   pass
+   random_shared    37    8,965    pass
+   random_shared    38    9,001    pass
+   amo_contention   24    8,788    pass
+   reset            32    5,762    pass
+   ecc_gate         41    12,497   pass
    ================ ===== ======== ======
 
 The five tests ran two at a time, and the reference model reported no order
-error in any of them. In each test each of the 24 macros reported two accesses
-with an unknown control or address input, and none reported more. The netlist
-tests were not compared with the same tests on the RTL in this run.
+error in any of them. It left one read undecided, in ``random_shared`` at
+seed 38 (Crowthorne-LSU known issues, item 3). In each test each of the 24
+macros reported two accesses with an unknown control or address input, and
+none reported more. The netlist tests were not compared with the same tests
+on the RTL in this run.
 
 8. Layout
 =========
@@ -280,22 +294,22 @@ of ``make synth`` and reads the same constraints, with the layout settings of
 
 The check-bit macro sits between the two data macros of its bank, so that the
 encoder and decoder of the bank are close to all three. The positions of the
-crossbar, hart and AXI slave registers were read from the routed database of
-release 1.1 outside ``make pnr``, and have not been read on this layout.
+crossbar, hart and AXI slave registers were not read on this layout.
 
 The reset synchronizer drives the asynchronous clear of every unit flop. From
 clock tree synthesis on, the timer follows the clear arcs of the flops, so a
 reset that asserts is timed through the cleared flops to every register and
 SRAM pin, and the repair steps see these paths. Before clock tree synthesis
-the reset net is unbuffered, and the clear arcs are not followed. Recovery and
-removal are checked at every stage.
+the clear arcs are not followed, although the reset net already carries the
+buffers of synthesis and of the timing repair of the floorplan step.
+Recovery and removal are checked at every stage.
 
 Hold is repaired to a margin of 0.2 ns at both corners. The stock flow does
 this after clock tree synthesis and on the global routes, with wires estimated
-from the global routes. In a layout of release 1.0, that estimate was about
-0.1 ns more favourable on the AXI write data inputs than the extracted wires
-of the routed layout at the fast corner, so these paths ended under the
-margin. The layout therefore repairs hold once more after detailed routing
+from the global routes. That estimate was found to be about 0.1 ns more
+favourable on the AXI write data inputs than the extracted wires of the
+routed layout at the fast corner, so these paths ended under the margin. The
+layout therefore repairs hold once more after detailed routing
 (``syn/route_hold.tcl``). The routed wires are extracted with the platform's
 rules, the repair runs on them, the changed cells are legalized, the changed
 nets get new global routes, their detailed wires are removed, and the router
@@ -308,22 +322,20 @@ endpoints under the margin that it found.
    ==================================== ================= =============
    Step                                 Ends under margin Buffers added
    ==================================== ================= =============
-   Floorplan (timing repair)            8                 8
-   After clock tree synthesis, repair 1 15                6
-   After clock tree synthesis, repair 2 8                 1
-   After clock tree synthesis, repair 3 13,345            20,958
-   On the global routes                 778               376
-   On the detailed routes               274               1,837
+   After clock tree synthesis           13,480            20,837
+   On the global routes                 915               716
+   On the detailed routes               224               2,028
    ==================================== ================= =============
 
-The first two repairs after clock tree synthesis run before the setup repair
-of the same step, and the third follows it. The logs of this run report one
-hold repair on the global routes. The repair on the detailed routes changed
-3,629 nets. The buffers add up to 23,186 over all repairs. Where the hold
-buffers sit in the design was not read.
+After clock tree synthesis the flow runs one repair, which repairs setup
+first and then hold. The timing repair of the floorplan step ran for setup
+only and added no hold buffer. The repair on the detailed routes started from
+a worst hold slack of +0.05 ns and changed 3,943 nets. The buffers add up to
+23,581 over all repairs. Where the hold buffers sit in the design was not
+read.
 
-Clock tree synthesis reports an insertion delay of 1.54 ns to 1.61 ns on
-``clk``, with 0.07 ns of skew, against the 1.3 ns of source latency that
+Clock tree synthesis reports an insertion delay of 1.69 ns to 1.74 ns on
+``clk``, with 0.05 ns of skew, against the 1.3 ns of source latency that
 ``port_clk`` carries.
 
 9. Layout results
@@ -335,48 +347,44 @@ corner at the 15.6 ns period, with clocks propagated through the clock tree
 and wires extracted from the routed layout. This layout meets the sign-off.
 Setup and hold are met at both corners, the report reader, the equivalence
 check and the routed reset check passed, and ``make pnr`` ended with its
-sign-off passed. The worst setup slack at the slow corner is +0.27 ns.
-
-The layout of the earlier form of the design missed setup at the slow corner
-by 0.49 ns, mostly on reset paths through the flop clears into the bank fill
-registers. The rework of the store-buffer fill window and lane and of the
-write offers to the banks closed it (microarchitecture, sections 2, 4, 5.1,
-5.2 and 6.4). The overall results of the layout are listed below.
+sign-off passed. The worst setup slack at the slow corner is +0.51 ns. The
+overall results of the layout are listed below.
 
 .. table:: Overall layout results (``make pnr``)
 
    ================================ =========
    Figure                           Value
    ================================ =========
-   Routed nets                      192,003
+   Routed nets                      192,770
    Unrouted nets                    0
    Router DRC violations            0
    Core area                        8.616 mm2
-   Utilization, macros included     88.9 %
-   Cells, macros included           191,328
-   Hold buffers added after routing 1,837
+   Utilization, macros included     89.0 %
+   Cells, macros included           192,114
+   Hold buffers added after routing 2,028
    ================================ =========
 
 The cell count includes the clock tree, the buffers and the hold buffers added
-by the layout, and leaves out fill cells. Run times are not given. The timing
-figures of each corner are listed below.
+by the layout, and leaves out fill cells. The run of ``make pnr``, with
+``make synth`` included, took 436 s of wall-clock time. The timing figures of
+each corner are listed below.
 
 .. table:: Timing by corner (``make pnr``)
 
    ========================== ========= =========
    Figure                     Slow      Fast
    ========================== ========= =========
-   Worst setup slack          +0.27 ns  +4.61 ns
+   Worst setup slack          +0.51 ns  +5.31 ns
    Total negative setup slack 0.00 ns   0.00 ns
-   Worst hold slack           +0.46 ns  +0.17 ns
+   Worst hold slack           +0.39 ns  +0.16 ns
    Total negative hold slack  0.00 ns   0.00 ns
-   Worst recovery slack       +7.41 ns  +12.01 ns
-   Worst removal slack        +1.15 ns  +0.27 ns
+   Worst recovery slack       +9.14 ns  +12.71 ns
+   Worst removal slack        +1.07 ns  +0.25 ns
    ========================== ========= =========
 
 The worst hold slack is above the 0.2 ns margin of the hold repair at the slow
-corner. At the fast corner it is below the margin, +0.17 ns from
-``u_axs.rb_data[1][6]`` to the output ``s_axi_rdata[6]``, and still
+corner. At the fast corner it is below the margin, +0.16 ns from
+``u_hart1.u_agu.wb_cause_q[2]`` to the output ``h1_rsp_cause[0]``, and still
 positive, as the sign-off requires. The bank paths of the design review
 (item S-5) are reported at both corners by ``make pnr`` and listed below.
 Each row names the worst path at the slow corner, and the fast column gives
@@ -387,23 +395,25 @@ the worst path of the same group at the fast corner.
    =========== ================================================ ========= =========
    Path        Start and end (slow corner)                      Slow (ns) Fast (ns)
    =========== ================================================ ========= =========
-   Write grant ``g_bank[3].u_bank.fill_data_q[33]``,            +4.20     +10.64
-               ``g_bank[3].u_bank.u_ram.g_check.u_macro``
-   Encode      ``u_hart1.u_stb.u_lane.wo_next_mask_q[7]``,      +1.82     +9.73
-               ``g_bank[5].u_bank.u_ram.g_check.u_macro``
-   Encode      ``h1_req_addr[0]``,                              +1.08     +6.28
-               ``g_bank[5].u_bank.u_ram.g_check.u_macro``
-   Decode      ``g_bank[5].u_bank.u_ram.g_macro[0].u_macro``,   +1.32     +9.90
-               ``g_bank[5].u_bank.fill_data_q[159]``
+   Write grant ``g_bank[7].u_bank.fill_data_q[33]``,            +2.64     +10.06
+               ``g_bank[7].u_bank.u_ram.g_check.u_macro``
+   Encode      ``u_hart1.u_stb.u_lane.wo_head_data_q[40]``,     +1.82     +9.71
+               ``g_bank[7].u_bank.u_ram.g_check.u_macro``
+   Encode      ``h1_sq_from[2]``,                               +1.48     +6.49
+               ``g_bank[6].u_bank.u_ram.g_check.u_macro``
+   Decode      ``g_bank[7].u_bank.u_ram.g_macro[1].u_macro``,   +1.33     +9.91
+               ``g_bank[7].u_bank.fill_ue_q[0]``
    =========== ================================================ ========= =========
 
-The encode path from the lanes starts at an offer register of the store lane
-of hart 1. At the fast corner the worst decode path runs from data macro 1 of
-bank 3 to ``g_bank[3].u_bank.rdata_q[24]``, and the other three groups have
-the same worst path as at the slow corner. At the slow corner both encode
-paths pass the same hold delay cell of 0.68 ns (``sg13g2_dlygate4sd3_1``)
-just before the check-bit macro, and the decode path passes one of 0.61 ns
-near its endpoint. The write grant path passes no hold delay cell.
+The encode path from the lanes starts at a data register of the head offer of
+the store lane of hart 1. At the fast corner each group has the same worst
+path as at the slow corner. At the slow corner the write grant path passes a
+hold delay cell of 0.70 ns (``sg13g2_dlygate4sd3_1``) just after its start
+and three hold buffers just before the check-bit macro. The encode path from
+the lanes passes a hold delay cell of 0.38 ns (``sg13g2_dlygate4sd2_1``) and
+two hold buffers just before the check-bit macro, and the decode path ends in
+a hold delay cell of 0.61 ns at the data input of its register. The encode
+path from the inputs passes no hold cell.
 
 10. Worst paths by corner
 =========================
@@ -418,31 +428,34 @@ start of a path.
    ====== ===== ============================================================ ==========
    Corner Check End                                                          Slack (ns)
    ====== ===== ============================================================ ==========
-   slow   setup ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro`` ``A_DIN[3]``   +0.27
-   slow   setup ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro`` ``A_DIN[5]``   +0.32
-   slow   setup ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro`` ``A_DIN[4]``   +0.34
-   fast   setup ``s_axi_arready``                                            +4.61
-   fast   setup ``s_axi_rvalid``                                             +5.01
-   fast   setup ``s_axi_awready``                                            +5.03
-   slow   hold  ``u_axs.wb_data[1][27]``                                     +0.46
-   slow   hold  ``u_axs.wb_data[0][42]``                                     +0.49
-   slow   hold  ``u_axs.wb_data[1][48]``                                     +0.49
-   fast   hold  ``s_axi_rdata[6]``                                           +0.17
-   fast   hold  ``h1_rsp_data[20]``                                          +0.20
-   fast   hold  ``u_hart0.u_ldq.age_q[4][1]``                                +0.20
+   slow   setup ``g_bank[7].u_bank.u_ram.g_macro[1].u_macro`` ``A_ADDR[0]``  +0.51
+   slow   setup ``g_bank[6].u_bank.u_ram.g_check.u_macro`` ``A_DIN[6]``      +0.56
+   slow   setup ``g_bank[7].u_bank.u_ram.g_check.u_macro`` ``A_DIN[0]``      +0.68
+   fast   setup ``h1_req_ready``                                             +5.31
+   fast   setup ``h0_req_ready``                                             +5.49
+   fast   setup ``u_hart0.u_stb.u_lane.wo_next_data_q[6]``                   +6.36
+   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[319]``                             +0.39
+   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[700]``                             +0.39
+   slow   hold  ``u_hart0.u_mpu.pmpaddr_q[668]``                             +0.40
+   fast   hold  ``h1_rsp_cause[0]``                                          +0.16
+   fast   hold  ``s_axi_rdata[38]``                                          +0.20
+   fast   hold  ``u_hart0.u_mpu.rsp_rdata_q[0]``                             +0.20
    ====== ===== ============================================================ ==========
 
-The final report of the layout gives the worst setup path at the slow corner
-in full. It runs from the reset synchronizer (``u_rst_sync.sync_q[1]``)
-through the clear of ``u_hart0.u_stb.u_lane.wo_head_mask_q[1]`` to
-``A_DIN[3]`` of data macro 0 of bank 6, and passes two hold delay cells,
-1.3 ns in all. The worst output at the slow corner, ``h0_rsp_data[29]``
-with +0.61 ns, is also reached from the reset synchronizer through the flop
-clears. At the slow corner three more endpoints of the clock group have
-+0.49 ns of hold slack, as the last two listed, and at the fast corner more
-endpoints of the clock group share +0.20 ns of hold slack than are listed.
-``ecc_irq`` is not among the ten worst outputs of any list, so its own slack
-was not read.
+The final report of the layout gives the three worst paths of each path group
+in full. The three worst setup paths at the slow corner start at the reset
+synchronizer (``u_rst_sync.sync_q[1]``). The worst of them runs through the
+clear of ``u_hart0.u_stb.cmt_ptr_q[0]`` to ``A_ADDR[0]`` of data macro 1 of
+bank 7. Just after the cleared flop it passes a hold delay cell of 0.60 ns
+and a hold buffer of 0.20 ns. The worst output at the slow corner, ``h1_rsp_cause[1]``
+with +1.32 ns, is also reached from the reset synchronizer through the flop
+clears. The two worst setup endpoints at the fast corner are reached from the
+request inputs of their hart. The three worst hold endpoints at the slow
+corner are PMP address registers of hart 0, reached from the CSR write data
+input. At the fast corner at least ten endpoints of the clock group and
+``s_axi_rdata[38]`` share +0.20 ns of hold slack, so the last row is one of
+them. ``ecc_irq`` is not among the ten worst outputs of any list, so its own
+slack was not read.
 
 11. Hold on macro pins
 ======================
@@ -464,16 +477,16 @@ each pin group is listed below.
    ========== ======= ===== ========= =========
    Pins       Macro   Count Slow (ns) Fast (ns)
    ========== ======= ===== ========= =========
-   ``A_DIN``  4096x16 256   +0.84     +0.23
-   ``A_ADDR`` 4096x16 192   +0.86     +0.23
-   ``A_MEN``  4096x16 16    +1.32     +0.33
-   ``A_WEN``  4096x16 16    +1.24     +0.28
-   ``A_REN``  4096x16 16    +1.13     +0.25
-   ``A_DIN``  4096x8  56    +0.86     +0.25
-   ``A_ADDR`` 4096x8  96    +0.87     +0.23
-   ``A_MEN``  4096x8  8     +1.28     +0.34
-   ``A_WEN``  4096x8  8     +1.28     +0.31
-   ``A_REN``  4096x8  8     +1.35     +0.36
+   ``A_DIN``  4096x16 256   +0.92     +0.22
+   ``A_ADDR`` 4096x16 192   +0.97     +0.23
+   ``A_MEN``  4096x16 16    +1.21     +0.29
+   ``A_WEN``  4096x16 16    +1.44     +0.37
+   ``A_REN``  4096x16 16    +1.31     +0.33
+   ``A_DIN``  4096x8  56    +1.12     +0.28
+   ``A_ADDR`` 4096x8  96    +1.05     +0.28
+   ``A_MEN``  4096x8  8     +1.43     +0.38
+   ``A_WEN``  4096x8  8     +1.40     +0.39
+   ``A_REN``  4096x8  8     +1.29     +0.35
    ``A_BM``   4096x16 256   tied      tied
    ``A_BM``   4096x8  64    tied      tied
    ``A_DIN``  4096x8  8     tied      tied
@@ -496,24 +509,45 @@ and hold at both corners in this layout. The worst paths are listed below.
    ========================= ====== =============================================== ==========
    Check                     Corner Worst path                                      Slack (ns)
    ========================= ====== =============================================== ==========
-   Reset to SRAM pins, setup slow   ``u_rst_sync.sync_q[1]`` to                     +0.27
-                                    ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro``
-   Reset to SRAM pins, setup fast   ``u_rst_sync.sync_q[1]`` to                     +9.04
-                                    ``g_bank[6].u_bank.u_ram.g_macro[0].u_macro``
-   Reset to SRAM pins, hold  slow   ``u_rst_sync.sync_q[1]`` to                     +2.83
+   Reset to SRAM pins, setup slow   ``u_rst_sync.sync_q[1]`` to                     +0.51
+                                    ``g_bank[7].u_bank.u_ram.g_macro[1].u_macro``
+   Reset to SRAM pins, setup fast   ``u_rst_sync.sync_q[1]`` to                     +9.09
                                     ``g_bank[6].u_bank.u_ram.g_check.u_macro``
-   Reset to SRAM pins, hold  fast   ``u_rst_sync.sync_q[1]`` to                     +0.97
-                                    ``g_bank[2].u_bank.u_ram.g_check.u_macro``
-   Recovery                  slow   ``u_hart0.u_ldq.addr_q[3][26]``                 +7.41
-   Recovery                  fast   ``u_hart0.u_ldq.addr_q[3][26]``                 +12.01
-   Removal                   slow   ``u_hart1.u_stb.dwaddr_q[88]``                  +1.15
-   Removal                   fast   ``u_hart1.u_agu.wb_cause_q[1]``                 +0.27
+   Reset to SRAM pins, hold  slow   ``u_rst_sync.sync_q[1]`` to                     +2.76
+                                    ``g_bank[3].u_bank.u_ram.g_macro[1].u_macro``
+   Reset to SRAM pins, hold  fast   ``u_rst_sync.sync_q[1]`` to                     +0.95
+                                    ``g_bank[3].u_bank.u_ram.g_macro[1].u_macro``
+   Recovery                  slow   ``u_axs.awq_addr[0][29]``                       +9.14
+   Recovery                  fast   ``u_axs.awq_addr[0][29]``                       +12.71
+   Removal                   slow   ``u_ecc.g_inj[1].flip_q[26]``                   +1.07
+   Removal                   fast   ``u_ecc.g_inj[1].flip_q[26]``                   +0.25
    ========================= ====== =============================================== ==========
 
-Both setup paths end at ``A_DIN[3]`` of their macro. The hold paths end at a
-check-bit macro, at ``A_DIN[5]`` at the slow corner and at ``A_DIN[4]`` at
-the fast corner. The slow setup path to bank 6 is also the worst setup path
-of the layout at the slow corner (section 10).
+Both setup paths pass the clear of ``u_hart0.u_stb.cmt_ptr_q[0]``. The slow
+path ends at ``A_ADDR[0]`` of its macro and the fast path at ``A_DIN[6]``.
+Both hold paths pass the clear of ``u_ecc.g_inj[0].flip_q[24]`` and end at
+``A_DIN[8]``. The slow setup path to bank 7 is also the worst setup path of
+the layout at the slow corner (section 10).
+
+The check of ``rst_ni`` found no path to an SRAM macro input at any stage.
+At synthesis it also lists every macro input in the fan-out of ``rst_ni``,
+and that list is empty. The output of the check at each stage is listed
+below.
+
+.. table:: Raw reset check (``make synth``, ``make pnr``)
+
+   =================== ============================================================
+   Stage               Output
+   =================== ============================================================
+   Synthesis           Port ``rst_ni``, 24 SRAM macros with 2,096 input pins, no
+                       macro input in the fan-out and no timing path. The target
+                       printed 0 timing paths and 0 of 2096 macro input pins in
+                       the fan-out
+   Layout, slow corner No path from ``rst_ni`` to any input of the 24 macros. The
+                       report reader printed 0 paths
+   Layout, fast corner No path from ``rst_ni`` to any input of the 24 macros. The
+                       report reader printed 0 paths
+   =================== ============================================================
 
 13. Routed netlist checks
 =========================
@@ -522,7 +556,12 @@ The routed netlist is proved equal to the RTL by the equivalence checker, with
 the 24 macros compared at their pins. The reference is the RTL as read by the
 synthesis tool at the time of the check, and only exit status 0 of the checker
 passes. The check proved the routed netlist of this layout equal to the RTL
-(exit 0). What a pass claims is listed below.
+(exit 0). It compared 2,339 points (243 outputs and 2,096 macro input pins)
+and found no difference. The reference holds 13,712 registers and the routed
+netlist 13,543. The report of the checker also states that the hints taken
+from the synthesis stages left 3,577 of their own compare points undecided
+when their budget ran out. The checker takes these hints as data only. What a
+pass claims is listed below.
 
 .. table:: Claims of the equivalence check (``make pnr``)
 
@@ -541,13 +580,14 @@ passes. The check proved the routed netlist of this layout equal to the RTL
 
 The check reads the RTL from the working tree when it runs, not the RTL that
 was synthesized, so an edit of the RTL between the two steps makes the check
-fail (Crowthorne-LSU known issues, item 24). The release run is made on a
-clean clone for this reason. A proof with registers paired one to one was not
-tried on this design.
+fail (Crowthorne-LSU known issues, item 24). This run was made on a clean
+clone for this reason. A proof with registers paired one to one was not
+tried on this netlist.
 
 The netlist reset check of section 6 is also run on the routed netlist, with
 the same testbench and both macro models of the PDK. It passed on this
-layout, with every control output known after reset (36 samples).
+layout with the same 71 samples (8 with the ports closed, 62 with them open
+and 1 in cycle r + 1).
 
 14. Checks not run
 ==================
@@ -557,8 +597,11 @@ The following checks were not run on this layout:
 - A complete design rule check and LVS of the merged GDS. The router reports
   the violations of its own rules only. The PDK's own KLayout rule check and
   LVS (``syn/drc_lvs.py``) were not started. The merged GDS holds no metal
-  fill.
-- Crosstalk, and IR drop with switching activity.
+  fill. The netlist for LVS was written with warnings that 288 sub-cells of
+  the macros have no master in the layout database, and it was not checked.
+- Crosstalk, and IR drop with switching activity. The final report step of
+  the flow ran a static analysis of the power grid at a supply of 1.20 V, not
+  the 1.08 V of the slow corner, so its drop figures are not used.
 - A top-level test with traffic on the routed netlist. The netlist tests of
   section 7 run on the synthesized netlist, and the reset check is the only
   simulation of the routed netlist.
