@@ -134,13 +134,13 @@ interface specification does not give.
         model                                                             compared with a second version written from the rule text of the
                                                                           Smepmp specification. The proofs of make formal compare the
                                                                           decision of each word with a reference function of the harness
-   30   About 23,000 hold buffers are added by the layout, most on short  Found by measurement. The 0.3 ns clock uncertainty of the
+   30   About 23,600 hold buffers are added by the layout, most on short  Found by measurement. The 0.3 ns clock uncertainty of the
         register-to-register paths, and some of them on the data inputs   constraints also applies to hold, and the flow repairs hold to a
         of setup-critical registers and SRAM pins (make pnr)              margin of 0.2 ns, so the feedback of every register with an
                                                                           enable gets a delay cell at its data input. On the bank fill
-                                                                          registers and SRAM data inputs such cells add 0.6 to 1.3 ns to
+                                                                          registers and SRAM data inputs such cells add 0.4 to 0.7 ns to
                                                                           the setup paths through the same input. Both settings are
-                                                                          unchanged. The clock tree of the release layout has 1.54 to 1.61
+                                                                          unchanged. The clock tree of the present layout has 1.69 to 1.74
                                                                           ns of insertion delay against the 1.3 ns of the port constraints
    32   crw_bxb.v holds some 780 lines of logic and crw_stb_lane.v some   Style. The store buffer is now split into crw_stb, crw_stb_fill
         640, past the size at which the house style splits a unit into    and crw_stb_lane. A split of the crossbar into its offer and

@@ -32,7 +32,7 @@ reference flow is IHP SG13G2 at 64 MHz.
 - Eight-entry store buffer per hart with speculative and committed regions, byte-merge forwarding, coalescing and in-order drain that writes up to two stores per cycle (the oldest and the next, visible at the same clock edge).
 - Misaligned loads and stores as two word accesses in one issue slot.
 - 32-entry PMP per hart with Smepmp (mseccfg with MML, MMWP and RLB; TOR, NA4, NAPOT, lock, M and U mode) checked in parallel with the bank access.
-- AMO*.W, LR.W and SC.W near the banks, with a guard that lets a constrained LR/SC loop succeed.
+- AMO*.W, LR.W and SC.W near the banks, with a guard and a claim on the next guard that let the constrained LR/SC loops of both harts succeed on one granule.
 - FENCE and aq/rl under RVWMO.
 - AXI4 slave with INCR and WRAP bursts up to 16 beats, narrow transfers, strobes and four outstanding reads.
 - SECDED on every bank word (Hsiao (39,32)): single-bit errors corrected, double-bit errors detected, load and AMO access faults and AXI SLVERR for uncorrectable words, poison for a partial write over an uncorrectable word.
@@ -51,10 +51,10 @@ meets its target.
 | Worst-case load latency over 100,000 loads | 8 cycles | 7 cycles | latency |
 | Worst-case load latency with AMOs of the other hart | 8 cycles | 7 cycles | latency_amo |
 | Worst-case load latency with partial stores, AMOs, narrow DMA writes and stuck bits at the hot bank | 8 cycles | 7 cycles | latency_ecc |
-| Accesses per cycle per hart, loads | 0.85 | 0.894 / 0.900 | throughput |
-| Accesses per cycle per hart, 30% stores of random widths | 0.85 | 0.912 / 0.910 | throughput |
-| Accesses per cycle per hart, stores only of random widths | 0.85 | 0.948 / 0.945 | throughput |
-| Accesses per cycle per hart, stores only, every store partial | 0.85 | 0.891 / 0.900 | throughput_widths |
+| Accesses per cycle per hart, loads | 0.85 | 0.898 / 0.889 | throughput |
+| Accesses per cycle per hart, 30% stores of random widths | 0.85 | 0.907 / 0.916 | throughput |
+| Accesses per cycle per hart, stores only of random widths | 0.85 | 0.944 / 0.950 | throughput |
+| Accesses per cycle per hart, stores only, every store partial | 0.85 | 0.899 / 0.896 | throughput_widths |
 
 A partial store takes a fill grant two cycles before its write grant. Each
 hart therefore fills up to four later stores ahead of the in-order writes,
@@ -65,7 +65,7 @@ Release 1.1, which wrote one store per cycle, measured 0.697 / 0.715 and
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
 routed layout of the release commit, with 16 data macros and 8 check-bit
-macros. Synthesis meets the clock with +0.26 ns (`make synth`). The report
+macros. Synthesis meets the clock with +0.59 ns (`make synth`). The report
 reader `syn/pnr_report.py` printed all but the last two rows, which are the
 equivalence check and the reset check of the routed netlist. Every write
 stores a whole codeword, so the bit-mask inputs of all 24 macros and the
@@ -74,14 +74,15 @@ timing path. The hold row covers the other 672 inputs.
 
 | Figure | Target | Measured |
 |---|---|---|
-| Unrouted nets | 0 | 0 of 192,003 |
+| Unrouted nets | 0 | 0 of 192,770 |
 | Router DRC violations | 0 | 0 |
-| Worst setup slack, slow corner | 0 ns or more | +0.27 ns |
-| Worst hold slack, slow corner | 0 ns or more | +0.46 ns |
-| Worst setup slack, fast corner | 0 ns or more | +4.61 ns |
-| Worst hold slack, fast corner | 0 ns or more | +0.17 ns |
-| Reset through the flop clears to the SRAM pins, setup, slow corner | 0 ns or more | +0.27 ns |
-| Core area, utilization, cells | | 8.616 mm2, 88.9 %, 191,328 |
+| Worst setup slack, slow corner | 0 ns or more | +0.505 ns |
+| Worst hold slack, slow corner | 0 ns or more | +0.391 ns |
+| Worst setup slack, fast corner | 0 ns or more | +5.313 ns |
+| Worst hold slack, fast corner | 0 ns or more | +0.160 ns |
+| Reset through the flop clears to the SRAM pins, setup, slow corner | 0 ns or more | +0.510 ns |
+| Timing paths from `rst_ni` to the SRAM pins, each corner | none | none |
+| Core area, utilization, cells | | 8.616 mm2, 89.0 %, 192,114 |
 | Equivalence of the routed netlist with the RTL | proved | proved (exit 0) |
 | Reset check of the routed netlist | pass | pass |
 
