@@ -1400,28 +1400,17 @@ same checkers as the top level, and their hits count as well. The PMP unit
 testbench also fails by itself if one of its points is never reached.
 
 The last run of ``make coverage`` of record is that of section 7.1. Its
-checkers held the statements of the table below and ``c_frel_refill`` of the
-crossbar checker, 170 in all, and it hit 168 of them. Every row of the table
-up to C-142 except C-118 was hit in that run, C-108 to C-117 and C-119 to
-C-142 included. C-143 and C-144 were added with the LR claim after that run
-and have not been through a run of ``make coverage``. Turned into assertions
-of their negation on a copy of the checker, both fired in ``lock_handoff``
-at seed 27 in the simulator of ``make test``. Neither fired in the other
-tests run that way: ``amo_lrsc_counter``, ``lr_same_cycle``,
-``lrsc_steady_both``, ``lrsc_steady_dma``, ``r2_guard_steady``,
-``r2_guard_steady_dma``, ``guard_end_lr`` at both of its seeds and
-``lrsc_write_stream`` at seed 230.
-Seven of its 176 simulations did not finish (section 7.1), and the hits of
-that run come from the others. The two points it missed were the following:
-
-* ``c_pair_with_lr`` (C-118) was taken out after that run and then restored
-  with the test ``pair_with_lr``. It has not been through a run of ``make
-  coverage`` since. A Verilator build with the flags of the coverage script
-  hit it 12 times in ``pair_with_lr`` alone at seed 901.
-* ``c_frel_refill`` (a fill register filled again in the cycle after its
-  release) has been taken out of the crossbar checker, because no sequence
-  under the fill rules of section 5.6 of the interface specification reaches
-  it (section 6).
+checkers held the 171 statements of the table below, and it hit every one
+of them, C-118 (``c_pair_with_lr``), C-143 (``c_claim_arms``) and C-144
+(``c_claim_blocks``) included. The point ``c_frel_refill`` (a fill register
+filled again in the cycle after its release) has been taken out of the
+crossbar checker, because no sequence under the fill rules of section 5.6 of
+the interface specification reaches it (section 6). The two lines of
+``rtl/`` that the run did not reach are the default arm of the class ready
+select in crw_agu, which only an operation code outside the table of
+section 3.2 selects, and the
+turn between two LR claims taken in one cycle in crw_amo, which the crw_amo
+proof (``a_claim_take``) covers.
 
 C-128 (``c_refill``) is the same event seen at the bank. In the top-level
 build it is not expected to be hit for the reasons of section 6, and the
@@ -1633,7 +1622,51 @@ bound, and they were taken out of the list. Both tests, and ``latency``,
 7. Runs behind this plan
 ========================
 
-7.1 Release 1.3 run
+7.1 Release 1.4 run
+-------------------
+
+Release 1.4 (the LR claim and the port gating by the synchronized reset) was
+run on a machine with 8 cores. ``.ci/run`` ran the six CI targets side by
+side on a clean clone of the release commit with an empty HOME and only the
+search path in the environment, in 744 s in all. ``make pnr``, which runs
+``make synth`` first, ran on a clean clone of an earlier commit with the
+same RTL, constraints, layout settings and tool scripts. The commits between
+them change checkers, tests and documents only, and the commits after the CI
+run change documents and the protocol model only. The result of each target
+is listed below.
+
+.. table:: Release 1.4 run
+
+   ================= =============================================================== ==========
+   Target            Result                                                          Time
+   ================= =============================================================== ==========
+   ``make lint``     Passed                                                          37 s
+   ``make elab``     Passed                                                          1 s
+   ``make test``     191 of 191 tests passed (172 top-level, 19 unit), none listed   411 s
+                     as a known failure, no order error
+   ``make formal``   26 of 26 tasks passed, each within its limit of 540 s           434 s
+   ``make coverage`` Lines 99.9 % (2,271 of 2,273) and branches 99.7 % (1,982 of     744 s
+                     1,988) of ``rtl/``, 171 of 171 cover points
+   ``make mutants``  40 of 41 rows killed, 1 waived (M30)                            229 s
+MODELROWRST
+   ``make synth``    Worst slack +0.59 ns at the slow corner, 147,932 cells, no      with pnr
+                     timing path from ``rst_ni`` to an SRAM pin, netlist reset check
+                     and the five netlist tests passed
+   ``make pnr``      Every net routed, no router DRC violation, setup and hold met   436 s
+                     at both corners (+0.505 and +0.391 ns slow, +5.313 and +0.160
+                     ns fast), reset to the SRAM pins +0.510 ns, no timing path
+                     from ``rst_ni`` to an SRAM pin at either corner, equivalence
+                     proved (exit 0), routed reset check passed
+   ================= =============================================================== ==========
+
+In ``make test`` the reference model named the write behind 1,346,448
+reads in 9,301,290 order checks, with no order error, and left 1,913 reads
+undecided. The worst-case load latency was 7 cycles in ``latency``,
+``latency_amo`` and ``latency_ecc``, and the throughput figures were those
+of the README, each above the target of section 7 of the interface
+specification.
+
+7.2 Release 1.3 run
 -------------------
 
 Release 1.3 (Smepmp with 32 PMP entries) and release 1.2 (the pair drain)
@@ -1678,7 +1711,7 @@ specification. In the coverage run the latency tests run a quarter of their
 100,000 loads, because there they count coverage only. The mutant runner
 reports the waived row M30 without running it.
 
-7.2 Release 1.1 run
+7.3 Release 1.1 run
 -------------------
 
 Every target was run on the release commit of release 1.1, on a machine with
@@ -1735,7 +1768,7 @@ The following were not run for release 1.1:
   ``lrsc_across_init`` at seeds 704 to 706, ``ecc_gate`` at four seeds).
 - A complete rule check and LVS of the merged layout (known issues).
 
-7.3 Release 1.0 run
+7.4 Release 1.0 run
 -------------------
 
 Every target was run on the release commit of release 1.0, on a machine with
@@ -1770,7 +1803,7 @@ In ``make test`` the reference model named the write behind 974,549 of
 checks, with no order error. The layout figures of release 1.0 are given in
 the README.
 
-7.4 Other runs of release 1.0
+7.5 Other runs of release 1.0
 -----------------------------
 
 The netlist reset check and the netlist tests passed on the synthesized

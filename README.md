@@ -64,7 +64,7 @@ Release 1.1, which wrote one store per cycle, measured 0.697 / 0.715 and
 0.620 / 0.635 in the last two rows.
 
 The layout figures below were measured by `make pnr` at 15.6 ns on the
-routed layout of the release commit, with 16 data macros and 8 check-bit
+routed layout of the release 1.4 RTL, with 16 data macros and 8 check-bit
 macros. Synthesis meets the clock with +0.59 ns (`make synth`). The report
 reader `syn/pnr_report.py` printed all but the last two rows, which are the
 equivalence check and the reset check of the routed netlist. Every write
@@ -152,16 +152,53 @@ CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
 `build/ci`, and prints every log when all have ended. The tests, and more so
 the coverage and mutant runs, take a lower priority, so that the proofs stay
-inside their time limit. In the release 1.3 run on a machine with 8 cores the
-whole run took 1,058 s, set by the coverage run, which builds the
+inside their time limit. In the release 1.4 run on a machine with 8 cores the
+whole run took 744 s, set by the coverage run, which builds the
 testbenches in Verilator side by side and runs the latency tests on a quarter
 of their loads. `make model` needs the Debian package
 `rumur`, which `.ci/run` does not install.
 
+## Release 1.4
+
+Release 1.4 repairs two faults of release 1.3. When both harts ran a
+constrained LR/SC loop on one granule, the hart whose SC completed first
+armed every guard, and the loop of the other hart never succeeded. An LR
+that arms no guard now claims the next guard on its granule for its hart.
+A fall of `rst_ni` late in a cycle could move the SRAM inputs inside their
+setup window, because the raw reset gated the incoming valids. The ports are
+now gated with the synchronized reset alone, and `make synth` and `make pnr`
+fail on any timing path from `rst_ni` to an SRAM pin. Every target of the
+requirements is met, and the release has no known data corruption or hang.
+The CI targets were run by `.ci/run` on a clean clone of the release commit
+on a machine with 8 cores, with an empty HOME and only the search path in
+the environment, in 744 s in all. `make pnr` (which runs `make synth` first)
+ran on a clean clone of an earlier commit with the same RTL, constraints,
+layout settings and tool scripts, and the commits between them change
+checkers, tests and documents only.
+
+| Target | Result | Time |
+|---|---|---|
+| lint | passed | 37 s |
+| elab | passed | 1 s |
+| test | 191 of 191 passed (172 top-level, 19 unit), none a known failure, no write-order error | 411 s |
+| formal | 26 of 26 proof tasks passed | 434 s |
+| coverage | lines 99.9 % (2,271 of 2,273), branches 99.7 % (1,982 of 1,988) of `rtl/`, 171 of 171 cover points | 744 s |
+| mutants | 40 of 41 rows killed, 1 waived | 229 s |
+MODELROW
+| synth | slow-corner worst slack +0.59 ns, 147,932 cells, no path from `rst_ni` to an SRAM pin, netlist reset check and 5 netlist tests passed | with pnr |
+| pnr | every net routed, no router DRC violation, worst setup and hold slack +0.505 and +0.391 ns (slow), +5.313 and +0.160 ns (fast), reset to the SRAM pins +0.510 ns, no path from `rst_ni` to an SRAM pin at either corner, hold on all 672 timed macro pins, equivalence proved, routed reset check passed; 8.616 mm2 core, 192,114 cells | 436 s with synth |
+
+Not run for the release: the whole top-level list on the netlist, netlist
+simulation with cell delays, an equivalence proof with paired registers, and
+a complete rule check and LVS of the merged layout. These and the other open
+items are in the known issues. Section 7 of the test plan gives the runs in
+full.
+
 ## Release 1.3
 
 Release 1.3 adds Smepmp with 32 PMP entries per hart to release 1.2, and
-both are released from one commit. Release 1.2 widens the drain of the store
+both are released from one commit. Its figures are those of its own run,
+listed here. Release 1.2 widens the drain of the store
 buffer: the oldest and the next store are written in one cycle where the
 bank of the next is otherwise idle, four later stores fill ahead from the
 BK check, and each hart has two fill registers at every bank. Every target
