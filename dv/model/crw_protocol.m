@@ -22,13 +22,14 @@ type
   Count   : 0..2;
   Choice  : 0..3;
   Epoch   : 0..1;
+  Fails   : 0..3;
 
   Test    : enum { T_MP, T_SB, T_CORR, T_2P2W, T_MPAMO,
-                   T_LRSC_SAME, T_LRSC_SPLIT, T_LOCK, T_FENCE_DMA,
-                   T_SC_LOAD };
+                   T_LRSC_SAME, T_LRSC_SPLIT, T_LRSC_LOOP, T_LRSC_LOOP_DMA,
+                   T_LOCK, T_FENCE_DMA, T_SC_LOAD };
 
   OpKind  : enum { OP_LW, OP_SW, OP_FENCE, OP_LR, OP_SC, OP_AMOSWAP,
-                   OP_AMOOR, OP_BNEZ, OP_SIGNAL, OP_DONE };
+                   OP_AMOOR, OP_BNEZ, OP_JUMP, OP_SIGNAL, OP_DONE };
 
   Op : record
     kind      : OpKind;
@@ -116,7 +117,7 @@ var
   ldg       : array [Hart] of array [LdIdx] of LdGnt;
   stg       : array [Hart] of StGnt;
 
-  -- banks, reservations and guard
+  -- banks, reservations, guard and claim
   mem       : array [Word] of Value;
   resv      : array [Hart] of boolean;
   guardOn   : array [Hart] of boolean;
@@ -124,6 +125,10 @@ var
   turn      : Hart;
   held      : array [Agent] of Held;
   lostTie   : array [Hart] of boolean;
+  claim     : array [Hart] of boolean;
+
+  -- failed SCs in a row
+  scFails   : array [Hart] of Fails;
 
   -- DMA
   dmaLeft    : 0..1;
@@ -171,6 +176,14 @@ var o : Op;
 begin
   o := MkOp(OP_BNEZ, 0, 0, 0);
   o.rs := rs;
+  o.target := target;
+  return o;
+end;
+
+function MkJump(target : Pc) : Op;
+var o : Op;
+begin
+  o := MkOp(OP_JUMP, 0, 0, 0);
   o.target := target;
   return o;
 end;
@@ -260,6 +273,16 @@ begin
     elsif  p = 5 then o := MkBnez(1, 3);
     endif;
 
+  -- endless LR/SC loops on one word, in the second pair with DMA writes to
+  -- the other word. The SC stores a constant, which keeps the states down,
+  -- because only the reservations decide its outcome.
+  case T_LRSC_LOOP, T_LRSC_LOOP_DMA:
+    if     p = 0 then o := MkOp(OP_LR, 0, 0, 0);
+    elsif  p = 1 then o := MkOp(OP_SC, 0, 1, 1);
+    elsif  p = 2 then o := MkBnez(1, 0);
+    elsif  p = 3 then o := MkJump(0);
+    endif;
+
   -- lock poll with lr.w/bnez against a releasing store
   case T_LOCK:
     if h = 0 then
@@ -324,7 +347,12 @@ end;
 
 function IsMem(k : OpKind) : boolean;
 begin
-  return k != OP_BNEZ & k != OP_SIGNAL & k != OP_DONE;
+  return k != OP_BNEZ & k != OP_JUMP & k != OP_SIGNAL & k != OP_DONE;
+end;
+
+function Endless(t : Test) : boolean;
+begin
+  return t = T_LRSC_LOOP | t = T_LRSC_LOOP_DMA;
 end;
 
 function IsStoreLike(k : OpKind) : boolean;
@@ -532,6 +560,13 @@ begin
   if drain then return F_DRAIN; endif;
   if SlotAtomic(a) then
     e := stb[a][stbHead[a]];
+
+    -- In the LR/SC loops an SC held by this hart's guard is granted before
+    -- this hart's next LR. The round robin grants it within two cycles of the
+    -- guard's end, and an LR presented after the response of this hart's SC
+    -- performs in the third at the earliest.
+    if e.kind = K_LR & Endless(test) & held[1 - a].was then return F_NONE; endif;
+
     if (e.mask[b]) then return F_ATOMIC; endif;
   endif;
   return F_NONE;
@@ -586,6 +621,7 @@ begin
   undefine committed; undefine stb; undefine ldq; undefine barrier;
   undefine retained; undefine req; undefine sd; undefine cm; undefine rsp;
   undefine ldg; undefine stg; undefine held; undefine guardEpoch;
+  undefine scFails;
 
   test := t;
   for h : Hart do
@@ -611,6 +647,8 @@ begin
     resv[h] := false;
     lostTie[h] := false;
     guardOn[h] := false;
+    claim[h] := false;
+    if Endless(t) then scFails[h] := 0; endif;
   endfor;
   for a : Agent do held[a].was := false; endfor;
   for w : Word do mem[w] := 0; endfor;
@@ -690,14 +728,14 @@ ruleset h : Hart do
   end;
 
   rule "hart branches"
-    KindAt(h, pc[h]) = OP_BNEZ
+    (KindAt(h, pc[h]) = OP_BNEZ | KindAt(h, pc[h]) = OP_JUMP)
     & RegReady(h, pc[h], RsAt(h, pc[h]))
     & OlderDone(h, pc[h])
   ==>
   var o : Op;
   begin
     o := Prog(test, h, pc[h]);
-    if regs[h][o.rs] != 0 then
+    if o.kind = OP_JUMP | regs[h][o.rs] != 0 then
       for p : Pc do
         if p >= o.target & p < pc[h] then
           opState[h][p] := H_IDLE;
@@ -758,6 +796,13 @@ ruleset h : Hart do
       endif;
       o := Prog(test, h, p);
       if WritesReg(o.kind) then regs[h][o.rd] := rsp[h][p].value; endif;
+      if o.kind = OP_SC & Endless(test) then
+        if rsp[h][p].value = 0 then
+          scFails[h] := 0;
+        elsif scFails[h] < 3 then
+          scFails[h] := scFails[h] + 1;
+        endif;
+      endif;
       opState[h][p] := H_ANSWERED;
       undefine rsp[h][p];
       rsp[h][p].valid := false;
@@ -1041,6 +1086,7 @@ ruleset c0 : Choice; c1 : Choice do
   var pick    : array [Word] of Choice;
   var slotLd  : array [Hart] of -1..1;
   var resvIn  : array [Hart] of boolean;
+  var claimIn : array [Hart] of boolean;
   var resvOff : array [Hart] of boolean;
   var lrGnt   : array [Hart] of boolean;
   var eligible: array [Hart] of boolean;
@@ -1058,6 +1104,7 @@ ruleset c0 : Choice; c1 : Choice do
     for h : Hart do
       slotLd[h] := SlotLoad(h);
       resvIn[h] := resv[h];
+      claimIn[h] := claim[h];
       resvOff[h] := false;
       lrGnt[h] := false;
     endfor;
@@ -1105,6 +1152,7 @@ ruleset c0 : Choice; c1 : Choice do
           stg[a].value := 0;
           resvOff[1 - a] := true;
           EndGuardOf(a);
+          claim[a] := false;
 
         case F_ATOMIC:
           e := stb[a][stbHead[a]];
@@ -1115,6 +1163,7 @@ ruleset c0 : Choice; c1 : Choice do
             stg[a].value := mem[b];
             lrGnt[a] := true;
             EndGuardOf(a);
+            claim[a] := false;
           case K_SC:
             ok := resvIn[a];
             if guardOn[a] & !ok then
@@ -1134,12 +1183,14 @@ ruleset c0 : Choice; c1 : Choice do
             mem[b] := e.data[b];
             resvOff[1 - a] := true;
             EndGuardOf(a);
+            claim[a] := false;
           case K_AMOOR:
             v := mem[b];
             stg[a].value := v;
             mem[b] := OrValue(v, e.data[b]);
             resvOff[1 - a] := true;
             EndGuardOf(a);
+            claim[a] := false;
           endswitch;
 
         case F_DMA:
@@ -1189,7 +1240,8 @@ ruleset c0 : Choice; c1 : Choice do
     for h : Hart do
       eligible[h] := lrGnt[h]
                    & !exists g : Hart do guardOn[g] endexists
-                   & !exists x : Agent do held[x].was endexists;
+                   & !exists x : Agent do held[x].was endexists
+                   & !claimIn[1 - h];
     endfor;
     if eligible[0] & eligible[1] then
       ArmGuard(turn);
@@ -1207,14 +1259,27 @@ ruleset c0 : Choice; c1 : Choice do
         if eligible[h] then ArmGuard(h); endif;
       endfor;
     endif;
+
+    -- claim for an LR that armed no guard
+    if lrGnt[0] & lrGnt[1] & !guardOn[0] & !guardOn[1]
+       & !claimIn[0] & !claimIn[1] then
+      claim[turn] := true;
+    else
+      for h : Hart do
+        if lrGnt[h] & !guardOn[h] & !claimIn[1 - h] then claim[h] := true; endif;
+      endfor;
+    endif;
   end;
 end;
 
--- the guard times out only when its hart has left the LR/SC sequence
+-- The guard times out only when its hart has left the LR/SC sequence. In the
+-- finite programs it may also time out while the SC waits in its request, so
+-- they see an SC that comes after its guard has run out.
 ruleset h : Hart do
   rule "guard expires"
     guardOn[h]
     & KindAt(h, pc[h]) != OP_SC
+    & !(Endless(test) & req[h].valid & KindAt(h, req[h].pc) = OP_SC)
     & !exists s : Slot do stb[h][s].valid & stb[h][s].kind = K_SC endexists
   ==>
   begin
@@ -1222,11 +1287,22 @@ ruleset h : Hart do
   end;
 end;
 
+-- A claim runs out only once its hart's program has ended, because every loop
+-- here is taken to stay within the 128 cycles of the claim.
+ruleset h : Hart do
+  rule "claim expires"
+    claim[h] & KindAt(h, pc[h]) = OP_DONE
+  ==>
+  begin
+    claim[h] := false;
+  end;
+end;
+
 rule "dma starts"
-  dmaLeft > 0 & !dmaPending & (!dmaRead | signal)
+  (dmaLeft > 0 | test = T_LRSC_LOOP_DMA) & !dmaPending & (!dmaRead | signal)
 ==>
 begin
-  dmaLeft := dmaLeft - 1;
+  if dmaLeft > 0 then dmaLeft := dmaLeft - 1; endif;
   dmaPending := true;
 end;
 
@@ -1274,5 +1350,14 @@ invariant "lock released"
 invariant "at most one guard per granule"
   !(guardOn[0] & guardOn[1]);
 
+invariant "no hart fails three SCs in a row"
+  Endless(test) -> forall h : Hart do scFails[h] <= 2 endforall;
+
 liveness "every program finishes"
-  AllFinished();
+  AllFinished() | Endless(test);
+
+liveness "hart 0 completes a loop"
+  Endless(test) -> pc[0] = 2 & opState[0][1] = H_ANSWERED & regs[0][1] = 0;
+
+liveness "hart 1 completes a loop"
+  Endless(test) -> pc[1] = 2 & opState[1][1] = H_ANSWERED & regs[1][1] = 0;
