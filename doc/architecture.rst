@@ -1305,6 +1305,11 @@ program pair. The programs and the checks are listed below.
    DMA writes the other word     never fails
    Two LR/SC loops on the two    Four increments kept; at most one guard; a hart
    words                         that lost a same-cycle tie wins the next
+   Endless LR/SC loops on one    No hart fails three SCs in a row; each hart can
+   word                          always complete another loop
+   Endless LR/SC loops on one    As above
+   word, DMA writes the other
+   word without end
    Lock poll (lr.w, bnez)        Lock released; no write held by a second guard
    against a releasing store
    All                           Every program finishes from every state reached
@@ -1315,7 +1320,22 @@ The writer had to decide the following:
 * The timeout of a guard is free while its hart is outside an LR/SC sequence
   and never fires between its LR and its SC, which models a constrained loop
   that fits in 64 cycles. A guard that held its own hart's SC would therefore
-  show as a hang.
+  show as a hang. In the finite programs the timeout may also fire while the
+  SC is still in its request, so those pairs also see an SC that comes after
+  its guard has run out. In the endless loops it never fires before the SC
+  has been granted.
+* The 128-cycle limit of the claim is modelled as a free expiry once its
+  hart's program has ended. The endless loops never end, so their claims end
+  only by an LR or a write of their own hart, as a loop that stays within the
+  128 cycles does.
+* In the endless loops an LR is not granted while an SC of the other hart
+  that its own guard held is still waiting. The round robin grants that SC
+  within two cycles of the end of the guard, and an LR presented after the
+  response of its hart's SC is granted in the third cycle at the earliest.
+  With a free choice at the bank the LR would find the SC waiting, take the
+  claim and leave the other hart without a guard, which the design cannot do.
+* The SC of the endless loops stores a constant, because only the
+  reservations decide its outcome and the values would multiply the states.
 * A hart commits a store only after its store data has been delivered, and
   the model reports a commit that overtakes its data. The port rule is that a
   store's data must arrive before its commit.
@@ -1340,12 +1360,36 @@ leave in order, because the oldest ready load is chosen and the model has no
 byte lanes. The model measures no latency, so the give-way rule of section 4
 is not checked by it.
 
+Both endless pairs check each hart on its own. The model counts the failed
+SCs of each hart in a row, and a third failure is an error. A copy of the
+model with the guard rule of release 1.3, in which an LR refused by the
+other hart's guard gets no claim, fails on the pair without DMA. Hart 0 arms
+every guard, and hart 1 performs each LR under that guard, loses its
+reservation to hart 0's SC and fails three SCs in a row. With the claim of
+section 5.4 of the interface specification that pair finds no error.
+
+The pair with DMA writes fails with the claim rule. Hart 0 arms a guard, and
+hart 1 performs its LR under it and takes the claim. Hart 1 then takes no
+further step, while hart 0 completes its SC and runs three more loops. Each
+LR of hart 0 arms no guard because hart 1 holds the claim, a DMA write clears
+the reservation before the SC, and the SC fails. The model has no cycle
+count. An LR or SC granted at once answers three cycles after its commit
+(section 4.7 of the interface specification), so three such loops can fit
+within the 128 cycles of a claim. The bound of section 5.4 (no more than two
+failed SCs in a row while only the DMA port writes the granule) then does
+not hold when the hart that holds the claim is slow to reach its SC or its
+next LR. The check is kept and the
+failure is open (Crowthorne-LSU known issues, item 37).
+
 The model leaves out squash, faults and dead entries, misaligned and
 byte-sized accesses, the fill and writing grants (an AMO performs in one
 step), fill-ahead, bit errors, scrubbing and initialization, IS-slot
 competition with woken loads beyond the stated priority, PMP and the AXI
-protocol. It checks progress as reachability of the end of every program,
-not as a bound, and the choice at a bank is free rather than round robin.
+protocol. It checks progress of the finite programs as reachability of
+their end, and of the endless loops as failed SCs in a row and as
+reachability of a completed loop for each hart, never as a bound in cycles.
+The choice at a bank is free rather than round robin, except for the held SC
+of the endless loops stated above.
 
 16.2 Pipeline model
 -------------------
@@ -1500,3 +1544,7 @@ The bank fill model with the pair write and two registers per hart lane
 with the generation, compile and time limit of ``make model``, on the same
 machine with other work on it, it found no error in 1 186 840 states with
 6 519 561 rules fired, in 15 s.
+
+The message model with the claim and the endless loops (section 16.1) has
+not been through a run of ``make model``. Its runs, on its own and on copies,
+are given in section 2.5 of the Crowthorne-LSU test plan.

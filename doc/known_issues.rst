@@ -160,6 +160,13 @@ full.
                                                                           leaves no older operation to fill it. The test frel_refill builds
                                                                           the nearest case, an AMO committed late with two stores behind
                                                                           it. A release at all is reached (c_frel)
+   37   The bound of section 5.4 of the interface specification, no more  Found by the protocol model. A hart that holds the claim but is
+        than two failed SCs in a row in two LR/SC loops on one granule    slow to reach its SC or next LR keeps the other hart's LRs from
+        while only the DMA port writes it, fails in the protocol model    arming, so a DMA write between LR and SC fails each SC of the
+        (make model)                                                      other hart until the claim ends, at most 128 cycles after it was
+                                                                          taken. Each hart can still complete a loop from every state. The
+                                                                          rule is unchanged, the check is kept, and the trace is given in
+                                                                          section 16.1 of the microarchitecture
    ==== ================================================================= =================================================================
 
 

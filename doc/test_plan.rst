@@ -776,13 +776,50 @@ The Murphi models and their properties are listed below.
                   orders older stores, own store forwarded, 2+2W with fences, MP
                   through aq and rl, atomic LR/SC increments on one and two words,
                   lock released, at most one guard per granule, every program
-                  finishes
+                  finishes, no hart fails three SCs in a row in an endless LR/SC
+                  loop (with and without DMA writes), each hart can always
+                  complete another loop
    crw_pipeline   Store-buffer pointers agree, squash leaves the buffer contiguous,
                   pipeline drains
    crw_fill       Stored word, fill registers and write-back register hold the last
                   written value, poison rule, fill-register ownership, grant bounds
                   (section 2.6)
    ============== ====================================================================
+
+The endless LR/SC loops check each hart on its own and model the claim of
+section 5.4 of the interface specification. The 128-cycle limit of the claim
+is taken as never reached while a hart runs its loop, so a claim runs out
+only once its hart's program has ended. The model fails on the loops with
+DMA writes, where a slow hart that holds the claim lets every SC of the
+other hart fail (Crowthorne-LSU known issues, item 37). What the model
+leaves out and the decisions of its writer are given in section 16.1 of the
+Crowthorne-LSU microarchitecture.
+
+crw_protocol with the claim has not been through a run of ``make model``.
+It was run alone with the generation, compile and time limit of ``make
+model``, and its pairs on copies with the same compile, on a machine with 8
+cores and other work on it. The results are listed below.
+
+.. table:: Runs of crw_protocol with the claim
+
+   =================================== ========== ============ ======== ======================
+   Model or copy                       States     Rules fired  Time     Result
+   =================================== ========== ============ ======== ======================
+   crw_protocol                        191 692    562 293      4 s      Third failed SC in the
+                                                                        loops with DMA, other
+                                                                        pairs not explored to
+                                                                        the end
+   Every pair but the loops with DMA   151 781    424 155      37 s     No error found
+   Loops with DMA, bound taken out     576 666    2 112 618    166 s    No error found
+   Release 1.3 guard rule, loops       36 627     109 372      5 s      Third failed SC of
+   without DMA, one thread                                              hart 1, trace of 101
+                                                                        rules
+   =================================== ========== ============ ======== ======================
+
+Most of the time of the loops with DMA is the liveness proof. The two copies
+took 203 s together, within the five minutes of ``make model``, but no run
+has checked every pair in one model with the bound in place. On one thread
+crw_protocol gives the counterexample as a trace of 80 rules.
 
 2.6 Bank fill model
 -------------------
@@ -1554,7 +1591,10 @@ section 3.14 the following has no top-level test that aims at it:
 6. Known failures
 =================
 
-No test is listed in ``dv/tests/known_issues.list``. The test
+No test is listed in ``dv/tests/known_issues.list``. The protocol model
+crw_protocol fails on its endless LR/SC loops with DMA writes (section 2.5,
+Crowthorne-LSU known issues, item 37), so ``make model`` fails until that
+item is resolved. The test
 ``frel_refill`` was listed while its plan read section 5.6 of the interface
 specification as letting the stores behind a late-committed AMO fill ahead
 before its commit. The section now states that the word of an older AMO
