@@ -818,8 +818,10 @@ cores and other work on it. The results are listed below.
 
 Most of the time of the loops with DMA is the liveness proof. The two copies
 took 203 s together, within the five minutes of ``make model``, but no run
-has checked every pair in one model with the bound in place. On one thread
-crw_protocol gives the counterexample as a trace of 80 rules.
+has checked every pair in one model with the bound in place. The first
+row is the count at the stop of one run, and it changes from run to run
+with the order of the checker threads (211,691 states in a second run). On
+one thread crw_protocol gives the counterexample as a trace of 80 rules.
 
 2.6 Bank fill model
 -------------------
