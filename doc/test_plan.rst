@@ -805,13 +805,13 @@ cores and other work on it. The results are listed below.
    =================================== ========== ============ ======== ======================
    Model or copy                       States     Rules fired  Time     Result
    =================================== ========== ============ ======== ======================
-   crw_protocol                        191 692    562 293      4 s      Third failed SC in the
+   crw_protocol                        191,692    562,293      4 s      Third failed SC in the
                                                                         loops with DMA, other
                                                                         pairs not explored to
                                                                         the end
-   Every pair but the loops with DMA   151 781    424 155      37 s     No error found
-   Loops with DMA, bound taken out     576 666    2 112 618    166 s    No error found
-   Release 1.3 guard rule, loops       36 627     109 372      5 s      Third failed SC of
+   Every pair but the loops with DMA   151,781    424,155      37 s     No error found
+   Loops with DMA, bound taken out     576,666    2,112,618    166 s    No error found
+   Release 1.3 guard rule, loops       36,627     109,372      5 s      Third failed SC of
    without DMA, one thread                                              hart 1, trace of 101
                                                                         rules
    =================================== ========== ============ ======== ======================
