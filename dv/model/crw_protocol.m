@@ -23,6 +23,7 @@ type
   Choice  : 0..3;
   Epoch   : 0..1;
   Fails   : 0..3;
+  Loops   : 0..2;
 
   Test    : enum { T_MP, T_SB, T_CORR, T_2P2W, T_MPAMO,
                    T_LRSC_SAME, T_LRSC_SPLIT, T_LRSC_LOOP, T_LRSC_LOOP_DMA,
@@ -127,8 +128,10 @@ var
   lostTie   : array [Hart] of boolean;
   claim     : array [Hart] of boolean;
 
-  -- failed SCs in a row
+  -- progress bound of the LR/SC loops
   scFails   : array [Hart] of Fails;
+  scCounted : array [Hart] of boolean;
+  claimLoops: array [Hart] of Loops;
 
   -- DMA
   dmaLeft    : 0..1;
@@ -561,10 +564,12 @@ begin
   if SlotAtomic(a) then
     e := stb[a][stbHead[a]];
 
-    -- In the LR/SC loops an SC held by this hart's guard is granted before
-    -- this hart's next LR. The round robin grants it within two cycles of the
-    -- guard's end, and an LR presented after the response of this hart's SC
-    -- performs in the third at the earliest.
+    -- In the endless loops an SC held by this hart's guard goes before this
+    -- hart's next LR. The SC is offered again from the cycle after the guard
+    -- ends, when this hart ranks last at the bank, so at most one DMA beat is
+    -- granted ahead of it. The next LR is committed after the response of
+    -- this hart's SC and is first offered in the third cycle after the guard
+    -- ends.
     if e.kind = K_LR & Endless(test) & held[1 - a].was then return F_NONE; endif;
 
     if (e.mask[b]) then return F_ATOMIC; endif;
@@ -621,7 +626,7 @@ begin
   undefine committed; undefine stb; undefine ldq; undefine barrier;
   undefine retained; undefine req; undefine sd; undefine cm; undefine rsp;
   undefine ldg; undefine stg; undefine held; undefine guardEpoch;
-  undefine scFails;
+  undefine scFails; undefine scCounted; undefine claimLoops;
 
   test := t;
   for h : Hart do
@@ -648,7 +653,10 @@ begin
     lostTie[h] := false;
     guardOn[h] := false;
     claim[h] := false;
-    if Endless(t) then scFails[h] := 0; endif;
+    if Endless(t) then
+      scFails[h] := 0;
+      claimLoops[h] := 0;
+    endif;
   endfor;
   for a : Agent do held[a].was := false; endfor;
   for w : Word do mem[w] := 0; endfor;
@@ -796,13 +804,6 @@ ruleset h : Hart do
       endif;
       o := Prog(test, h, p);
       if WritesReg(o.kind) then regs[h][o.rd] := rsp[h][p].value; endif;
-      if o.kind = OP_SC & Endless(test) then
-        if rsp[h][p].value = 0 then
-          scFails[h] := 0;
-        elsif scFails[h] < 3 then
-          scFails[h] := scFails[h] + 1;
-        endif;
-      endif;
       opState[h][p] := H_ANSWERED;
       undefine rsp[h][p];
       rsp[h][p].valid := false;
@@ -1164,6 +1165,7 @@ ruleset c0 : Choice; c1 : Choice do
             lrGnt[a] := true;
             EndGuardOf(a);
             claim[a] := false;
+            if Endless(test) then scCounted[a] := !claimIn[1 - a]; endif;
           case K_SC:
             ok := resvIn[a];
             if guardOn[a] & !ok then
@@ -1178,6 +1180,17 @@ ruleset c0 : Choice; c1 : Choice do
             endif;
             resvOff[a] := true;
             EndGuardOf(a);
+
+            -- A failure after an LR that performed under the other hart's
+            -- claim neither counts nor clears the count.
+            if Endless(test) then
+              if ok then
+                scFails[a] := 0;
+              elsif scCounted[a] & scFails[a] < 3 then
+                scFails[a] := scFails[a] + 1;
+              endif;
+              undefine scCounted[a];
+            endif;
           case K_AMOSWAP:
             stg[a].value := mem[b];
             mem[b] := e.data[b];
@@ -1269,6 +1282,17 @@ ruleset c0 : Choice; c1 : Choice do
         if lrGnt[h] & !guardOn[h] & !claimIn[1 - h] then claim[h] := true; endif;
       endfor;
     endif;
+
+    -- LRs that renewed their own claim
+    if Endless(test) then
+      for h : Hart do
+        if !claim[h] then
+          claimLoops[h] := 0;
+        elsif lrGnt[h] & claimIn[h] & claimLoops[h] < 2 then
+          claimLoops[h] := claimLoops[h] + 1;
+        endif;
+      endfor;
+    endif;
   end;
 end;
 
@@ -1295,6 +1319,7 @@ ruleset h : Hart do
   ==>
   begin
     claim[h] := false;
+    if Endless(test) then claimLoops[h] := 0; endif;
   end;
 end;
 
@@ -1350,8 +1375,11 @@ invariant "lock released"
 invariant "at most one guard per granule"
   !(guardOn[0] & guardOn[1]);
 
-invariant "no hart fails three SCs in a row"
+invariant "no hart fails three SCs in a row outside the other hart's claim"
   Endless(test) -> forall h : Hart do scFails[h] <= 2 endforall;
+
+invariant "a claim lasts at most two LRs of its hart"
+  Endless(test) -> forall h : Hart do claimLoops[h] <= 1 endforall;
 
 liveness "every program finishes"
   AllFinished() | Endless(test);
