@@ -1339,6 +1339,13 @@ program pair. The programs and the checks are listed below.
    DMA writes the other word     never fails
    Two LR/SC loops on the two    Four increments kept; at most one guard; a hart
    words                         that lost a same-cycle tie wins the next
+   Endless LR/SC loops on one    No hart fails three SCs in a row whose LRs
+   word                          performed outside the other hart's claim; no
+                                 claim lasts more than two LRs of its hart; each
+                                 hart can always complete another loop
+   Endless LR/SC loops on one    As above
+   word, DMA writes the other
+   word without end
    Lock poll (lr.w, bnez)        Lock released; no write held by a second guard
    against a releasing store
    All                           Every program finishes from every state reached
@@ -1349,7 +1356,29 @@ The writer had to decide the following:
 * The timeout of a guard is free while its hart is outside an LR/SC sequence
   and never fires between its LR and its SC, which models a constrained loop
   that fits in 64 cycles. A guard that held its own hart's SC would therefore
-  show as a hang.
+  show as a hang. In the finite programs the timeout may also fire while the
+  SC is still in its request, so those pairs also see an SC that comes after
+  its guard has run out. In the endless loops it never fires before the SC
+  has been granted.
+* The 128-cycle limit of the claim is modelled as a free expiry once its
+  hart's program has ended. The endless loops never end, so their claims end
+  only by an LR or a write of their own hart, as a loop that stays within the
+  128 cycles does.
+* In the endless loops an LR is not granted while an SC of the other hart
+  that its own guard held is still waiting. This follows from section 5.4 of
+  the interface specification, by which a held write is offered again from
+  the cycle after the guard ends, and from the round robin of section 5.6,
+  by which the agent granted has the lowest priority at that bank from the
+  next cycle. The SC that ended the guard was granted in that cycle, so at
+  most one DMA grant comes before the held SC, and the held SC is granted
+  by the second cycle after the end of the guard. The next LR of the hart
+  whose guard ended is committed after its SC's response and first offered
+  in the third cycle (section 4.7). With a free choice at the bank the LR
+  would find the held SC still waiting, arm no guard and renew its claim in
+  every loop, and a copy of the model without this rule fails the claim
+  check in that way.
+* The SC of the endless loops stores a constant, because only the
+  reservations decide its outcome and the values would multiply the states.
 * A hart commits a store only after its store data has been delivered, and
   the model reports a commit that overtakes its data. The port rule is that a
   store's data must arrive before its commit.
@@ -1374,12 +1403,37 @@ leave in order, because the oldest ready load is chosen and the model has no
 byte lanes. The model measures no latency, so the give-way rule of section 4
 is not checked by it.
 
+Both endless pairs check the progress bound of section 5.4 of the interface
+specification for each hart in two counts. The first counts the failed SCs
+of the hart in a row, and a third is an error. A failure whose LR performed
+while the other hart held the claim neither counts nor clears the count,
+and a success clears it. The second counts the LRs of the hart that perform
+while it already holds the claim and arm no guard. It is cleared when the
+hart arms a guard or its claim ends otherwise, and a second such LR is an
+error, because a claim lasts at most two loops of its hart. The model has no
+cycle count, so it checks the bound in loops and not the figure in cycles
+of P.
+
+With the claim both pairs find no error. In the pair with DMA writes the
+model still reaches a hart that holds the claim and takes no further step,
+while each SC of the other hart fails to a DMA write. Those failures follow
+LRs performed under the claim, so they do not count, and in the design the
+128-cycle limit of the claim bounds them. A copy of the model with the guard
+rule of release 1.3, in which an LR refused by the other hart's guard gets
+no claim, fails the first count on the pair without DMA. Hart 0 arms every
+guard, and hart 1 performs each LR under that guard, loses its reservation
+to hart 0's SC and fails three SCs in a row, none of them excused by a
+claim. The runs are given in section 2.5 of the Crowthorne-LSU test plan.
+
 The model leaves out squash, faults and dead entries, misaligned and
 byte-sized accesses, the fill and writing grants (an AMO performs in one
 step), fill-ahead, bit errors, scrubbing and initialization, IS-slot
 competition with woken loads beyond the stated priority, PMP and the AXI
-protocol. It checks progress as reachability of the end of every program,
-not as a bound, and the choice at a bank is free rather than round robin.
+protocol. It checks progress of the finite programs as reachability of
+their end, and of the endless loops as the two counts above and as
+reachability of a completed loop for each hart, never as a bound in cycles.
+The choice at a bank is free rather than round robin, except for the held SC
+of the endless loops stated above.
 
 16.2 Pipeline model
 -------------------
@@ -1515,22 +1569,17 @@ errors, speculation and the timing of requests never meet in one state.
 16.4 Results
 ------------
 
-The results of the run of ``make model`` for release 1.1 on the build machine
-(eight hardware threads) are listed below. The time is that of the checker alone,
-including the liveness proof, without generation and compilation.
+The results of the last run of ``make model``, on a machine with 8 cores,
+are listed below. The time is that of the checker alone, including the
+liveness proof, without generation and compilation. The whole target took
+284 s.
 
 .. table:: Model results
 
    ============== ========== ============ ======== ================
    Model          States     Rules fired  Time     Result
    ============== ========== ============ ======== ================
-   crw_protocol   87 273     243 887      23 s     No error found
-   crw_pipeline   113 489    1 834 269    138 s    No error found
-   crw_fill       957 339    6 416 944    10 s     No error found
+   crw_protocol   401 155    1 349 249    97 s     No error found
+   crw_pipeline   113 489    1 834 269    124 s    No error found
+   crw_fill       1 186 840  6 519 561    10 s     No error found
    ============== ========== ============ ======== ================
-
-The bank fill model with the pair write and two registers per hart lane
-(section 16.3) has not yet been through a run of ``make model``. Run alone
-with the generation, compile and time limit of ``make model``, on the same
-machine with other work on it, it found no error in 1 186 840 states with
-6 519 561 rules fired, in 15 s.
