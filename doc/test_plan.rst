@@ -1677,8 +1677,8 @@ bound, and they were taken out of the list. Both tests, and ``latency``,
 
 Release 1.4 (the LR claim and the port gating by the synchronized reset) was
 run on a machine with 8 cores. ``.ci/run`` ran the six CI targets side by
-side on a clean clone of the release commit with an empty HOME and only the
-search path in the environment, in 744 s in all. ``make pnr``, which runs
+side on a clean clone with an empty HOME and only the search path in the
+environment, in 744 s in all. ``make pnr``, which runs
 ``make synth`` first, ran on a clean clone of an earlier commit with the
 same RTL, constraints, layout settings and tool scripts. The commits between
 them change checkers, tests and documents only, and the commits after the CI

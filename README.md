@@ -169,11 +169,12 @@ setup window, because the raw reset gated the incoming valids. The ports are
 now gated with the synchronized reset alone, and `make synth` and `make pnr`
 fail on any timing path from `rst_ni` to an SRAM pin. Every target of the
 requirements is met, and the release has no known data corruption or hang.
-The CI targets were run by `.ci/run` on a clean clone of the release commit
-on a machine with 8 cores, with an empty HOME and only the search path in
-the environment, in 744 s in all. `make pnr` (which runs `make synth` first)
-ran on a clean clone of an earlier commit with the same RTL, constraints,
-layout settings and tool scripts, and the commits between them change
+The CI targets were run by `.ci/run` on a clean clone on a machine with 8
+cores, with an empty HOME and only the search path in the environment, in
+744 s in all, and the commits after that run change documents and the
+protocol model only. `make pnr` (which runs `make synth` first) ran on a
+clean clone of an earlier commit with the same RTL, constraints, layout
+settings and tool scripts, and the commits between the two runs change
 checkers, tests and documents only.
 
 | Target | Result | Time |
@@ -184,7 +185,7 @@ checkers, tests and documents only.
 | formal | 26 of 26 proof tasks passed | 434 s |
 | coverage | lines 99.9 % (2,271 of 2,273), branches 99.7 % (1,982 of 1,988) of `rtl/`, 171 of 171 cover points | 744 s |
 | mutants | 40 of 41 rows killed, 1 waived | 229 s |
-MODELROW
+| model | the three Murphi models passed (401,155, 113,489 and 1,186,840 states), on a later commit that changes the protocol model and documents only | 284 s |
 | synth | slow-corner worst slack +0.59 ns, 147,932 cells, no path from `rst_ni` to an SRAM pin, netlist reset check and 5 netlist tests passed | with pnr |
 | pnr | every net routed, no router DRC violation, worst setup and hold slack +0.505 and +0.391 ns (slow), +5.313 and +0.160 ns (fast), reset to the SRAM pins +0.510 ns, no path from `rst_ni` to an SRAM pin at either corner, hold on all 672 timed macro pins, equivalence proved, routed reset check passed; 8.616 mm2 core, 192,114 cells | 436 s with synth |
 
