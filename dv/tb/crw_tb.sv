@@ -262,10 +262,12 @@ module crw_tb;
 `endif
 
   // ---------------------------------------------------------------- reset
-  // Assertion falls at a random point inside a cycle, or with the late knob
+  // Assertion falls at a random point inside a cycle, with the late knob
   // between 8.5 ns and 9.8 ns after the edge, well behind every input drive
-  // of the testbench. Release comes just after an edge, so a request can be
-  // presented in the first cycle.
+  // of the testbench, or with the inputs knob 1 ns after the edge, in the
+  // instant in which the hart requests and CSR requests are driven. Release
+  // comes just after an edge, so a request can be presented in the first
+  // cycle.
   initial begin
     h0.idle();
     h1.idle();
@@ -279,6 +281,8 @@ module crw_tb;
         if (crw_reset_ctl::late) begin
           #(PERIOD - 1.5);
           repeat ($urandom_range(0, 13)) #0.1;
+        end else if (crw_reset_ctl::with_inputs) begin
+          #1;
         end else begin
           #0.25;
           repeat ($urandom_range(1, 8)) #1;

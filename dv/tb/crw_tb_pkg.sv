@@ -17,6 +17,7 @@ package crw_tb_pkg;
     static bit assert_req;
     static int hold = 5;
     static bit late;
+    static bit with_inputs;
   endclass
 
   `include "crw_tb_common.svh"
