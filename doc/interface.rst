@@ -455,7 +455,10 @@ any other load.
    ====================== ====================================== ============================================
 
 A replayed load that finds another reason to wait waits again and replays
-again by the same table.
+again by the same table. When several reasons hold at one grant, the load
+replays by the row of the first of these: an older store, LR, SC or AMO (the
+youngest in program order of those it waits for), an older load (which one
+of several is free, and the replay cycle follows the one taken), a barrier.
 
 5. Memory ordering
 ==================

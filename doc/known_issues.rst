@@ -176,10 +176,11 @@ interface specification does not give.
    40   The SRAM settling assertion sees a late input change only where   Verification gap. The raw reset check of make synth and make pnr
         the testbench drops rst_ni in the last 6 ns of a cycle while a    finds every timing path from rst_ni to a macro pin, and it finds
         valid is presented, and no simulation runs with cell delays       none. reset_async_late and reset drop rst_ni late in a cycle
-   41   When a load has several reasons to wait, the design waits first   Specification gap. The choice sets the replay cycle, which the
-        for the store buffer, then for an older load, then for a          ports show. Section 4.7 of the interface specification gives the
-        barrier, and among several stores or atomics for the youngest.    replay of each reason alone
-        The interface specification does not give this order
+   42   No test checks the replay cycle of a load that waits for several  Verification gap. The scoreboard checks the response cycle of
+        reasons at one grant                                              stores, fences and faults answered in C2 and judges loads by
+                                                                          value and order only. The directed tests slot_busy,
+                                                                          fence_r_atomic and ecc_aq_fault_barrier check the replay of one
+                                                                          reason each
    ==== ================================================================= =================================================================
 
 
