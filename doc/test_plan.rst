@@ -519,6 +519,28 @@ The top-level tests are listed below with the seed they run at.
    reset_async_late        1102  The same at another seed
    reset_async_late        1103  The same at another seed
    reset_async_late        1104  The same at another seed
+   reset_with_request      1201  Hart 0 or 1 holds eight stores that have answered and are not
+                                 committed, and idles with a load that has answered on the
+                                 payload while ready is high. In cycle r it presents a store in
+                                 the instant in which rst_ni falls. Ready falls in that instant
+                                 and stays low while the store is held through r + 1, the store
+                                 is not accepted, the eight stores are dropped and every word of
+                                 the round keeps its contents. The other hart and the DMA port
+                                 are busy in their own regions or idle, each port presents an
+                                 access in the first cycle after reset, and both harts are
+                                 accepted in the third cycle (4.2, 9)
+   reset_with_request      1202  The same at another seed
+   reset_with_request      1203  The same at another seed
+   reset_with_request      1204  The same at another seed
+   reset_with_inputs       1211  Random traffic of both harts, the DMA port and both CSR
+                                 channels, with every reset falling 1 ns after an edge, in the
+                                 instant of the hart request and CSR drives. Each reset is
+                                 placed at an edge after which a hart's ready is expected to
+                                 follow its next request, and the test fails unless a ready
+                                 output moves in the instant of at least one fall (4.2, 9)
+   reset_with_inputs       1212  The same at another seed
+   reset_with_inputs       1213  The same at another seed
+   reset_with_inputs       1214  The same at another seed
    ======================= ===== ===============================================================
 
 The AXI tests keep both harts loading, storing and running atomics on the

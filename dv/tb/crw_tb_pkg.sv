@@ -77,6 +77,7 @@ package crw_tb_pkg;
       "full_stb":           begin crw_test_full_stb t = new(env);           return t; end
       "reset":              begin crw_test_reset t = new(env, 1);           return t; end
       "reset_late":         begin crw_test_reset t = new(env, 0);           return t; end
+      "reset_with_inputs":  begin crw_test_reset t = new(env, 1, 1);        return t; end
       "rand_init":          begin crw_test_rand_init t = new(env);          return t; end
       "random_private":     begin r = new(env, 0);                          return r; end
       "random_shared":      begin r = new(env, 1);                          return r; end
@@ -91,6 +92,7 @@ package crw_tb_pkg;
       "r2_dead_slot_c2":    begin crw_test_dead_slot t = new(env, 1);       return t; end
       "r2_reset_write":     begin crw_test_reset_write t = new(env);        return t; end
       "reset_async_late":   begin crw_test_reset_async_late t = new(env);   return t; end
+      "reset_with_request": begin crw_test_reset_with_request t = new(env); return t; end
       "r2_guard_steady":    begin crw_test_guard_steady t = new(env, 0);    return t; end
       "r2_guard_steady_dma": begin crw_test_guard_steady t = new(env, 1);   return t; end
       "r2_amo_window":      begin crw_test_amo_window t = new(env);         return t; end

@@ -86,14 +86,131 @@ class crw_test_random extends crw_test_unique;
 endclass
 
 // ---------------------------------------------------------------- reset in mid-traffic
+// With at_drives, rst_ni falls 1 ns after an edge, in the instant in which
+// the harts drive their requests and CSR requests, and both CSR channels
+// carry random PMP and ECC register traffic through every reset. A ready
+// output that moves in that instant follows the new request, and the
+// resets in which one did are counted.
 class crw_test_reset extends crw_test_unique;
-  bit stop;
-  bit first_cycle;
+  bit      stop;
+  bit      first_cycle;
+  bit      at_drives;
+  bit      csr_stop;
+  int      csr_running;
+  int      rounds = 3;
+  int      moved;
+  int      aimed;
+  int      csr_done[2];
+  realtime ready_change[2];
 
-  function new(crw_env env, bit first_cycle);
+  localparam int WINDOW = 400;
+
+  function new(crw_env env, bit first_cycle, bit at_drives = 0);
     super.new(env);
     this.first_cycle = first_cycle;
+    this.at_drives   = at_drives;
+    if (at_drives) rounds = 8;
   endfunction
+
+  // ------------------------------------------------------------ fall watch
+  task automatic watch_ready(int k);
+    forever begin
+      @(h[k].vif.req_ready);
+      ready_change[k] = $realtime;
+      if (crw_log::trace)
+        $display("crw_tb: trace h%0d req_ready %b at %0.3f ns, valid %b op %s tag %0d", k, h[k].vif.req_ready, $realtime,
+                 h[k].vif.req_valid, crw_op_name(h[k].vif.req_op), h[k].vif.req_tag);
+    end
+  endtask
+
+  task automatic watch_fall();
+    forever begin
+      realtime fall;
+      @(negedge h[0].vif.rst_ni);
+      fall = $realtime;
+      #0.1;
+      for (int k = 0; k < 2; k++) begin
+        if (ready_change[k] == fall) begin
+          moved++;
+          crw_log::note($sformatf("hart %0d req_ready moved to %b with the fall of rst_ni, valid %b op %s", k,
+                                  h[k].vif.req_ready, h[k].vif.req_valid, crw_op_name(h[k].vif.req_op)));
+        end
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------ reset instant
+  // Store-buffer slots that stay taken at least through the next cycle:
+  // those of every uncommitted store, LR, SC and AMO, and of the request
+  // accepted now.
+  function int held_slots(int k);
+    int held;
+    foreach (h[k].inflight[i]) if (!h[k].inflight[i].committed) held += slots(h[k].inflight[i]);
+    return held + slots(h[k].pending);
+  endfunction
+
+  function int slots(crw_op o);
+    if (crw_is_atomic(o.op)) return 1;
+    if (!crw_is_store(o.op)) return 0;
+    return (o.addr[2:0] + crw_size(o.op) > 8) ? 2 : 1;
+  endfunction
+
+  function bit surely_refused(crw_op o, int held);
+    if (crw_is_store(o.op) || crw_is_atomic(o.op)) return held + slots(o) > 8;
+    if (crw_is_fence(o.op)) return held > 0 && (o.pred[CRW_FENCE_W_BIT] || o.op == CRW_OP_FENCE_TSO);
+    return 0;
+  endfunction
+
+  // A load can be taken in the next cycle unless the load queue is full or
+  // the issue slot is taken. An atomic in flight may take the slot once
+  // committed, and a load taken now may take it from the next cycle when it
+  // loses arbitration, which the ports do not show in time.
+  function bit load_room(int k);
+    int open;
+    foreach (h[k].inflight[i]) begin
+      if (crw_is_atomic(h[k].inflight[i].op) && !h[k].inflight[i].answered) return 0;
+      if (crw_is_load(h[k].inflight[i].op) && !h[k].inflight[i].answered) open++;
+    end
+    return open + crw_is_load(h[k].pending.op) < 8;
+  endfunction
+
+  // Hart k's request is taken at the coming edge, and the next op is
+  // presented 1 ns after it. Ready is expected to move then when one of the
+  // two is a load with room and the state of the next cycle surely refuses
+  // the other, because only a refusal can be told for sure from the ports.
+  function bit ready_will_move(int k);
+    crw_op now_op = h[k].pending;
+    crw_op next_op;
+    int    held;
+    if (now_op == null || h[k].vif.req_valid !== 1'b1 || h[k].vif.req_ready !== 1'b1) return 0;
+    if (h[k].drv_sq_idx >= 0 || h[k].drv_sq_self || h[k].prog.size() == 0) return 0;
+    next_op = h[k].prog[0];
+    if (next_op.op == CRW_OP_NOP) return 0;
+    held = held_slots(k);
+    if (crw_is_load(now_op.op)) return load_room(k) && surely_refused(next_op, held);
+    return crw_is_load(next_op.op) && load_room(k) && surely_refused(now_op, held - slots(now_op));
+  endfunction
+
+  // ------------------------------------------------------------ CSR traffic
+  // PMP address writes change no permission while every entry is off. Hart
+  // 0 ends with a read, which reset holds back to the first cycles after it.
+  task automatic csr_traffic(int k);
+    csr_running++;
+    while (!csr_stop) begin
+      bit [31:0] value;
+      bit        error;
+      env.cycles($urandom_range(0, 3));
+      case ($urandom_range(0, 3))
+        0:       h[k].csr_check(CRW_CSR_PMPCFG0 + 12'($urandom_range(0, 3)));
+        1:       h[k].csr_check(CRW_CSR_PMPADDR0 + 12'($urandom_range(0, 15)));
+        2:       h[k].csr_write(CRW_CSR_PMPADDR0 + 12'($urandom_range(0, 15)), $urandom());
+        default: h[k].csr_access(0, CRW_CSR_ECCCTL + 12'($urandom_range(0, 15)), 0, value, error);
+      endcase
+      csr_done[k]++;
+    end
+    if (k == 0) h[k].csr_check(CRW_CSR_PMPCFG0);
+    csr_running--;
+  endtask
 
   virtual task body();
     unique_preload(0, CRW_TB_PRIV0, 1024);
@@ -101,16 +218,55 @@ class crw_test_reset extends crw_test_unique;
     unique_preload(0, CRW_TB_SHARED, 512);
     unique_preload(1, CRW_TB_DMA, 1024);
     wait_quiet();
-    for (int round = 0; round < 3; round++) begin
-      unique_ops(0, round == 1 ? CRW_TB_SHARED : CRW_TB_PRIV0, round == 1 ? 512 : 1024, 400, 50, 2, 2, 10);
-      unique_ops(1, round == 1 ? CRW_TB_SHARED : CRW_TB_PRIV1, round == 1 ? 512 : 1024, 400, 50, 2, 2, 10);
+    if (at_drives) begin
+      crw_reset_ctl::with_inputs = 1;
+      fork
+        watch_ready(0);
+        watch_ready(1);
+        watch_fall();
+      join_none
+    end
+    for (int round = 0; round < rounds; round++) begin
+      bit shared = round % 3 == 1;
+      unique_ops(0, shared ? CRW_TB_SHARED : CRW_TB_PRIV0, shared ? 512 : 1024, 400, 50, 2, 2, 10);
+      unique_ops(1, shared ? CRW_TB_SHARED : CRW_TB_PRIV1, shared ? 512 : 1024, 400, 50, 2, 2, 10);
       for (int i = 0; i < 12; i++) dma.random_burst(CRW_TB_DMA, 1024, 0);
+      if (at_drives) begin
+        csr_stop = 0;
+        fork
+          csr_traffic(0);
+          csr_traffic(1);
+        join_none
+      end
       env.cycles($urandom_range(60, 200));
 
-      // reset asserted at an odd point inside a cycle
-      crw_reset_ctl::hold   = 4 + $urandom_range(0, 3);
+      // reset asserted at an odd point inside a cycle, or in the instant of
+      // the hart drives, there at an edge after which a hart's ready is
+      // expected to follow its next request
+      crw_reset_ctl::hold = 4 + $urandom_range(0, 3);
+      if (at_drives) begin
+        bit found;
+        h[0].gap_pct = 0;
+        h[1].gap_pct = 0;
+        for (int i = 0; i < WINDOW && !found; i++) begin
+          @(h[0].vif.cb);
+          #2.5;
+          found = ready_will_move(0) || ready_will_move(1);
+        end
+        if (found) aimed++;
+      end
       crw_reset_ctl::assert_req = 1;
+      if (at_drives) begin
+        @(h[0].vif.cb);
+        #1.5;
+        h[0].gap_pct = 10;
+        h[1].gap_pct = 10;
+      end
       while (!env.in_reset) env.cycles(1);
+      if (at_drives) begin
+        env.cycles(2);
+        csr_stop = 1;
+      end
       h[0].prog.delete();
       h[1].prog.delete();
       if (!first_cycle) begin
@@ -120,13 +276,16 @@ class crw_test_reset extends crw_test_unique;
       // one access queued on every port for the first cycle after reset
       h[0].push(mk(CRW_OP_LW, CRW_TB_PRIV0 + 4 * round));
       h[1].push(mk(CRW_OP_SW, CRW_TB_PRIV1 + 4 * round, model.fresh_value(CRW_TB_PRIV1 + 4 * round, 4)));
-      fork
-        h[0].csr_check(CRW_CSR_PMPCFG0);
-      join_none
+      if (!at_drives) begin
+        fork
+          h[0].csr_check(CRW_CSR_PMPCFG0);
+        join_none
+      end
       while (env.in_reset) env.cycles(1);
       dma.write_word(CRW_TB_DMA + 8 * round, model.fresh_value(CRW_TB_DMA + 8 * round, 4));
       dma.master.start_read(CRW_TB_DMA + 64, 1, 3, CRW_AXI_INCR);
       wait_quiet();
+      while (csr_running > 0) env.cycles(1);
       for (int k = 0; k < 2 && first_cycle; k++) begin
         crw_log::checks++;
         if (h[k].first_accept_wait < 0 || h[k].first_accept_wait > 3)
@@ -134,6 +293,15 @@ class crw_test_reset extends crw_test_unique;
                         $sformatf("cycle %0d", h[k].first_accept_wait));
       end
       h[1].csr_check(CRW_CSR_PMPADDR0);
+    end
+    if (at_drives) begin
+      crw_reset_ctl::with_inputs = 0;
+      crw_log::note($sformatf("resets aimed at a ready move %0d, ready outputs moved in the instant of the fall %0d, of %0d resets",
+                              aimed, moved, rounds));
+      crw_log::note($sformatf("CSR accesses: hart 0 %0d, hart 1 %0d", csr_done[0], csr_done[1]));
+      expect_true(moved > 0, "no ready output moved in the instant of a fall of rst_ni", 0, 0, "at least one reset",
+                  "none");
+      for (int k = 0; k < 2; k++) expect_true(csr_done[k] > 0, "no CSR traffic", k);
     end
   endtask
 endclass

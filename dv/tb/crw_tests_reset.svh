@@ -1,5 +1,5 @@
 // ============================================================================
-// crw_tests_reset.svh : reset asserted late in a cycle under traffic
+// crw_tests_reset.svh : reset falling late in a cycle or with a request
 // ============================================================================
 
 // ---------------------------------------------------------------- late reset in traffic
@@ -348,5 +348,274 @@ class crw_test_reset_async_late extends crw_test_gaps;
                   "none");
     expect_true(hit_case == ROUNDS, "late reset case not reached in every round", 0, 0, $sformatf("%0d", ROUNDS),
                 $sformatf("%0d", hit_case));
+  endtask
+endclass
+
+// ---------------------------------------------------------------- reset with a request
+// Hart k holds eight stores that have answered and are never committed, so
+// every store-buffer slot is taken, and a load that has answered. Its
+// request channel idles with that load on the payload, and ready is high
+// because a load-queue entry is free. In cycle r the hart raises valid with
+// a store, and rst_ni falls in that same instant. The store needs a free
+// slot, so ready falls with it and stays low through r + 1 while the hart
+// holds the store. The eight stores are dropped by reset, and every word
+// keeps the value it held before them. The rounds take both harts, each
+// with the other hart, the DMA port, both or neither busy in their own
+// regions, and each port presents an access in the first cycle after reset.
+class crw_test_reset_with_request extends crw_test_gaps;
+  localparam bit [31:0] AREA      = 32'h0000_9000;
+  localparam int        ROWS      = 16;
+  localparam int        SLOTS     = 8;
+  localparam int        NO_COMMIT = 1000000;
+
+  bit [31:0] known[bit [31:0]];
+  bit        stop;
+  int        hits;
+  int        rounds;
+  realtime   ready_change[2];
+  realtime   fall = -1.0;
+
+  function new(crw_env env);
+    super.new(env);
+  endfunction
+
+  function bit [31:0] word_at(int n, int row, int bank);
+    return AREA + n * ROWS * 32 + row * 32 + bank * 4;
+  endfunction
+
+  function bit [31:0] changed(bit [31:0] addr);
+    bit [31:0] value = $urandom();
+    return (value == known[addr]) ? ~value : value;
+  endfunction
+
+  task automatic step();
+    @(h[0].vif.cb);
+    #0.5;
+  endtask
+
+  // ------------------------------------------------------------ port watch
+  task automatic watch_ready(int k);
+    forever begin
+      @(h[k].vif.req_ready);
+      ready_change[k] = $realtime;
+      if (crw_log::trace)
+        $display("crw_tb: trace h%0d req_ready %b at %0.3f ns, valid %b op %s tag %0d", k, h[k].vif.req_ready, $realtime,
+                 h[k].vif.req_valid, crw_op_name(h[k].vif.req_op), h[k].vif.req_tag);
+    end
+  endtask
+
+  task automatic watch_fall();
+    forever begin
+      @(negedge h[0].vif.rst_ni);
+      fall = $realtime;
+    end
+  endtask
+
+  // ------------------------------------------------------------ traffic elsewhere
+  task automatic hart_noise(int k);
+    bit [31:0] base = k ? CRW_TB_PRIV1 : CRW_TB_PRIV0;
+    while (!stop) begin
+      if (h[k].prog.size() < 4) begin
+        int first = h[k].prog.size();
+        random_ops(k, base, 1024, 4, 40, 0, 0, 10);
+        for (int i = first; i < h[k].prog.size(); i++)
+          if (crw_is_store(h[k].prog[i].op))
+            h[k].prog[i].sdata = model.fresh_value(h[k].prog[i].addr, crw_size(h[k].prog[i].op));
+      end
+      @(h[k].vif.cb);
+    end
+  endtask
+
+  task automatic dma_noise();
+    while (!stop) begin
+      if (dma.pending() < 4) dma.random_burst(CRW_TB_DMA, 1024, 0);
+      env.cycles($urandom_range(0, 3));
+    end
+  endtask
+
+  // ------------------------------------------------------------ one round
+  task automatic round(int n, int k, bit other_busy, bit dma_busy);
+    int           other = 1 - k;
+    bit [31:0]    st_addr[SLOTS];
+    bit [31:0]    ld_addr = word_at(n, $urandom_range(8, 11), $urandom_range(0, CRW_NUM_BANKS - 1));
+    bit [31:0]    sw_addr = word_at(n, $urandom_range(12, 15), $urandom_range(0, CRW_NUM_BANKS - 1));
+    crw_op        stores[SLOTS];
+    crw_op        lw;
+    crw_op        sw;
+    crw_op        first[2];
+    crw_axi_burst first_read;
+    longint       r;
+    logic         valid_seen[3];
+    logic [4:0]   op_seen[3];
+    logic         ready_seen[3];
+    bit [31:0]    checked[$];
+    bit           reached;
+
+    // known contents, store buffer of hart k empty
+    for (int row = 0; row < ROWS; row++) begin
+      for (int bank = 0; bank < CRW_NUM_BANKS; bank++) begin
+        bit [31:0] a = word_at(n, row, bank);
+        known[a] = $urandom();
+        h[k].push(mk(CRW_OP_SW, a, known[a]));
+      end
+    end
+    drain(k);
+    stop = 0;
+    if (other_busy) fork hart_noise(other); join_none
+    if (dma_busy) fork dma_noise(); join_none
+    env.cycles($urandom_range(4, 12));
+
+    // eight stores answered and held uncommitted, then the load
+    h[k].gap_pct = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      st_addr[i] = word_at(n, i, $urandom_range(0, CRW_NUM_BANKS - 1));
+      stores[i] = mk(CRW_OP_SW, st_addr[i], changed(st_addr[i]));
+      stores[i].data_delay   = 0;
+      stores[i].commit_delay = NO_COMMIT;
+      h[k].push(stores[i]);
+    end
+    lw = mk(CRW_OP_LW, ld_addr);
+    h[k].push(lw);
+    while (!lw.answered) step();
+    env.cycles($urandom_range(2, 5));
+    #0.5;
+    foreach (stores[i])
+      check_op("store not answered and held uncommitted before the reset", stores[i],
+               stores[i].answered && !stores[i].rsp_fault && !stores[i].committed && stores[i].data_sent,
+               "answered, data given, not committed", stores[i].committed ? "committed" : "other");
+    check_value("load before the reset", k, lw, known[ld_addr], lw.rsp_data);
+    expect_true(h[k].pending == null && h[k].prog.size() == 0 && h[k].inflight.size() == SLOTS + 1,
+                "hart under test not idle with its stores held", k, 0, "nine ops answered, none presented",
+                $sformatf("%0d in flight, %0d queued", h[k].inflight.size(), h[k].prog.size()));
+
+    // reset requested after the edge of r - 2, so rst_ni falls 1 ns after
+    // the edge that starts r, when the hart presents the store. The traffic
+    // elsewhere queues nothing more, so what it has queued runs on in r and
+    // r + 1 and the first AXI read after reset meets no burst ahead of it.
+    r = crw_log::now + 2;
+    stop = 1;
+    crw_reset_ctl::with_inputs = 1;
+    crw_reset_ctl::hold        = 4 + $urandom_range(0, 3);
+    crw_reset_ctl::assert_req  = 1;
+    #1;
+    valid_seen[0] = h[k].vif.req_valid;
+    op_seen[0]    = h[k].vif.req_op;
+    ready_seen[0] = h[k].vif.req_ready;
+
+    step();
+    sw = mk(CRW_OP_SW, sw_addr, changed(sw_addr));
+    sw.data_delay = 0;
+    h[k].push(sw);
+    #1;
+    valid_seen[1] = h[k].vif.req_valid;
+    op_seen[1]    = h[k].vif.req_op;
+    ready_seen[1] = h[k].vif.req_ready;
+    reached = fall == $realtime - 0.5 && ready_change[k] == fall;
+
+    step();
+    #1;
+    valid_seen[2] = h[k].vif.req_valid;
+    op_seen[2]    = h[k].vif.req_op;
+    ready_seen[2] = h[k].vif.req_ready;
+
+    while (!env.in_reset) env.cycles(1);
+    expect_true(env.reset_cycle == r, "reset not in the intended cycle", k, 0, $sformatf("cycle %0d", r),
+                $sformatf("cycle %0d", env.reset_cycle));
+    while (crw_log::now < r + 2) step();
+
+    // the case as the ports showed it
+    expect_true(valid_seen[0] === 1'b0 && op_seen[0] === CRW_OP_LW && ready_seen[0] === 1'b1,
+                "idle channel with a load on the payload not ready in r - 1", k, ld_addr,
+                "valid 0, lw, ready 1", $sformatf("valid %b op %h ready %b", valid_seen[0], op_seen[0], ready_seen[0]));
+    expect_true(valid_seen[1] === 1'b1 && op_seen[1] === CRW_OP_SW && ready_seen[1] === 1'b0,
+                "store with every slot taken ready in r", k, sw_addr, "valid 1, sw, ready 0",
+                $sformatf("valid %b op %h ready %b", valid_seen[1], op_seen[1], ready_seen[1]));
+    expect_true(valid_seen[2] === 1'b1 && op_seen[2] === CRW_OP_SW && ready_seen[2] === 1'b0,
+                "store with every slot taken ready in r + 1", k, sw_addr, "valid 1, sw, ready 0",
+                $sformatf("valid %b op %h ready %b", valid_seen[2], op_seen[2], ready_seen[2]));
+    expect_true(reached, "ready did not fall in the instant of the fall of rst_ni", k, sw_addr,
+                $sformatf("both at %0.2f ns", fall), $sformatf("ready moved at %0.2f ns", ready_change[k]));
+    check_op("store accepted with every slot taken", sw, !sw.issued, "not accepted in r or r + 1", "accepted");
+    foreach (stores[i])
+      check_op("held store committed before the reset", stores[i], !stores[i].committed, "not committed",
+               "committed");
+    if (reached) hits++;
+
+    // one access per port queued for the first cycle after reset
+    h[0].prog.delete();
+    h[1].prog.delete();
+    first[k]     = mk(CRW_OP_LW, st_addr[0]);
+    first[other] = mk(CRW_OP_LW, st_addr[1]);
+    h[0].push(first[0]);
+    h[1].push(first[1]);
+    env.axi.offer_at_release = 1;
+    dma.master.start_read({st_addr[2][31:3], 3'b000}, 0, 3, CRW_AXI_INCR);
+    first_read = dma.master.last_burst;
+    fork
+      h[k].csr_check(CRW_CSR_PMPCFG0);
+    join_none
+    while (env.in_reset) env.cycles(1);
+    h[0].wait_done(first[0]);
+    h[1].wait_done(first[1]);
+    env.axi.wait_burst(first_read);
+    env.axi.offer_at_release = 0;
+    for (int j = 0; j < 2; j++) begin
+      check_op("first request after reset not accepted in the third cycle", first[j], h[j].first_accept_wait == 3,
+               "third cycle", $sformatf("cycle %0d", h[j].first_accept_wait));
+      check_value("first load after reset", j, first[j], known[first[j].addr], first[j].rdata);
+    end
+    crw_log::checks++;
+    if (first_read.aborted || first_read.addr_cycle - env.axi.reset_cycle > 3
+        || first_read.data.size() == 0 || first_read.data[0][32 * st_addr[2][2] +: 32] !== known[st_addr[2]])
+      crw_log::fail("first AXI read after reset", CRW_DMA, first_read.id, "axi-read", st_addr[2],
+                    $sformatf("0x%08h by the third cycle", known[st_addr[2]]),
+                    first_read.aborted || first_read.data.size() == 0 ? "aborted" :
+                    $sformatf("0x%08h in cycle %0d", first_read.data[0][32 * st_addr[2][2] +: 32],
+                              first_read.addr_cycle - env.axi.reset_cycle));
+    wait_quiet();
+    env.axi.wait_idle();
+
+    // every word of the round, the dropped ones among them, compared exactly
+    foreach (st_addr[i]) checked.push_back(st_addr[i]);
+    checked.push_back(ld_addr);
+    checked.push_back(sw_addr);
+    foreach (checked[i]) check_word_everywhere("word changed by a store dropped at reset", checked[i], known[checked[i]]);
+    for (int row = 0; row < ROWS; row++) begin
+      for (int bank = 0; bank < CRW_NUM_BANKS; bank++) begin
+        bit [31:0] a = word_at(n, row, bank);
+        crw_op     o = mk(CRW_OP_LW, a);
+        h[(row + bank) % 2].exec(o);
+        check_value("word read back after reset", (row + bank) % 2, o, known[a], o.rdata);
+      end
+    end
+    known.delete();
+    rounds++;
+    crw_log::note($sformatf("round %0d: hart %0d, other hart %s, DMA %s, r %0d, ready fell with the fall of rst_ni: %s",
+                            n, k, other_busy ? "busy" : "idle", dma_busy ? "busy" : "idle", r, reached ? "yes" : "no"));
+  endtask
+
+  virtual task body();
+    int order[8];
+    preload(0, CRW_TB_PRIV0, 1024);
+    preload(1, CRW_TB_PRIV1, 1024);
+    preload(0, CRW_TB_DMA, 1024);
+    wait_quiet();
+
+    // The AXI master starts counting edges at its first burst. Started
+    // inside a reset, it would take that reset for a new one and abort the
+    // read queued for the first cycle after it.
+    dma.master.start_read(CRW_TB_DMA, 0, 3, CRW_AXI_INCR);
+    env.axi.wait_burst(dma.master.last_burst);
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    fork
+      watch_ready(0);
+      watch_ready(1);
+      watch_fall();
+    join_none
+    foreach (order[i]) round(i, order[i] % 2, order[i] / 2 % 2, order[i] / 4);
+    crw_reset_ctl::with_inputs = 0;
+    expect_true(hits == rounds, "case not reached in every round", 0, 0, $sformatf("%0d", rounds),
+                $sformatf("%0d", hits));
   endtask
 endclass
