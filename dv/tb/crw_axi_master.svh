@@ -485,6 +485,14 @@ class crw_axi_master;
     fork
       release_watch();
     join_none
+
+    // A first burst queued while reset is held waits for the release. The
+    // loop starts with that burst, so it cannot tell r or r + 1 from a later
+    // reset cycle and takes the port as closed.
+    if (vif.rst_ni !== 1'b1) begin
+      low_edges = 2;
+      in_reset  = 1;
+    end
     forever begin
       @(vif.cb);
       cycle++;

@@ -288,10 +288,10 @@ module crw_tb;
           repeat ($urandom_range(1, 8)) #1;
         end
         rst_ni = 1'b0;
-        if (crw_log::trace) $display("crw_tb: trace rst_ni low at %0t", $time);
+        if (crw_log::trace) $display("crw_tb: trace rst_ni low at %0.3f ns", $realtime);
         repeat (crw_reset_ctl::hold + 1) @(posedge clk);
         #0.5 rst_ni = 1'b1;
-        if (crw_log::trace) $display("crw_tb: trace rst_ni high at %0t", $time);
+        if (crw_log::trace) $display("crw_tb: trace rst_ni high at %0.3f ns", $realtime);
       end
     end
   end
