@@ -173,14 +173,23 @@ interface specification does not give.
         answers with a fault for an uncorrectable word                    write, or after 128 cycles, so the other hart's LRs on that
                                                                           granule arm no guard for at most that long. Section 5.4 of the
                                                                           interface specification states the rule as built
-   40   The SRAM settling assertion sees a late input change only where   Verification gap. The raw reset check of make synth and make pnr
-        the testbench drops rst_ni in the last 6 ns of a cycle while a    finds every timing path from rst_ni to a macro pin, and it finds
-        valid is presented, and no simulation runs with cell delays       none. reset_async_late and reset drop rst_ni late in a cycle
+   40   The output and SRAM timing assertions excuse a move that shares   Verification gap. The assertions cannot tell two causes in one
+        its instant with an input that may cause it. A move of            instant apart, and every simulation runs without delays. The raw
+        X_req_ready caused by rst_ni passes when the class or address of  reset check of make synth and make pnr finds every timing path
+        its hart's request changes in the same instant, a move of an SRAM from rst_ni to a macro pin, and it finds none. A fall or rise of
+        input when any port input changes then, and neither assertion     rst_ni in the instant of a rising edge is not judged, and the
+        judges an instant with a rising clock edge                        testbench never drives one
    42   No test checks the replay cycle of a load that waits for several  Verification gap. The scoreboard checks the response cycle of
         reasons at one grant                                              stores, fences and faults answered in C2 and judges loads by
                                                                           value and order only. The directed tests slot_busy,
                                                                           fence_r_atomic and ecc_aq_fault_barrier check the replay of one
                                                                           reason each
+   43   The interface specification gives a same-cycle dependence of an   Specification gap. a_output_registered takes every other output
+        output on an input only for X_req_ready, and does not say that    as registered, as the cycle rules of sections 4.5, 6, 8 and 10.10
+        every other output is registered                                  imply, and for the AXI port as the AXI protocol requires. Section
+                                                                          4.2 names the class and address of the request, and the checker
+                                                                          counts aq, pred and succ as part of the class, as the acceptance
+                                                                          table of 4.2 uses them
    ==== ================================================================= =================================================================
 
 

@@ -1328,8 +1328,7 @@ clock edge while the properties sample the state before it.
    A-02  crw_top_chk a_req_closed,          No request, CSR request or AXI transfer accepted reset, axi_reset_first
          a_axi_closed                       while the synchronized reset is low (9)
    A-03  crw_top_chk a_hart_quiet,          Every ready and valid output low while the       reset, reset_late,
-         a_axi_quiet, a_raw_reset_output    synchronized reset is low, and none moving when  reset_exact, axi_reset
-                                            rst_ni falls (9)
+         a_axi_quiet                        synchronized reset is low (9)                    reset_exact, axi_reset
    A-04  crw_top_chk a_ar_stays,            AXI address and write data held until accepted,  axi_stall (testbench
          a_aw_stays, a_w_stays              except in reset (8, 9)                           fault)
    A-05  crw_agu_chk a_req_stays,           Request withdrawn at the unit only by a squash   random_private, reset
@@ -1355,8 +1354,15 @@ clock edge while the properties sample the state before it.
    A-14  crw_axs_chk a_arq_*, a_awq_*,      Queue counts and pointers agree, no overflow or  axi_mix, axi_stall,
          a_wbuf_*, a_rbuf_*, a_bq_*,        underflow, outstanding bursts within limits (8)  axi_strobes, crw_axs_tb
          a_rd_outst, a_wr_outst
-   A-15  crw_ram_chk a_ram_settled          No SRAM input of a bank changes in the last 6 ns reset, reset_async_late
-                                            of a cycle (9)
+   A-15  crw_ram_chk a_ram_settled          An SRAM input of a bank changes only in the      reset, reset_async_late
+                                            instant of a rising clock edge or of a change of (rst_ni gating a bank
+                                            a port input other than rst_ni (9)               request)
+   A-16  crw_top_chk a_raw_reset_output,    An output moves only in the instant of a rising  reset_async_late, reset
+         a_output_registered                clock edge, and X_req_ready also in an instant   (rst_ni gating a ready),
+                                            in which the op, address, aq, pred or succ of    squash (squash gating a
+                                            its hart's request changes. The first assertion  response valid)
+                                            judges the instants of a fall or rise of rst_ni,
+                                            the second every other instant (3.1, 4.2, 9)
    ===== ================================== ================================================ ==========================
 
 3.14 Error correction and fill-ahead
