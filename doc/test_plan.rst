@@ -1262,6 +1262,9 @@ The reset features are listed below.
          responses there real (9)
    F-96  AMO granted in r carried out, in r + 1 dropped reset_exact                     --         --               --
          whole (9)
+   F-136 rst_ni falling in the instant of a request     reset_with_request,             --         --               --
+         that moves ready, the ports working on in r    reset_with_inputs
+         and r + 1 (3.1, 4.2, 9)
    F-72  First request accepted by the third cycle, a   reset, axi_reset_first          crw_axs_tb --               --
          request may come in the first cycle (9)
    F-73  Start from random register state (9)           rand_init                       --         --               --
