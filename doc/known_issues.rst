@@ -173,12 +173,16 @@ interface specification does not give.
         answers with a fault for an uncorrectable word                    write, or after 128 cycles, so the other hart's LRs on that
                                                                           granule arm no guard for at most that long. Section 5.4 of the
                                                                           interface specification states the rule as built
-   40   The output and SRAM timing assertions excuse a move that shares   Verification gap. The assertions cannot tell two causes in one
-        its instant with an input that may cause it. A move of            instant apart, and every simulation runs without delays. The raw
-        X_req_ready caused by rst_ni passes when the class or address of  reset check of make synth and make pnr finds every timing path
-        its hart's request changes in the same instant, a move of an SRAM from rst_ni to a macro pin, and it finds none. A fall or rise of
-        input when any port input changes then, and neither assertion     rst_ni in the instant of a rising edge is not judged, and the
-        judges an instant with a rising clock edge                        testbench never drives one
+   40   The output and SRAM timing assertions excuse every move that      Verification gap. The assertions cannot tell two causes in one
+        shares its instant with an input that may cause it, whatever its  instant apart, and every simulation runs without delays. The
+        cause. A move of X_req_ready passes in an instant in which the    testbench drives the inputs of both harts and the AXI port 1 ns
+        class or address of its hart's request changes, also when rst_ni, after the edge, so an input change of one port shares its instant
+        another input of the request or the other hart caused it, and a   with those of the others, and reset_with_inputs drops rst_ni in
+        move of an SRAM input passes in an instant in which any port      that instant. The other resets of make test fall off it, where a
+        input changes. Every move in the instant of a rising clock edge   raw rst_ni reaching an output or a macro pin is caught. The raw
+        passes                                                            reset check of make synth and make pnr finds every timing path
+                                                                          from rst_ni to a macro pin, and it finds none. The testbench
+                                                                          never moves rst_ni at a rising edge
    42   No test checks the replay cycle of a load that waits for several  Verification gap. The scoreboard checks the response cycle of
         reasons at one grant                                              stores, fences and faults answered in C2 and judges loads by
                                                                           value and order only. The directed tests slot_busy,

@@ -1363,7 +1363,8 @@ clock edge while the properties sample the state before it.
    A-16  crw_top_chk a_raw_reset_output,    An output moves only in the instant of a rising  reset_async_late, reset
          a_output_registered                clock edge, and X_req_ready also in an instant   (rst_ni gating a ready),
                                             in which the op, address, aq, pred or succ of    squash (squash gating a
-                                            its hart's request changes. The first assertion  response valid)
+                                            its hart's request changes. The first assertion  response valid), axi_mix
+                                                                                             (AWVALID path to AWREADY)
                                             judges the instants of a fall or rise of rst_ni,
                                             the second every other instant (3.1, 4.2, 9)
    ===== ================================== ================================================ ==========================

@@ -43,11 +43,12 @@ module crw_top_chk #(
   `include "crw_ops.vh"
   `include "crw_axi.vh"
 
-  localparam integer REQ_W     = CRW_OP_W + CRW_TAG_W + CRW_XLEN + 1 + 1 + 1 + 4 + 4;
-  localparam integer CLASS_W   = CRW_OP_W + CRW_XLEN + 1 + 4 + 4;
+  localparam integer REQ_W     = CRW_OP_W + CRW_TAG_W + CRW_XLEN + 1 + 1 + 1 + 2 * CRW_FENCE_SET_W;
+  localparam integer CLASS_W   = CRW_OP_W + CRW_XLEN + 1 + 2 * CRW_FENCE_SET_W;
   localparam integer RSP_W     = CRW_TAG_W + CRW_XLEN + 1 + CRW_CAUSE_W;
   localparam integer CSR_RSP_W = CRW_XLEN + 1;
-  localparam integer AX_W      = AXI_ID_W + CRW_AXI_AW + CRW_AXI_LEN_W + 3 + 2 + 1;
+  localparam integer AX_W      = AXI_ID_W + CRW_AXI_AW + CRW_AXI_LEN_W + CRW_AXI_SIZE_W + CRW_AXI_BURST_W + 1
+                               + CRW_AXI_CACHE_W + CRW_AXI_PROT_W;
   localparam integer W_W       = CRW_AXI_DW + CRW_AXI_STRB_W + 1;
   localparam integer B_W       = AXI_ID_W + CRW_AXI_RESP_W;
   localparam integer R_W       = AXI_ID_W + CRW_AXI_DW + CRW_AXI_RESP_W + 1;
@@ -294,14 +295,14 @@ bind crw_top crw_top_chk #(.AXI_ID_W(AXI_ID_W)) u_top_chk (
     .s_axi_awvalid   (s_axi_awvalid),
     .s_axi_awready   (s_axi_awready),
     .s_axi_aw_payload({s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst,
-                       s_axi_awlock}),
+                       s_axi_awlock, s_axi_awcache, s_axi_awprot}),
     .s_axi_wvalid    (s_axi_wvalid),
     .s_axi_wready    (s_axi_wready),
     .s_axi_w_payload ({s_axi_wdata, s_axi_wstrb, s_axi_wlast}),
     .s_axi_arvalid   (s_axi_arvalid),
     .s_axi_arready   (s_axi_arready),
     .s_axi_ar_payload({s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst,
-                       s_axi_arlock}),
+                       s_axi_arlock, s_axi_arcache, s_axi_arprot}),
     .s_axi_rvalid    (s_axi_rvalid),
     .s_axi_r_payload ({s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}),
     .s_axi_bvalid    (s_axi_bvalid),

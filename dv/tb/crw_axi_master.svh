@@ -476,7 +476,9 @@ class crw_axi_master;
 
   // ---------------------------------------------------------------- cycle loop
   // Every step samples the values of the cycle that just ended at the rising
-  // edge, then drives the next cycle with nonblocking assignments. The port
+  // edge, then drives the next cycle 1 ns later, as the hart agents do. An
+  // input change that shares the instant of the edge would hide a path from
+  // an input to an output from the output timing checks. The port
   // runs on through the first two reset cycles r and r + 1, and what is open
   // after the edge that ends r + 1 is aborted. Bursts queued while reset is
   // held wait for its release, so they are offered in the first cycle they
@@ -502,7 +504,7 @@ class crw_axi_master;
       if (low_edges > 0 && low_edges <= 2) begin
         take_all();
         if (low_edges == 1) begin
-          drive_all();
+          #1 drive_all();
           continue;
         end
       end
@@ -522,7 +524,7 @@ class crw_axi_master;
       end
       in_reset = 0;
       take_all();
-      drive_all();
+      #1 drive_all();
     end
   endtask
 
