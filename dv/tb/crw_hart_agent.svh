@@ -385,12 +385,14 @@ class crw_hart_agent;
       end
     end
 
-    // new request, where a NOP in the program is one idle cycle
+    // new request, where a NOP in the program is one idle cycle, and no
+    // idle gap before the first request after a reset, whose acceptance in
+    // the third cycle the reset tests check
     if (drv_sq_idx < 0 && pending == null && prog.size() > 0 && prog[0].op == CRW_OP_NOP) begin
       crw_op n = prog.pop_front();
       n.done = 1;
     end else if ((drv_sq_idx < 0 || sq_keep) && pending == null && prog.size() > 0 && prog[0].op != CRW_OP_NOP
-                 && $urandom_range(0, 99) >= gap_pct) begin
+                 && (reset_leave >= 0 || $urandom_range(0, 99) >= gap_pct)) begin
       oldest = (inflight.size() > 0) ? inflight[0].tag : next_tag;
       if (6'(next_tag - oldest) < CRW_TAG_WINDOW) begin
         pending = prog.pop_front();
