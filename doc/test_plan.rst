@@ -104,6 +104,14 @@ after every input has settled, a ready or valid output that moves before the
 next edge fails the test. A CSR request taken in r + 1 gets no response and
 is presented again after reset.
 
+The hart agents and the AXI master drive their inputs 1 ns after the rising
+edge, and store data of a request presented in the same cycle follows 1 ns
+later. Most tests let rst_ni fall off these instants, and
+``reset_with_request`` and ``reset_with_inputs`` let it fall in the instant
+of the request drives. The bound assertions A-15 and A-16 (section 3.13)
+judge each instant by the inputs that changed in it, so they hold in either
+case.
+
 The random tests (``random_private``, ``random_shared``, ``rand_init``,
 ``reset`` and ``reset_late``) give every store, SC, AMOSWAP and DMA write
 bytes that none of the last 256 writes to the same byte address carries,
@@ -863,7 +871,7 @@ interface specification gives. These abstractions, what the model leaves
 out and the decisions of its writer are given in section 16.1 of the
 Crowthorne-LSU microarchitecture.
 
-crw_protocol passes in ``make model`` (section 7.1). Two copies, each with
+crw_protocol passes in ``make model`` (section 7.2). Two copies, each with
 one change, show that each count can fail. The copies were generated and
 compiled as in ``make model`` and run on one thread on a machine with 8
 cores. The results are listed below.
@@ -1704,7 +1712,46 @@ bound, and they were taken out of the list. Both tests, and ``latency``,
 7. Runs behind this plan
 ========================
 
-7.1 Release 1.4 run
+7.1 Release 1.4.1 run
+---------------------
+
+Release 1.4.1 (the output and SRAM timing assertions judged by instant, the
+AXI master driving 1 ns after the edge, and the tests of a reset in the
+instant of a request) was run on a machine with 8 cores. ``.ci/run`` ran the
+six CI targets side by side on a clean clone of the release commit with an
+empty HOME and only the search path in the environment, in 723 s in all.
+``make synth`` ran on the same commit for its netlist tests, which build the
+testbench of ``dv/tb``. The RTL, constraints, layout settings, proofs and
+models are those of release 1.4, so ``make pnr`` and ``make model`` were not
+run again, and their figures are those of section 7.2. The result of each
+target is listed below.
+
+.. table:: Release 1.4.1 run
+
+   ================= =============================================================== ==========
+   Target            Result                                                          Time
+   ================= =============================================================== ==========
+   ``make lint``     Passed                                                          35 s
+   ``make elab``     Passed                                                          1 s
+   ``make test``     199 of 199 tests passed (180 top-level, 19 unit), none listed   371 s
+                     as a known failure, no order error
+   ``make formal``   26 of 26 tasks passed, each within its limit of 540 s           417 s
+   ``make coverage`` Lines 99.9 % (2,271 of 2,273) and branches 99.7 % (1,982 of     723 s
+                     1,988) of ``rtl/``, 171 of 171 cover points
+   ``make mutants``  40 of 41 rows killed, 1 waived (M30)                            194 s
+   ``make synth``    Worst slack +0.59 ns at the slow corner, 147,932 cells, no      53 s
+                     timing path from ``rst_ni`` to an SRAM pin, netlist reset check
+                     and the five netlist tests passed
+   ================= =============================================================== ==========
+
+In ``make test`` the reference model named the write behind 1,369,669
+reads in 9,312,764 order checks, with no order error, and left 1,925 reads
+undecided. The worst-case load latency was 7 cycles in ``latency``,
+``latency_amo`` and ``latency_ecc``, and the throughput figures were those
+of the README, each above the target of section 7 of the interface
+specification.
+
+7.2 Release 1.4 run
 -------------------
 
 Release 1.4 (the LR claim and the port gating by the synchronized reset) was
@@ -1751,7 +1798,7 @@ undecided. The worst-case load latency was 7 cycles in ``latency``,
 of the README, each above the target of section 7 of the interface
 specification.
 
-7.2 Release 1.3 run
+7.3 Release 1.3 run
 -------------------
 
 Release 1.3 (Smepmp with 32 PMP entries) and release 1.2 (the pair drain)
@@ -1796,7 +1843,7 @@ specification. In the coverage run the latency tests run a quarter of their
 100,000 loads, because there they count coverage only. The mutant runner
 reports the waived row M30 without running it.
 
-7.3 Release 1.1 run
+7.4 Release 1.1 run
 -------------------
 
 Every target was run on the release commit of release 1.1, on a machine with
@@ -1853,7 +1900,7 @@ The following were not run for release 1.1:
   ``lrsc_across_init`` at seeds 704 to 706, ``ecc_gate`` at four seeds).
 - A complete rule check and LVS of the merged layout (known issues).
 
-7.4 Release 1.0 run
+7.5 Release 1.0 run
 -------------------
 
 Every target was run on the release commit of release 1.0, on a machine with
@@ -1888,7 +1935,7 @@ In ``make test`` the reference model named the write behind 974,549 of
 checks, with no order error. The layout figures of release 1.0 are given in
 the README.
 
-7.5 Other runs of release 1.0
+7.6 Other runs of release 1.0
 -----------------------------
 
 The netlist reset check and the netlist tests passed on the synthesized

@@ -152,11 +152,41 @@ CI runs `.ci/run` on a clean clone. It installs make, gcc and Python when it
 runs as root, runs the six CI targets side by side, each with its own log in
 `build/ci`, and prints every log when all have ended. The tests, and more so
 the coverage and mutant runs, take a lower priority, so that the proofs stay
-inside their time limit. In the release 1.4 run on a machine with 8 cores the
-whole run took 744 s, set by the coverage run, which builds the
+inside their time limit. In the release 1.4.1 run on a machine with 8 cores
+the whole run took 723 s, set by the coverage run, which builds the
 testbenches in Verilator side by side and runs the latency tests on a quarter
 of their loads. `make model` needs the Debian package
 `rumur`, which `.ci/run` does not install.
+
+## Release 1.4.1
+
+Release 1.4.1 changes the testbench, the checkers and one rule of the
+interface specification. The RTL, constraints, layout settings, proofs and
+models are those of release 1.4, so its `make model`, `make synth` and
+`make pnr` figures stand, and `make synth` was run again for the netlist
+tests, which share the testbench. The output timing check of the top level
+now judges each simulation instant by the inputs that changed in it. An
+output may move only at a rising clock edge, and `X_req_ready` also with the
+class and address of its own hart's request, so a reset asserted in the
+instant of a request is judged as the specification states. The SRAM
+settling check follows the same rule, and the AXI master of the testbench
+drives 1 ns after the edge like the hart agents. The new tests
+`reset_with_request` and `reset_with_inputs` assert `rst_ni` in the instant
+of the hart request drives. Section 4.7 of the interface specification now
+gives the replay of a load with several reasons to wait. The CI targets were
+run by `.ci/run` on a clean clone of the release commit with an empty HOME
+and only the search path in the environment, in 723 s in all, and the
+commits after that run change documents only.
+
+| Target | Result | Time |
+|---|---|---|
+| lint | passed | 35 s |
+| elab | passed | 1 s |
+| test | 199 of 199 passed (180 top-level, 19 unit), none a known failure, no write-order error | 371 s |
+| formal | 26 of 26 proof tasks passed | 417 s |
+| coverage | lines 99.9 % (2,271 of 2,273), branches 99.7 % (1,982 of 1,988) of `rtl/`, 171 of 171 cover points | 723 s |
+| mutants | 40 of 41 rows killed, 1 waived | 194 s |
+| synth | slow-corner worst slack +0.59 ns, 147,932 cells, no path from `rst_ni` to an SRAM pin, netlist reset check and 5 netlist tests passed | 53 s |
 
 ## Release 1.4
 
